@@ -13,4 +13,9 @@ package tb_pkg;
   `include "tb_host.svh"
   `include "tb_env.svh"
   `include "tb_tests.svh"
+  `include "tb_tests_err.svh"
+  `include "tb_tests_reset.svh"
+  `include "tb_tests_perf.svh"
+  `include "tb_tests_iso.svh"
+  `include "tb_suite.svh"
 endpackage

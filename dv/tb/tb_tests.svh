@@ -17,7 +17,9 @@ class tb_tests;
     vif = env.vif;
   endfunction
 
-  task run(string name);
+  // Run a test of this class by name, found is cleared when it holds none of that name
+  virtual task run_named(string name, output bit found);
+    found = 1;
     case (name)
       "init": t_init();
       "admin": t_admin();
@@ -37,7 +39,7 @@ class tb_tests;
       "ats_inval": t_ats_inval();
       "flr_containment": t_flr_containment();
       "fairness": t_fairness();
-      default: tb_fail($sformatf("no test named %s", name));
+      default: found = 0;
     endcase
   endtask
 

@@ -110,14 +110,12 @@ module tb_top;
     string seed_text;
     int limit;
     tb_env env;
-    tb_tests tests;
     if (!$value$plusargs("test=%s", name)) name = "init";
     if (!$value$plusargs("seed=%s", seed_text)) seed_text = "seed_gentle_rain";
     if (!$value$plusargs("max_cycles=%d", limit)) limit = 20_000_000;
     tb_pkg::test_name = name;
     $display("[0] test %s seed %s (0x%016h)", name, seed_text, seed_from_string(seed_text));
     env = new(tb, seed_from_string(seed_text) ^ seed_from_string(name));
-    tests = new(env);
     tb.rst_n = 1'b1;
     #1;
     env.start();
@@ -127,7 +125,7 @@ module tb_top;
     repeat (3) @(posedge clk);
     fork
       begin
-        tests.run(name);
+        run_test(env, name);
       end
       begin
         while (tb_pkg::cyc < longint'(limit)) @(posedge clk);

@@ -1,0 +1,17 @@
+// Test selection by name across the test classes
+
+task automatic run_test(tb_env env, string name);
+  tb_tests classes[$];
+  tb_tests_err err_tests = new(env);
+  tb_tests_reset reset_tests = new(env);
+  tb_tests_perf perf_tests = new(env);
+  tb_tests_iso iso_tests = new(env);
+  tb_tests main_tests = new(env);
+  bit found = 0;
+  classes = '{main_tests, err_tests, reset_tests, perf_tests, iso_tests};
+  foreach (classes[i]) begin
+    classes[i].run_named(name, found);
+    if (found) return;
+  end
+  tb_fail($sformatf("no test named %s", name));
+endtask

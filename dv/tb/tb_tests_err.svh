@@ -1,0 +1,14 @@
+// Error injection tests
+
+class tb_tests_err extends tb_tests;
+  function new(tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task run_named(string name, output bit found);
+    found = 1;
+    case (name)
+      default: found = 0;
+    endcase
+  endtask
+endclass
