@@ -20,10 +20,11 @@ module bnv_fifo #(
   logic [PTR_W-1:0] wr_ptr_q;
   logic [PTR_W-1:0] rd_ptr_q;
   logic [CNT_W-1:0] count_q;
+  logic run_q;
   logic push_fire;
   logic pop_fire;
 
-  assign push_ready = rst_n && (count_q < CNT_W'(DEPTH));
+  assign push_ready = run_q && (count_q < CNT_W'(DEPTH));
   assign pop_valid = (count_q != '0);
   assign pop_data = entry_q[rd_ptr_q];
   assign push_fire = push_valid && push_ready;
@@ -43,7 +44,9 @@ module bnv_fifo #(
       wr_ptr_q <= '0;
       rd_ptr_q <= '0;
       count_q  <= '0;
+      run_q    <= 1'b0;
     end else begin
+      run_q <= 1'b1;
       if (push_fire) begin
         wr_ptr_q <= (wr_ptr_q == PTR_W'(DEPTH - 1)) ? '0 : wr_ptr_q + 1'b1;
       end
