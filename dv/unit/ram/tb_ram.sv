@@ -1,10 +1,12 @@
-// RAM wrappers tiled from the ASAP7 macro models against a behavioural reference
+// RAM wrappers tiled from the ASAP7 macro models, and the RAM-backed FIFO, against behavioural references
 module tb_ram;
 
   localparam int unsigned TP_DEPTH = 300;
   localparam int unsigned TP_WIDTH = 70;
   localparam int unsigned SP_DEPTH = 600;
   localparam int unsigned SP_WIDTH = 40;
+  localparam int unsigned FIFO_DEPTH = 48;
+  localparam int unsigned FIFO_WIDTH = 157;
   localparam int unsigned CYCLES = 20000;
 
   logic clk = 1'b0;
@@ -22,6 +24,15 @@ module tb_ram;
   logic [$clog2(SP_DEPTH)-1:0] sp_addr;
   logic [SP_WIDTH-1:0] sp_wr_data;
   logic [SP_WIDTH-1:0] sp_rd_data;
+
+  logic fifo_push_valid;
+  logic fifo_push_ready;
+  logic [FIFO_WIDTH-1:0] fifo_push_data;
+  logic fifo_pop_valid;
+  logic fifo_pop_ready;
+  logic [FIFO_WIDTH-1:0] fifo_pop_data;
+  logic [$clog2(FIFO_DEPTH+1)-1:0] fifo_count;
+  logic rst_n;
 
   bnv_ram_1r1w #(
       .DEPTH(TP_DEPTH),
@@ -48,6 +59,21 @@ module tb_ram;
       .rd_data(sp_rd_data)
   );
 
+  bnv_fifo_ram #(
+      .DEPTH(FIFO_DEPTH),
+      .WIDTH(FIFO_WIDTH)
+  ) u_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(fifo_push_valid),
+      .push_ready(fifo_push_ready),
+      .push_data(fifo_push_data),
+      .pop_valid(fifo_pop_valid),
+      .pop_ready(fifo_pop_ready),
+      .pop_data(fifo_pop_data),
+      .count(fifo_count)
+  );
+
   logic [TP_WIDTH-1:0] tp_ref[TP_DEPTH];
   logic [SP_WIDTH-1:0] sp_ref[SP_DEPTH];
   bit tp_known[TP_DEPTH];
@@ -66,6 +92,9 @@ module tb_ram;
     logic [SP_WIDTH-1:0] sp_expect;
     bit tp_check;
     bit sp_check;
+    logic [FIFO_WIDTH-1:0] fifo_ref[$];
+    int fifo_pops = 0;
+    int fifo_full_seen = 0;
 
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("seed=%d", seed)) seed = 0;
@@ -84,8 +113,37 @@ module tb_ram;
     sp_wr_en = 0;
     tp_check = 0;
     sp_check = 0;
+    fifo_push_valid = 0;
+    fifo_pop_ready = 0;
+    rst_n = 0;
+    repeat (3) @(negedge clk);
+    rst_n = 1;
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
+      @(posedge clk);
+
+      // FIFO transfers of this edge against the queue model
+      if (fifo_pop_valid && fifo_pop_ready) begin
+        checks++;
+        fifo_pops++;
+        if (fifo_ref.size() == 0 || fifo_pop_data !== fifo_ref[0]) begin
+          errors++;
+          $display("fifo mismatch: expected %h seen %h", fifo_ref.size() ? fifo_ref[0] : 'x,
+                   fifo_pop_data);
+        end
+        if (fifo_ref.size() != 0) void'(fifo_ref.pop_front());
+      end
+      if (fifo_push_valid && fifo_push_ready) fifo_ref.push_back(fifo_push_data);
+      if (fifo_count == FIFO_DEPTH) fifo_full_seen++;
       @(negedge clk);
+      if (fifo_count != fifo_ref.size()) begin
+        errors++;
+        $display("fifo count %0d, expected %0d", fifo_count, fifo_ref.size());
+      end
+
+      // Phases of mostly push and mostly pop, so the FIFO fills and drains
+      fifo_push_valid = ($urandom_range(0, 9) < (((cycle / 500) % 2) ? 3 : 8));
+      fifo_push_data = FIFO_WIDTH'({rand128(), rand128()});
+      fifo_pop_ready = ($urandom_range(0, 9) < (((cycle / 500) % 2) ? 9 : 4));
 
       // compare the reads issued in the previous cycle
       if (tp_check) begin
@@ -128,6 +186,11 @@ module tb_ram;
       end
     end
 
+    if (fifo_pops < CYCLES / 4 || fifo_full_seen == 0) begin
+      errors++;
+      $display("fifo exercised too little: %0d pops, full in %0d cycles", fifo_pops,
+               fifo_full_seen);
+    end
     if (errors == 0 && checks > CYCLES) begin
       $display("TEST PASSED: %s (%0d reads compared)", test_name, checks);
     end else begin
