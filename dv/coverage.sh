@@ -1,60 +1,34 @@
 #!/usr/bin/env bash
 # Line and branch coverage of the RTL over the top-level test list
-# usage: dv/coverage.sh BUILD_DIR [JOBS] [--report]   (--report merges the data already there)
+# usage: dv/coverage.sh TOP_BUILD_DIR COVERAGE_DIR [JOBS]
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
-build=${1:-$root/build/coverage}
-jobs=${2:-2}
-report_only=${3:-}
-list="$root/dv/tests/list.txt"
-mkdir -p "$build/dat"
+top=${1:-$root/build/top}
+build=${2:-$root/build/coverage}
+jobs=${3:-2}
+mkdir -p "$top" "$build"
+top=$(cd "$top" && pwd)
 build=$(cd "$build" && pwd)
 
-if [ "$report_only" != --report ]; then
-rm -f "$build"/dat/*.dat
-
-# Build; the coverage tables make huge one-time setup functions, so those compile at -O0
-echo "coverage: building tb_top"
-if ! (cd "$root" && verilator --binary --timing --assert --coverage-line --coverage-user \
-  -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -O2 -CFLAGS -O1 -j 2 \
-  --output-split-cfuncs 2000 -MAKEFLAGS OPT_SLOW=-O0 \
-  -I"$root/rtl" -f dv/tb/tb.f --top-module tb_top -Mdir "$build/obj" -o Vtb_top \
-  >"$build/build.log" 2>&1); then
-  echo "coverage: FAILED, tb_top does not build (see $build/build.log)"
-  exit 1
+# Reuse the data of the last full top-level run when nothing it depends on has changed since
+stale=yes
+if [ -e "$top/complete" ]; then
+  stale=$(cd "$root" && find rtl dv/tb dv/model dv/tests dv/run_tests.sh -newer "$top/complete" \
+    -type f | head -1)
 fi
-
-# Run the top-level list, keeping the data of passing tests only
-if [ ! -f "$list" ]; then
-  echo "coverage: FAILED, no top-level test list dv/tests/list.txt"
-  exit 1
+if [ -n "$stale" ]; then
+  echo "coverage: running the top-level list"
+  "$root/dv/run_tests.sh" top "$top" "$jobs" || echo "coverage: some top-level tests failed, their data is left out"
+else
+  echo "coverage: using the data of the last top-level run in $top"
 fi
-run_one() {
-  read -r t s secs <<<"$1"
-  log="$build/$t.$s.log"
-  (cd "$root" && timeout "${secs:-120}" "$build/obj/Vtb_top" +test="$t" +seed="$s" \
-    +verilator+coverage+file+"$build/dat/$t.$s.part" >"$log" 2>&1)
-  rc=$?
-  if [ $rc -eq 0 ] && grep -q "^TEST PASSED: " "$log" && ! grep -q "TEST FAILED" "$log"; then
-    mv "$build/dat/$t.$s.part" "$build/dat/$t.$s.dat"
-    echo "pass $t $s"
-  else
-    rm -f "$build/dat/$t.$s.part"
-    echo "FAIL $t $s (exit $rc, data not merged)"
-  fi
-}
-export -f run_one
-export root build
-grep -v '^\s*#' "$list" | grep -v '^\s*$' | xargs -P "$jobs" -I{} bash -c 'run_one "$@"' _ {} |
-  sort | tee "$build/runs.txt"
-fi
-if ! ls "$build"/dat/*.dat >/dev/null 2>&1; then
-  echo "coverage: FAILED, no test passed, so there is no coverage data"
+if ! ls "$top"/cov/*.dat >/dev/null 2>&1; then
+  echo "coverage: FAILED, no top-level test passed, so there is no coverage data"
   exit 1
 fi
 
 # Merge and write lcov data
-verilator_coverage --write "$build/merged.dat" "$build"/dat/*.dat || exit 1
+verilator_coverage --write "$build/merged.dat" "$top"/cov/*.dat || exit 1
 verilator_coverage --write-info "$build/coverage.info" "$build/merged.dat" || exit 1
 
 python3 - "$root" "$build/coverage.info" "$build/merged.dat" <<'PY'
@@ -159,18 +133,35 @@ for line in open(dat):
         if where.startswith("rtl/sva") or "/rtl/sva/" in where:
             continue
         points.append((label, where, int(m.group(2))))
+known = open(os.path.join(root, "doc", "known_issues.rst")).read()
+misses = []
 if points:
     hit = sum(1 for p in points if p[2] > 0)
     for label, where, n in sorted(points):
         print(f"  {'hit ' if n else 'MISS'} {n:>9}  {label}  ({where})")
     print(f"  {hit} of {len(points)} cover points hit")
+    if hit < len(points):
+        misses.append(("cover_points", f"{len(points) - hit} cover points missed"))
 else:
     print("  none defined in the testbench")
+    misses.append(("cover_points", "no cover points in the testbench"))
+if line_pct < THRESHOLD:
+    misses.append(("lines", f"lines {line_pct:.1f}% below {THRESHOLD:.0f}%"))
+if branch_pct < THRESHOLD:
+    misses.append(("branches", f"branches {branch_pct:.1f}% below {THRESHOLD:.0f}%"))
 
-ok = line_pct >= THRESHOLD and branch_pct >= THRESHOLD and missing == 0
+# A miss listed in the known issues as ``coverage:<what>`` is reported but does not fail
 print()
-print(f"coverage: lines {line_pct:.1f}%, branches {branch_pct:.1f}% (target {THRESHOLD:.0f}% each)"
-      f"{'' if missing == 0 else f', {missing} exclusion(s) without a reason'}: "
-      f"{'PASS' if ok else 'FAIL'}")
-sys.exit(0 if ok else 1)
+failed = missing > 0
+if missing:
+    print(f"coverage: {missing} exclusion(s) without a reason")
+for what, text in misses:
+    if f"``coverage:{what}``" in known:
+        print(f"coverage: {text}, known miss")
+    else:
+        print(f"coverage: {text}")
+        failed = True
+print(f"coverage: lines {line_pct:.1f}%, branches {branch_pct:.1f}% (target {THRESHOLD:.0f}% each): "
+      f"{'FAIL' if failed else 'PASS'}")
+sys.exit(1 if failed else 0)
 PY

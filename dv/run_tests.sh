@@ -1,84 +1,181 @@
 #!/usr/bin/env bash
 # Build and run the unit or top-level test lists in parallel
-# usage: dv/run_tests.sh unit|top BUILD_DIR JOBS
+# usage: dv/run_tests.sh unit|top BUILD_DIR [JOBS] [BENCH[:TEST]]
 # A test list line is: name seed seconds [plusargs...]
 set -u
 mode=$1
 build=$2
 jobs=${3:-4}
+select=${4:-}
 root=$(cd "$(dirname "$0")/.." && pwd)
 known="$root/doc/known_issues.rst"
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
+
+sel_bench=${select%%:*}
+sel_test=""
+[[ "$select" == *:* ]] && sel_test=${select#*:}
+[ "$sel_test" = "*" ] && sel_test=""
+
 vflags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -O2
   -CFLAGS -O1 -j 2 -I"$root/rtl")
 
-# bench list: name|file list|top module|test list
+# The top-level binary is built once with line and cover-point instrumentation and also serves
+# make coverage. The coverage tables make huge one-time setup functions, so those compile at -O0.
+if [ "$mode" = top ]; then
+  vflags+=(--coverage-line --coverage-user --output-split-cfuncs 2000 -MAKEFLAGS OPT_SLOW=-O0)
+fi
+
+# Bench list: name|file list|top module|test list
 benches=()
 if [ "$mode" = unit ]; then
   for d in "$root"/dv/unit/*/; do
     name=$(basename "$d")
-    [ -f "$d/tb.f" ] || { echo "MISSING: $d/tb.f"; benches+=("$name|missing|tb_$name|$d/tests.txt"); continue; }
-    benches+=("$name|$d/tb.f|tb_$name|$d/tests.txt")
+    [ -z "$sel_bench" ] || [ "$sel_bench" = "$name" ] || continue
+    if [ -f "$d/tb.f" ]; then
+      benches+=("$name|$d/tb.f|tb_$name|$d/tests.txt")
+    else
+      benches+=("$name|missing|tb_$name|$d/tests.txt")
+    fi
   done
 else
   benches+=("top|$root/dv/tb/tb.f|tb_top|$root/dv/tests/list.txt")
 fi
+if [ ${#benches[@]} -eq 0 ]; then
+  echo "$mode: no bench matches $select"
+  exit 1
+fi
 
 build_one() {
   IFS='|' read -r name flist top _ <<<"$1"
-  if [ "$flist" = missing ]; then echo "BUILD FAILED: $name (no file list)"; return 1; fi
-  (cd "$root" && verilator "${vflags[@]}" -f "$flist" --top-module "$top" -Mdir "$build/$name" \
-    -o "V$top" >"$build/$name.build.log" 2>&1) && echo "BUILT: $name" || echo "BUILD FAILED: $name (see $build/$name.build.log)"
+  if [ "$flist" = missing ]; then
+    echo "BUILD FAILED: $name (no file list)"
+    return
+  fi
+  start=$(date +%s)
+  if (cd "$root" && verilator "${vflags[@]}" -f "$flist" --top-module "$top" -Mdir "$build/$name" \
+    -o "V$top" >"$build/$name.build.log" 2>&1); then
+    echo "BUILT: $name $(($(date +%s) - start))s"
+  else
+    echo "BUILD FAILED: $name (see $build/$name.build.log)"
+  fi
 }
 export -f build_one
 export root build
 export vflags_str="${vflags[*]}"
 
-status=0
-printf '%s\n' "${benches[@]}" | xargs -P "$jobs" -I{} bash -c 'vflags=($vflags_str); build_one "$@"' _ {} | tee "$build/build.txt"
+printf '%s\n' "${benches[@]}" |
+  xargs -d '\n' -P "$jobs" -I{} bash -c 'vflags=($vflags_str); build_one "$@"' _ {} |
+  tee "$build/build.txt"
 
-# run list: bench test seed seconds
+# Run list: bench test seed seconds top plusargs
 runs="$build/runs.txt"
 : >"$runs"
 for b in "${benches[@]}"; do
   IFS='|' read -r name _ top tlist <<<"$b"
-  if [ ! -f "$tlist" ]; then echo "$name - - 0" >>"$runs"; continue; fi
+  if [ ! -f "$tlist" ]; then
+    echo "$name - - 0 $top" >>"$runs"
+    continue
+  fi
   grep -v '^\s*#' "$tlist" | grep -v '^\s*$' | while read -r t s secs extra; do
+    [ -z "$sel_test" ] || [ "$sel_test" = "$t" ] || continue
     echo "$name $t $s ${secs:-120} $top $extra" >>"$runs"
   done
 done
+if [ ! -s "$runs" ]; then
+  echo "$mode: no test matches $select"
+  exit 1
+fi
+
+# Coverage data is kept for passing top-level tests only
+if [ "$mode" = top ]; then
+  mkdir -p "$build/cov"
+  [ -n "$select" ] || rm -f "$build"/cov/*
+  rm -f "$build/complete"
+fi
+rm -f "$build/stop"
 
 run_one() {
   read -r name t s secs top extra <<<"$1"
   log="$build/$name.$t.$s.log"
-  if [ "$t" = - ]; then echo "FAIL $name:(no test list)"; return; fi
-  if ! grep -q "^BUILT: $name\$" "$build/build.txt"; then echo "FAIL $name:$t $s (build failed)"; return; fi
-  (cd "$root" && timeout "$secs" "$build/$name/V$top" +test="$t" +seed="$s" $extra >"$log" 2>&1)
-  rc=$?
-  if [ $rc -eq 0 ] && grep -q "^TEST PASSED: " "$log" && ! grep -q "TEST FAILED" "$log"; then
-    echo "PASS $name:$t $s"
-  elif [ $rc -eq 124 ]; then
-    echo "FAIL $name:$t $s (wall-clock time-out ${secs}s)"
-  else
-    echo "FAIL $name:$t $s ($(grep -m1 -E 'TEST FAILED|%Error|Assertion|ASSERT' "$log" | cut -c1-160))"
+  if [ "$t" = - ]; then
+    echo "FAIL $name:(no test list) - 0"
+    return
   fi
+  if ! grep -q "^BUILT: $name " "$build/build.txt"; then
+    echo "FAIL $name:$t $s 0 (build failed)"
+    return
+  fi
+  if [ -n "${RUN_TESTS_STOP_ON_FAIL:-}" ] && [ -e "$build/stop" ]; then
+    echo "SKIP $name:$t $s 0 (an earlier test failed)"
+    return
+  fi
+  covarg=()
+  dat="$build/cov/$t.$s"
+  [ "$name" = top ] && covarg=(+verilator+coverage+file+"$dat.part")
+  start=$(date +%s.%N)
+  (cd "$root" && timeout "$secs" "$build/$name/V$top" +test="$t" +seed="$s" "${covarg[@]}" $extra \
+    >"$log" 2>&1)
+  rc=$?
+  took=$(awk -v a="$start" -v b="$(date +%s.%N)" 'BEGIN { printf "%.1f", b - a }')
+  if [ $rc -eq 0 ] && grep -q "^TEST PASSED: " "$log" && ! grep -q "TEST FAILED" "$log"; then
+    [ "$name" = top ] && mv "$dat.part" "$dat.dat"
+    echo "PASS $name:$t $s $took"
+    return
+  fi
+  rm -f "$dat.part"
+  if [ $rc -eq 124 ]; then
+    why="wall-clock time-out ${secs}s"
+  else
+    why=$(grep -m1 -E 'TEST FAILED|%Error|Assertion|ASSERT' "$log" | cut -c1-160)
+    why=${why:-exit $rc}
+  fi
+  echo "FAIL $name:$t $s $took ($why)"
+  # A known failure does not stop the run
+  grep -qF "\`\`$mode:$name:$t\`\`" "$known" 2>/dev/null || touch "$build/stop"
 }
 export -f run_one
-xargs -P "$jobs" -I{} bash -c 'run_one "$@"' _ {} <"$runs" | sort >"$build/results.txt"
+export mode known
 
-# compare with the known-failure list
-while read -r verdict id rest; do
-  if [ "$verdict" = PASS ]; then
-    echo "pass        $id $rest"
-  elif grep -qF "\`\`$mode:$id\`\`" "$known" 2>/dev/null; then
-    echo "known fail  $id $rest"
-  else
-    echo "FAIL        $id $rest"
-    status=1
-  fi
+xargs -d '\n' -P "$jobs" -I{} bash -c 'run_one "$@"' _ {} <"$runs" | sort -k2 >"$build/results.txt"
+
+# Compare with the known-failure list
+status=0
+passed=0
+known_count=0
+failed=0
+skipped=0
+while read -r verdict id seed took rest; do
+  case "$verdict" in
+    PASS)
+      printf 'pass        %-36s %-20s %7ss\n' "$id" "$seed" "$took"
+      passed=$((passed + 1))
+      ;;
+    SKIP)
+      printf 'skip        %-36s %-20s %s\n' "$id" "$seed" "$rest"
+      skipped=$((skipped + 1))
+      status=1
+      ;;
+    *)
+      if grep -qF "\`\`$mode:$id\`\`" "$known" 2>/dev/null; then
+        printf 'known fail  %-36s %-20s %7ss %s\n' "$id" "$seed" "$took" "$rest"
+        known_count=$((known_count + 1))
+      else
+        printf 'FAIL        %-36s %-20s %7ss %s\n' "$id" "$seed" "$took" "$rest"
+        failed=$((failed + 1))
+        status=1
+      fi
+      ;;
+  esac
 done <"$build/results.txt"
-total=$(wc -l <"$build/results.txt")
-passed=$(grep -c '^PASS' "$build/results.txt")
-echo "$mode: $passed of $total tests passed"
+
+# Time for a CI estimate: builds and the sum of test times, which divides by the core count
+awk '/^BUILT:/ { sub("s", "", $3); b += $3; if ($3 > bm) bm = $3 }
+  END { printf "%s build time: %d s in all, longest %d s\n", "'"$mode"'", b, bm }' "$build/build.txt"
+awk '{ t += $4; if ($4 > m) m = $4 }
+  END { printf "%s test time: %.0f s in all, longest %.0f s\n", "'"$mode"'", t, m }' "$build/results.txt"
+[ $known_count -eq 0 ] || echo "$mode: $known_count known failures listed in doc/known_issues.rst"
+[ $skipped -eq 0 ] || echo "$mode: $skipped tests not run after a failure"
+echo "$mode: $passed passed, $failed failed"
+[ "$mode" = top ] && [ -z "$select" ] && touch "$build/complete"
 exit $status

@@ -111,6 +111,7 @@ class ats_agent;
       inval_pending[int'(msg.id)].seq = stream_seq;
       inval_pending[int'(msg.id)].sent_cycle = longint'(cyc);
       rm.ats_inval(int'(msg.func), longint'(msg.page), int'(msg.range_log2));
+      cov.inval_start(int'(msg.id), int'(msg.func), longint'(msg.page), int'(msg.range_log2));
     end else if (msg.status == ATS_OK) begin
       longint unsigned iova_page = mmu.to_iova(int'(msg.func), longint'(msg.page) << 12) >> 12;
       given[dma_guard::key(int'(msg.func), iova_page)] = stream_seq;
@@ -144,6 +145,7 @@ class ats_agent;
     model_cpl_q.push_back(inv);
     inval_pending.delete(int'(c.id));
     inval_done++;
+    cov.inval_done(int'(c.id));
   endfunction
 
   function void reset_state();

@@ -707,6 +707,7 @@ class host_drv;
                   ));
         cq.ctrl_tail = (cq.ctrl_tail + 1) % cq.entries;
         if (cq.ctrl_tail == 0) cq.ctrl_phase = !cq.ctrl_phase;
+        cov.cqe_landed(cq.entries, (cq.ctrl_tail + 1) % cq.entries == head_seen);
         cq.cqes++;
         last_cqe_cycle = cyc;
         dirty.push_back(cq);
@@ -835,6 +836,7 @@ class host_drv;
                 sq.head,
                 sq.fetch_ptr
                 ));
+      if (sqhd < sq.head) cov.sq_head_wrapped(sq.entries);
       sq.head = sqhd;
     end
     c.status = st;
@@ -847,6 +849,7 @@ class host_drv;
     completed++;
     cq.head = (cq.head + 1) % cq.entries;
     if (cq.head == 0) cq.phase = !cq.phase;
+    cov.cqe_consumed(st, cq.entries, cq.head == 0, cq.head == cq.ctrl_tail);
     cq.pending_head_db = 1;
     return 1;
   endfunction

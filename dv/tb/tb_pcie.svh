@@ -277,6 +277,7 @@ class pcie_bfm;
       if (mmio_trace)
         tb_info($sformatf("MMIO write f%0d 0x%0h = 0x%0h", t.func, t.mmio_off, t.mmio_value));
       rm.mmio_write(t.func, qoff, data, be);
+      cov.mmio_write(t.func, qoff, data, be);
     end
     if (last) begin
       t.last_cycle = longint'(cyc);
@@ -477,6 +478,7 @@ class pcie_bfm;
     if (((addr & 12'hfff) + len_dw * 4) > 4096)
       tb_fail($sformatf("TX: request at 0x%0h of %0d dwords crosses 4 KiB", addr, len_dw));
 
+    cov.tx_request(func, addr, at == 2'b10);
     if (write) rm.tx_mwr(func, addr, at == 2'b10, len_dw, tx_words, tx_hdr_dw);
     else rm.tx_mrd(func, addr, at == 2'b10, len_dw * 4, int'(tag));
 
@@ -591,6 +593,7 @@ class pcie_bfm;
         if (mmio_trace)
           tb_info($sformatf("MMIO read f%0d 0x%0h = 0x%0h", func, mmio_off[tag], mmio_data[tag]));
         rm.mmio_read(func, qoff, be, data);
+        cov.mmio_read(func, qoff, be, data);
       end
     end
     mmio_done[tag] = 1;
@@ -622,6 +625,8 @@ class pcie_bfm;
           rm.sideband(f, vif.fn_bme[f], vif.fn_vf_en[f], vif.fn_msix_en[f], vif.fn_msix_mask[f],
                       int'(vif.fn_mps[f]), int'(vif.fn_mrrs[f]), vif.fn_ats_en[f]);
         end
+        if (vif.rst_n)
+          cov.sideband(f, vif.fn_bme[f], vif.fn_vf_en[f], vif.fn_flr_req[f], vif.fn_flr_done[f]);
         if (vif.fn_flr_req[f]) rm.flr(f);
         if (vif.rst_n && vif.fn_flr_done[f]) begin
           if (!flr_done_count.exists(f)) flr_done_count[f] = 0;

@@ -6,11 +6,17 @@ package tb_pkg;
 
   `include "tb_base.svh"
   `include "tb_model.svh"
+
+  // Cover points, sampled by the port monitors
+  typedef class tb_cover;
+  tb_cover cov;
+
   `include "tb_mem.svh"
   `include "tb_pcie.svh"
   `include "tb_ats.svh"
   `include "tb_be.svh"
   `include "tb_host.svh"
+  `include "tb_cov.svh"
   `include "tb_env.svh"
   `include "tb_tests.svh"
   `include "tb_tests_err.svh"

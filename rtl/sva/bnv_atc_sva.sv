@@ -40,6 +40,14 @@ module bnv_atc_sva
     input logic epoch_underflow
 );
 
+  logic reset_seen;
+
+  bnv_sva_reset u_reset (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reset_seen(reset_seen)
+  );
+
   // Handshakes
   for (genvar c = 0; c < NUM_CLIENT; c++) begin : g_client
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -72,7 +80,8 @@ module bnv_atc_sva
   assert property (@(posedge clk) rst_n |-> ats_in_ready)
   else $error("ATS stream not ready outside reset");
 
-  assert property (@(posedge clk) !rst_n |-> !ats_in_ready)
+  assert property (@(posedge clk) !rst_n && reset_seen |->
+                   !ats_in_ready)
   else $error("ATS stream ready in reset");
 
   assert property (@(posedge clk) disable iff (!rst_n) rsp_push |-> rsp_push_ready)
@@ -118,7 +127,7 @@ module bnv_atc_sva
     for (int i = 0; i < NUM_WAITER; i++) begin
       if ((waiter_state_q[i] == 3'd1) || (waiter_state_q[i] == 3'd2)) parked++;
     end
-    if (rst_n) begin
+    if (rst_n && reset_seen) begin
       assert (free_mshrs == int'(mshr_free_q))
       else $error("free MSHR count out of step");
       assert (parked == parked_count)

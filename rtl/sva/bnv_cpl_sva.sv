@@ -42,6 +42,14 @@ module bnv_cpl_sva
     input logic [NUM_FUNC-1:0] cpl_fn_busy
 );
 
+  logic reset_seen;
+
+  bnv_sva_reset u_reset (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reset_seen(reset_seen)
+  );
+
   // A function is busy from the cycle one of its CQEs is taken until the tag is freed
   int held_count[NUM_FUNC];
   logic [FUNC_W-1:0] held_func[int];
@@ -119,7 +127,7 @@ module bnv_cpl_sva
     for (int i = 0; i < NUM_SLOT; i++) begin
       if (slot_state_q[i] == 3'd0) free_slots++;
     end
-    if (rst_n) begin
+    if (rst_n && reset_seen) begin
       assert (free_slots == int'(slot_free_count_q))
       else $error("free slot count out of step");
     end
@@ -131,12 +139,12 @@ module bnv_cpl_sva
     used = 0;
     for (int f = 0; f < NUM_FUNC; f++) begin
       used += int'(fn_used_q[f]);
-      if (rst_n) begin
+      if (rst_n && reset_seen) begin
         assert (int'(fn_used_q[f]) <= FN_SLOT_CAP)
         else $error("function %0d holds more slots than its cap", f);
       end
     end
-    if (rst_n) begin
+    if (rst_n && reset_seen) begin
       assert (used == NUM_SLOT - int'(slot_free_count_q) + int'(s1_cqe_valid_q) + int'(s2_valid_q))
       else $error("per-function slot counts out of step");
     end

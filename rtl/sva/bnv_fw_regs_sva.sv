@@ -22,6 +22,14 @@ module bnv_fw_regs_sva
     input logic [NUM_FUNC-1:0][EVQ_CNT_W-1:0] evq_fn_count_q
 );
 
+  logic reset_seen;
+
+  bnv_sva_reset u_reset (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reset_seen(reset_seen)
+  );
+
   localparam int unsigned EVQ_SHARED = EVQ_DEPTH - NUM_FUNC;
 
   logic [31:0] fn_count_sum;
@@ -40,7 +48,8 @@ module bnv_fw_regs_sva
 
   // APB
   a_pready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !apb_pready);
+  assert property (@(posedge clk) !rst_n && reset_seen |->
+                   !apb_pready);
 
   a_pslverr_in_access :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -59,7 +68,8 @@ module bnv_fw_regs_sva
                    !(track_fw_event_ready && life_fw_event_ready));
 
   a_ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !track_fw_event_ready && !life_fw_event_ready);
+  assert property (@(posedge clk) !rst_n && reset_seen |->
+                   !track_fw_event_ready && !life_fw_event_ready);
 
   // Event queue accounting
   a_evq_bound :

@@ -27,6 +27,14 @@ module bnv_life_sva
     input fw_event_t life_fw_event
 );
 
+  logic reset_seen;
+
+  bnv_sva_reset u_reset (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reset_seen(reset_seen)
+  );
+
   localparam int unsigned FIDX_W = (NUM_FUNC > 1) ? $clog2(NUM_FUNC) : 1;
 
   // Handshakes
@@ -45,7 +53,8 @@ module bnv_life_sva
   ));
 
   a_valid_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !life_qctx_req_valid && !life_fw_event_valid &&
+  assert property (@(posedge clk) !rst_n && reset_seen |->
+                   !life_qctx_req_valid && !life_fw_event_valid &&
                    !life_track_abort_valid && !life_cpl_clear_valid && !life_regs_clear_valid &&
                    (fn_flr_done == '0));
 

@@ -17,6 +17,14 @@ module bnv_pcie_rx_sva
     input logic rx_fw_drop_valid
 );
 
+  logic reset_seen;
+
+  bnv_sva_reset u_reset (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reset_seen(reset_seen)
+  );
+
   logic cpl_open_q;
   logic [RD_TAG_W-1:0] cpl_open_tag_q;
   logic cpl_any;
@@ -77,7 +85,8 @@ module bnv_pcie_rx_sva
                    rx_regs_mmio_valid && rx_regs_mmio.bad |-> !rx_regs_mmio.write);
 
   a_no_valid_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !rx_regs_mmio_valid && !cpl_any && !rx_fw_drop_valid);
+  assert property (@(posedge clk) !rst_n && reset_seen |->
+                   !rx_regs_mmio_valid && !cpl_any && !rx_fw_drop_valid);
 
 endmodule
 

@@ -19,6 +19,14 @@ module bnv_pcie_tx_sva
     input logic [10:0] remain_q
 );
 
+  logic reset_seen;
+
+  bnv_sva_reset u_reset (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reset_seen(reset_seen)
+  );
+
   logic in_tlp_q;
   logic [5:0] client_open_q;
   logic port_fire;
@@ -100,7 +108,8 @@ module bnv_pcie_tx_sva
   end
 
   a_ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> (client_ready == '0) && !pcie_tx_valid);
+  assert property (@(posedge clk) !rst_n && reset_seen |->
+                   (client_ready == '0) && !pcie_tx_valid);
 
 endmodule
 

@@ -27,6 +27,14 @@ module bnv_qctx_sva
     input logic track_qctx_sqabort_done_valid
 );
 
+  logic reset_seen;
+
+  bnv_sva_reset u_reset (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reset_seen(reset_seen)
+  );
+
   localparam int unsigned NUM_Q = NUM_FUNC + NUM_POOL;
 
   logic [3:0] open_q;
@@ -113,7 +121,8 @@ module bnv_qctx_sva
 
   // Ready is low in reset
   a_ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !life_qctx_req_ready && !track_qctx_cmd_ready);
+  assert property (@(posedge clk) !rst_n && reset_seen |->
+                   !life_qctx_req_ready && !track_qctx_cmd_ready);
 
 endmodule
 

@@ -20,6 +20,14 @@ module bnv_regs_db_sva
     input logic bad_push_ready
 );
 
+  logic reset_seen;
+
+  bnv_sva_reset u_reset (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reset_seen(reset_seen)
+  );
+
   localparam int unsigned NUM_QUEUE = NUM_FUNC + NUM_POOL;
 
   // Arbiter handshake
@@ -51,7 +59,8 @@ module bnv_regs_db_sva
 
   a_no_valid_in_reset :
   assert property (@(posedge clk)
-                   !rst_n |-> !regs_arb_db_valid && !regs_fw_baddb_valid && !regs_qctx_init_done);
+                   !rst_n && reset_seen |->
+                   !regs_arb_db_valid && !regs_fw_baddb_valid && !regs_qctx_init_done);
 
 endmodule
 

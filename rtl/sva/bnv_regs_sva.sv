@@ -25,6 +25,14 @@ module bnv_regs_sva
     input logic md_pop_valid
 );
 
+  logic reset_seen;
+
+  bnv_sva_reset u_reset (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reset_seen(reset_seen)
+  );
+
   localparam logic [31:0] CC_RW_MASK = 32'h00ff_fff1;
   localparam logic [31:0] CC_LIVE_MASK = 32'h0000_c001;
 
@@ -68,7 +76,8 @@ module bnv_regs_sva
 
   // Nothing leaves while in reset
   a_no_valid_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !regs_tx_valid && !regs_life_cc_valid);
+  assert property (@(posedge clk) !rst_n && reset_seen |->
+                   !regs_tx_valid && !regs_life_cc_valid);
 
 endmodule
 

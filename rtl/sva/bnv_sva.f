@@ -1,3 +1,4 @@
+rtl/sva/bnv_sva_reset.sv
 rtl/sva/bnv_arb_fn_fv_sva.sv
 rtl/sva/bnv_arb_sva.sv
 rtl/sva/bnv_atc_sva.sv

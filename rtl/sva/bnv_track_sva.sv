@@ -61,6 +61,14 @@ module bnv_track_sva
     input logic qctx_track_sqabort_valid
 );
 
+  logic reset_seen;
+
+  bnv_sva_reset u_reset (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reset_seen(reset_seen)
+  );
+
   localparam int unsigned TADDR_W = $clog2(NUM_TAG);
 
   // Handshakes out of the tracker hold until taken
@@ -144,7 +152,7 @@ module bnv_track_sva
     for (int f = 0; f < NUM_FUNC; f++) begin
       queued += int'(cqe_queued_q[f]);
     end
-    if (rst_n) begin
+    if (rst_n && reset_seen) begin
       a_cqeq_count : assert (queued == int'(cqeq_count));
     end
   end

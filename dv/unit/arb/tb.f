@@ -7,5 +7,6 @@ rtl/bnv_arb_fn.sv
 rtl/bnv_arb_list.sv
 rtl/bnv_arb_sq.sv
 rtl/bnv_arb.sv
+rtl/sva/bnv_sva_reset.sv
 rtl/sva/bnv_arb_sva.sv
 dv/unit/arb/tb_arb.sv

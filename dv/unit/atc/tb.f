@@ -5,5 +5,6 @@ rtl/bnv_atc_epoch.sv
 rtl/bnv_atc_inval.sv
 rtl/bnv_atc_miss.sv
 rtl/bnv_atc.sv
+rtl/sva/bnv_sva_reset.sv
 rtl/sva/bnv_atc_sva.sv
 dv/unit/atc/tb_atc.sv

@@ -4,5 +4,6 @@ rtl/common/bnv_fifo.sv
 rtl/bnv_cpl_hold.sv
 rtl/bnv_cpl_msix.sv
 rtl/bnv_cpl.sv
+rtl/sva/bnv_sva_reset.sv
 rtl/sva/bnv_cpl_sva.sv
 dv/unit/cpl/tb_cpl.sv

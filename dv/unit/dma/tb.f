@@ -7,6 +7,7 @@ rtl/bnv_dma_queue.sv
 rtl/bnv_dma_c2h.sv
 rtl/bnv_dma_h2c.sv
 rtl/bnv_dma.sv
+rtl/sva/bnv_sva_reset.sv
 rtl/sva/bnv_prp_sva.sv
 rtl/sva/bnv_dma_sva.sv
 dv/unit/dma/tb_dma.sv

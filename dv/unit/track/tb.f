@@ -5,5 +5,6 @@ rtl/bnv_track_free.sv
 rtl/bnv_track_abort.sv
 rtl/bnv_track_sweep.sv
 rtl/bnv_track.sv
+rtl/sva/bnv_sva_reset.sv
 rtl/sva/bnv_track_sva.sv
 dv/unit/track/tb_track.sv
