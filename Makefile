@@ -40,17 +40,19 @@ test-unit:
 test-top:
 	dv/run_tests.sh top $(BUILD)/top $(JOBS)
 
-formal:
-	formal/run_formal.sh $(BUILD)/formal 2
-
+# Reuses the coverage data of the last full test-top run when nothing has changed since
 coverage:
-	dv/coverage.sh $(BUILD)/coverage 2
+	dv/coverage.sh $(BUILD)/top $(BUILD)/coverage $(JOBS)
+
+formal:
+	formal/run_formal.sh $(BUILD)/formal $(JOBS)
 
 model:
 	$(MAKE) -C model BUILD=$(abspath $(BUILD))/model
 
+# Every mutant build runs two compile jobs
 mutants:
-	dv/mutants/run_mutants.sh $(BUILD)/mutants
+	dv/mutants/run_mutants.sh $(BUILD)/mutants $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 
 synth:
 	syn/run_flow.sh synth $(BUILD)/flow

@@ -20,7 +20,10 @@ done
 run_one() {
   read -r dir file task <<<"$1"
   name="$(basename "$dir")_${file%.sby}_$task"
-  (cd "$dir" && sby -f -d "$build/$name" "$file" "$task" >"$build/$name.log" 2>&1)
+  start=$(date +%s)
+  # sby enforces each task's own time limit; this one only catches a hung tool
+  (cd "$dir" && timeout 1800 sby -f -d "$build/$name" "$file" "$task" >"$build/$name.log" 2>&1)
+  took=$(($(date +%s) - start))
   status=$(cat "$build/$name/status" 2>/dev/null | awk '{print $1}')
   depth=$(awk '$1 == "depth" {print $2}' "$build/$name/config.sby" 2>/dev/null)
   mode=$(awk '$1 == "mode" {print $2}' "$build/$name/config.sby" 2>/dev/null)
@@ -32,7 +35,7 @@ run_one() {
     *:TIMEOUT | *:UNKNOWN) verdict="UNDECIDED ($status)" ;;
     *) verdict="ERROR (${status:-no status}, see $build/$name.log)" ;;
   esac
-  printf '%-40s %-6s %s\n' "$(basename "$dir")/$file:$task" "$mode" "$verdict"
+  printf '%-40s %-6s %6ss  %s\n' "$(basename "$dir")/$file:$task" "$mode" "$took" "$verdict"
 }
 export -f run_one
 export build
@@ -43,3 +46,4 @@ if grep -qvE "PROVED|PASS, bounded|COVERED" "$build/results.txt"; then
   exit 1
 fi
 echo "formal: every task passed"
+awk '{ sub("s", "", $3); t += $3 } END { printf "formal: %d s of tasks in all\n", t }' "$build/results.txt"

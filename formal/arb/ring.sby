@@ -5,8 +5,10 @@ cover
 
 [options]
 bmc: mode bmc
+bmc: timeout 900
 bmc: depth 24
 cover: mode cover
+cover: timeout 900
 cover: depth 24
 multiclock off
 

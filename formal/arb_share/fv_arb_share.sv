@@ -1,4 +1,4 @@
-// Share bound of the function scheduler with three backlogged functions of any weights
+// Share bound of the function scheduler with two or three backlogged functions of any weights
 module fv_arb_share
   import bnv_pkg::*;
   import bnv_arb_pkg::*;
@@ -10,7 +10,11 @@ module fv_arb_share
     input logic [BUDGET_W-1:0] short_by
 );
 
+`ifdef FV_TWO_FUNC
+  localparam int unsigned NUM_FUNC = 2;
+`else
   localparam int unsigned NUM_FUNC = 3;
+`endif
   localparam int unsigned NUM_TAG = 128;
   localparam int MAX_BUDGET = 8;
 
@@ -27,7 +31,7 @@ module fv_arb_share
     if (!started)
       assume (!rst_n);
       else assume (rst_n);
-    for (int f = 0; f < NUM_FUNC; f++) begin
+    for (int f = 0; f < 3; f++) begin
       assume ((weight_q[f] >= 4'd1) && (weight_q[f] <= 4'd8));
     end
 `ifdef FV_WEIGHTS
@@ -162,8 +166,9 @@ module fv_arb_share
   always_comb begin
     if (rst_n) begin
       for (int p = 0; p < 3; p++) begin
-        assert (($signed(diff_q[p]) <= $signed(bound[p])) &&
-                ($signed(diff_q[p]) >= -$signed(bound[p])));
+        if (32'(pair_j[p]) < NUM_FUNC)
+          assert (($signed(diff_q[p]) <= $signed(bound[p])) &&
+                  ($signed(diff_q[p]) >= -$signed(bound[p])));
       end
       assert (!pop_req || (pop_budget != '0));
       assert (!pop_req || (32'(pop_func) < NUM_FUNC));
@@ -179,7 +184,7 @@ module fv_arb_share
 
   always_comb begin
     if (rst_n) begin
-      cover (served_q == 3'b111);
+      cover (served_q == 3'((1 << NUM_FUNC) - 1));
       cover ($signed(diff_q[0]) >= $signed(bound[0]) - 16'sd8);
       cover ($signed(diff_q[1]) <= -($signed(bound[1]) >>> 1));
     end

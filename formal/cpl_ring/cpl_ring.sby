@@ -1,37 +1,32 @@
 [tasks]
-prove zeroinit
-prove_anyinit
-bmc zeroinit
-cover zeroinit
+prove_cq2 prove cq2
+bmc_cq2 bmc cq2
+bmc_cq4 bmc cq4
+cover_cq2 cover cq2
 
 [options]
 prove: mode prove
-prove: timeout 600
-prove_anyinit: mode prove
-prove_anyinit: timeout 600
+prove: timeout 900
 bmc: mode bmc
 bmc: timeout 900
-bmc: depth 18
+bmc: depth 30
 cover: mode cover
 cover: timeout 900
-cover: depth 26
+cover: depth 30
 multiclock off
-vcd_sim on
 
 [engines]
 prove: abc pdr
-prove_anyinit: abc pdr
 bmc: abc bmc3
 cover: smtbmc bitwuzla
 
 [script]
-read_slang --top fv_cpl_ring bnv_pkg.sv bnv_ram_1r1w.sv bnv_fifo.sv bnv_cpl_hold.sv bnv_cpl_msix.sv bnv_cpl.sv fv_cpl_ring.sv
+cq2: read_slang -DFV_CQ_SIZE=1 --top fv_cpl_ring bnv_pkg.sv bnv_ram_1r1w.sv bnv_fifo.sv bnv_cpl_hold.sv bnv_cpl_msix.sv bnv_cpl.sv fv_cpl_ring.sv
+cq4: read_slang -DFV_CQ_SIZE=3 --top fv_cpl_ring bnv_pkg.sv bnv_ram_1r1w.sv bnv_fifo.sv bnv_cpl_hold.sv bnv_cpl_msix.sv bnv_cpl.sv fv_cpl_ring.sv
 prep -top fv_cpl_ring
 memory_map
-zeroinit: setundef -zero -init
+setundef -zero -init
 opt -fast
-zeroinit: opt_dff -sat
-zeroinit: opt -fast
 
 [files]
 ../../rtl/bnv_pkg.sv

@@ -165,6 +165,10 @@ module fv_cpl_ring
     end
     init_legal = 1'b1;
     if (in_init_is_cq && !in_init_del) init_legal = !cq_made_q[in_init_qid] && (in_init_size != 0);
+`ifdef FV_CQ_SIZE
+    // One CQ size per task keeps a wrap within the bounded depth
+    if (in_init_is_cq && !in_init_del) init_legal = init_legal && (in_init_size == 2'(`FV_CQ_SIZE));
+`endif
     if (in_init_is_cq && in_init_del)
       init_legal = cq_live_q[in_init_qid] && !tag_busy_on_q[in_init_qid];
     qctx_init_valid = rst_n && in_init_go && !init_busy_q && init_legal;

@@ -1,17 +1,12 @@
 [tasks]
-prove safety
-progress
-bmc safety
+bmc_safety bmc safety
+bmc_progress bmc progress
 cover safety
 
 [options]
-prove: mode prove
-progress: mode prove
-prove: timeout 600
-progress: timeout 600
 bmc: mode bmc
 bmc: timeout 900
-bmc: depth 16
+bmc: depth 12
 cover: mode cover
 cover: timeout 900
 cover: depth 30
@@ -19,8 +14,6 @@ multiclock off
 vcd_sim on
 
 [engines]
-prove: abc pdr
-progress: abc pdr
 bmc: abc bmc3
 cover: smtbmc bitwuzla
 

@@ -43,18 +43,59 @@ a target of 400 MHz on ASAP7.
 
 ## Running
 
-The test command is `make lint elab test mutants`, which `.ci/run` calls. Verilator 5.052, slang and
-Yosys with `read_slang` must be on the path.
+The test command is `make lint elab test coverage formal mutants`, which `.ci/run` calls once it
+has installed what is missing. Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy
+and bitwuzla must be on the path. Debian packages none of the last four, so `.ci/run` stops with
+a message on a machine without them. `JOBS` sets the parallel jobs (all cores by default), and
+every Verilator build compiles with two.
 
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the shipped build |
 | `make elab` | Yosys reads the whole design and fails on a latch, loop, undriven or multiply driven net |
-| `make test` | Unit and top-level tests from their lists, in parallel |
+| `make test` | Reference model self-test, then the unit and top-level test lists in parallel |
+| `make coverage` | Line, branch and cover-point report of the top-level list, judged against 90% |
+| `make formal` | Every SymbiYosys task under `formal/`, each within its own time limit |
+| `make mutants` | Each row of `dv/mutants/mutants.tsv` on a copy of the tree, run by the test runner or by its equivalence proof |
 | `make model` | Murphi model checks with rumur (outside CI) |
-| `make mutants` | Mutation runs from `dv/mutants/mutants.tsv` (deliberate test bugs on copies) |
 | `make synth` | OpenROAD flow synthesis of the full-size design (outside CI) |
 | `make pnr` | OpenROAD flow layout of the reduced-size configuration (outside CI) |
+
+The top-level testbench is built once, with line and cover-point instrumentation, and every
+passing top-level test leaves its coverage data in `build/top/cov`. `make coverage` merges that
+data when nothing it depends on has changed since the last full `make test-top`, and otherwise
+runs the top-level list first, so either target also runs alone. A test that fails leaves no
+data. The runner prints each test's time and the sum of build and test times, which divides by
+the core count to estimate a run on a smaller machine.
+
+A failing test, a missed coverage figure or a missed cover point does not fail the run when
+`doc/known_issues.rst` lists it (``mode:bench:test`` for a test, ``coverage:lines``,
+``coverage:branches`` or ``coverage:cover_points`` for coverage). The runners then print it as a
+known failure or known miss.
+
+### Formal tasks
+
+A task passes only as PROVED or as a bounded PASS at the depth below. A time-out, an undecided
+proof or a tool error fails `make formal`.
+
+| Harness and task | Property | Size | Result |
+| --- | --- | --- | --- |
+| `formal/arb/ring.sby` `bmc` | Arbiter ring and CQ slot rules | One SQ on one CQ, 2 to 5 and 2 to 4 entries | Depth 24 |
+| `formal/arb_share` `bmc_two_1_3` | Share bound of the function scheduler | Weights 1 and 3 | Depth 40 |
+| `formal/arb_share` `bmc_three_1_3_8`, `bmc_three_8_8_1` | Same | Three functions | Depth 20 |
+| `formal/cpl_ring` `bmc_cq2`, `bmc_cq4` | No CQE in a full CQ, phase flips exactly at wrap | Three I/O CQs of 2 or of 4 entries | Depth 30 |
+| `formal/regs_db` `bmc_safety`, `bmc_progress` | Doorbell events once and in order, and their progress | Reduced register target | Depth 12 |
+
+Each harness also has a `cover` task that must reach its cover statements, so a bound cannot pass
+by over-constraint. The same properties run as concurrent assertions in the bound checkers
+(`rtl/sva/*_fv_sva.sv`) in every top-level test.
+
+### Mutants
+
+A row of the mutation table is killed when `dv/run_tests.sh` fails on the mutated copy for the
+row's bench. A row whose note says it is equivalent runs the named proof under `dv/mutants/eqy`
+instead, with the design as gold and the mutated copy as gate, and fails if the proof does not
+pass. At most two rows may be waived, and a third waiver fails `make mutants`.
 
 ## Measured results
 
