@@ -127,9 +127,7 @@ for line in open(dat):
     page = fields.get("page", "")
     if page.startswith("v_covergroup") or page.startswith("v_user"):
         where = f"{fields.get('f', '?')}:{fields.get('l', '?')}"
-        label = fields.get("h", "") or fields.get("o", "")
-        if page.startswith("v_covergroup"):
-            label = f"{page.split('/', 1)[-1]} {label}"
+        label = (fields.get("h", "") or fields.get("o", "")).replace("__vlAnonCG_", "")
         if where.startswith("rtl/sva") or "/rtl/sva/" in where:
             continue
         points.append((label, where, int(m.group(2))))

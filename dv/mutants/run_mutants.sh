@@ -46,8 +46,8 @@ run_row() {
       echo -e "$id\tPROOF MISSING\t0"
       return
     fi
-    if (cd "$(dirname "$dir/$proof")" && timeout 900 "$dir/dv/mutants/eqy/prove.sh" \
-      "$(basename "$proof")" "$dir" >"$dir/proof.log" 2>&1); then
+    if timeout 1500 "$dir/dv/mutants/eqy/prove.sh" "$(basename "$proof")" "$root" "$dir" \
+      "$dir/proof" >"$dir/proof.log" 2>&1; then
       echo -e "$id\tproved equivalent\t$(($(date +%s) - start))"
     else
       echo -e "$id\tPROOF FAILED (see $dir/proof.log)\t$(($(date +%s) - start))"
@@ -59,7 +59,9 @@ run_row() {
   RUN_TESTS_STOP_ON_FAIL=1 "$dir/dv/run_tests.sh" unit "$dir/build" 1 "$test" >"$dir/tests.log" 2>&1
   rc=$?
   took=$(($(date +%s) - start))
-  if grep -q "^BUILD FAILED" "$dir/build/build.txt" 2>/dev/null; then
+  if grep -qE "no (bench|test) matches" "$dir/tests.log"; then
+    echo -e "$id\tTEST MISSING ($test)\t$took"
+  elif grep -q "^BUILD FAILED" "$dir/build/build.txt" 2>/dev/null; then
     echo -e "$id\tbuild error\t$took"
   elif [ $rc -ne 0 ]; then
     echo -e "$id\tkilled by $(awk '$1 == "FAIL" {print $2; exit}' "$dir/tests.log")\t$took"
@@ -83,7 +85,7 @@ done | xargs -d '\n' -P "$jobs" -I{} bash -c 'run_row "$1"' _ {} | sort >"$out/r
 
 grep -P '\twaived' "$rows" | cut -f1 | sed 's/$/\twaived\t0/' >>"$out/results.txt"
 awk -F'\t' '{ printf "%-6s %-48s %5ss\n", $1, $2, $3 }' "$out/results.txt"
-bad=$(grep -c -E 'SURVIVED|build error|PROOF|line gone' "$out/results.txt")
+bad=$(grep -c -E 'SURVIVED|build error|PROOF|line gone|TEST MISSING' "$out/results.txt")
 echo "mutants: $(grep -c killed "$out/results.txt") killed, $(grep -c 'proved equivalent' \
   "$out/results.txt") proved equivalent, $waived waived, $bad not killed"
 awk -F'\t' '{ t += $3 } END { printf "mutants: %d s of runs in all\n", t }' "$out/results.txt"

@@ -41,7 +41,15 @@ class tb_cover;
   cov_inval_t inval[int];
 
   covergroup cg_fn_state with function sample (fn_view_e st, bit is_vf);
-    cp_state: coverpoint st;
+    cp_state: coverpoint st {
+      bins disabled = {FV_DISABLED};
+      bins enabling = {FV_ENABLING};
+      bins ready = {FV_READY};
+      bins shutting_down = {FV_SHUTTING_DOWN};
+      bins shut_down = {FV_SHUT_DOWN};
+      bins fatal = {FV_FATAL};
+      bins resetting = {FV_RESETTING};
+    }
     cp_kind: coverpoint is_vf {bins pf = {0}; bins vf = {1};}
     x_state_kind: cross cp_state, cp_kind;
   endgroup
