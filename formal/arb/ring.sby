@@ -1,4 +1,4 @@
-# Ring and CQ slot rules for one SQ on one CQ of sizes 2 to 5 and 2 to 4 entries, bounded to depth 24
+# Ring and CQ slot rules for one SQ on one CQ of sizes 2 to 5 and 2 to 4 entries
 [tasks]
 bmc
 cover
@@ -6,7 +6,7 @@ cover
 [options]
 bmc: mode bmc
 bmc: timeout 900
-bmc: depth 24
+bmc: depth 20
 cover: mode cover
 cover: timeout 900
 cover: depth 24

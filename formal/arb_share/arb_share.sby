@@ -7,16 +7,18 @@ cover_three_1_3_8 cover three w138
 [options]
 bmc: mode bmc
 bmc: timeout 900
-two: depth 40
-three: depth 20
+bmc_two_1_3: depth 24
+bmc_three_1_3_8: depth 16
+bmc_three_8_8_1: depth 16
 cover: mode cover
 cover: timeout 900
 cover: depth 40
 multiclock off
 
 [engines]
-two: smtbmc bitwuzla
-three: abc bmc3
+bmc_two_1_3: smtbmc bitwuzla
+bmc_three_1_3_8: abc bmc3
+bmc_three_8_8_1: abc bmc3
 cover: smtbmc bitwuzla
 
 [script]

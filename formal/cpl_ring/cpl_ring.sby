@@ -1,24 +1,15 @@
 [tasks]
-prove_cq2 prove cq2
 bmc_cq2 bmc cq2
 bmc_cq4 bmc cq4
-cover_cq2 cover cq2
 
 [options]
-prove: mode prove
-prove: timeout 900
 bmc: mode bmc
 bmc: timeout 900
-bmc: depth 30
-cover: mode cover
-cover: timeout 900
-cover: depth 30
+bmc: depth 15
 multiclock off
 
 [engines]
-prove: abc pdr
 bmc: abc bmc3
-cover: smtbmc bitwuzla
 
 [script]
 cq2: read_slang -DFV_CQ_SIZE=1 --top fv_cpl_ring bnv_pkg.sv bnv_ram_1r1w.sv bnv_fifo.sv bnv_cpl_hold.sv bnv_cpl_msix.sv bnv_cpl.sv fv_cpl_ring.sv

@@ -1,7 +1,6 @@
-# M04 sets stage C's valid at reset in the arbiter's SQ pipeline. The arbiter's own logic is
-# compared with its RAMs and FIFOs cut out: their outputs become shared inputs and their inputs
-# become compared outputs, which is sound because they are the same in both copies. The two
-# copies run side by side from one zero state on the same inputs, resets included.
+# M04 sets stage C's valid at reset in the arbiter's SQ pipeline. Two arbiters of two functions and
+# two pool queues run side by side from one zero state on the same inputs, resets included, and
+# must give the same outputs in every cycle.
 [tasks]
 prove
 
@@ -13,12 +12,13 @@ multiclock off
 abc pdr
 
 [script]
-read_slang --blackboxed-module bnv_ram_1r1w --blackboxed-module bnv_fifo --top bnv_arb -G NUM_FUNC=2 -G NUM_POOL=2 -G NUM_TAG=96 gold/bnv_pkg.sv gold/bnv_arb_pkg.sv gold/common/bnv_ram_1r1w.sv gold/common/bnv_fifo.sv gold/bnv_arb_db.sv gold/bnv_arb_fn.sv gold/bnv_arb_list.sv gold/bnv_arb_sq.sv gold/bnv_arb.sv
-expose -evert bnv_arb/c:*
+read_slang --top bnv_arb -G NUM_FUNC=2 -G NUM_POOL=2 -G NUM_TAG=96 gold/bnv_pkg.sv gold/bnv_arb_pkg.sv gold/common/bnv_ram_1r1w.sv gold/common/bnv_fifo.sv gold/bnv_arb_db.sv gold/bnv_arb_fn.sv gold/bnv_arb_list.sv gold/bnv_arb_sq.sv gold/bnv_arb.sv
+hierarchy -top bnv_arb
+flatten
 rename bnv_arb gold
 hierarchy -top gold
-read_slang --blackboxed-module bnv_ram_1r1w --blackboxed-module bnv_fifo --top bnv_arb -G NUM_FUNC=2 -G NUM_POOL=2 -G NUM_TAG=96 gate/bnv_pkg.sv gate/bnv_arb_pkg.sv gate/common/bnv_ram_1r1w.sv gate/common/bnv_fifo.sv gate/bnv_arb_db.sv gate/bnv_arb_fn.sv gate/bnv_arb_list.sv gate/bnv_arb_sq.sv gate/bnv_arb.sv
-expose -evert bnv_arb/c:*
+read_slang --top bnv_arb -G NUM_FUNC=2 -G NUM_POOL=2 -G NUM_TAG=96 gate/bnv_pkg.sv gate/bnv_arb_pkg.sv gate/common/bnv_ram_1r1w.sv gate/common/bnv_fifo.sv gate/bnv_arb_db.sv gate/bnv_arb_fn.sv gate/bnv_arb_list.sv gate/bnv_arb_sq.sv gate/bnv_arb.sv
+flatten bnv_arb
 rename bnv_arb gate
 miter -equiv -flatten -make_assert gold gate miter
 hierarchy -top miter

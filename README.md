@@ -80,15 +80,16 @@ proof or a tool error fails `make formal`.
 
 | Harness and task | Property | Size | Result |
 | --- | --- | --- | --- |
-| `formal/arb/ring.sby` `bmc` | Arbiter ring and CQ slot rules | One SQ on one CQ, 2 to 5 and 2 to 4 entries | Depth 24 |
-| `formal/arb_share` `bmc_two_1_3` | Share bound of the function scheduler | Weights 1 and 3 | Depth 40 |
-| `formal/arb_share` `bmc_three_1_3_8`, `bmc_three_8_8_1` | Same | Three functions | Depth 20 |
-| `formal/cpl_ring` `bmc_cq2`, `bmc_cq4` | No CQE in a full CQ, phase flips exactly at wrap | Three I/O CQs of 2 or of 4 entries | Depth 30 |
+| `formal/arb/ring.sby` `bmc` | Arbiter ring and CQ slot rules | One SQ on one CQ, 2 to 5 and 2 to 4 entries | Depth 20 |
+| `formal/arb_share` `bmc_two_1_3` | Share bound of the function scheduler | Two functions, weights 1 and 3 | Depth 24 |
+| `formal/arb_share` `bmc_three_1_3_8`, `bmc_three_8_8_1` | Same | Three functions | Depth 16 |
+| `formal/cpl_ring` `bmc_cq2`, `bmc_cq4` | No CQE in a full CQ, phase flips exactly at wrap | Three I/O CQs of 2 or of 4 entries | Depth 15 |
 | `formal/regs_db` `bmc_safety`, `bmc_progress` | Doorbell events once and in order, and their progress | Reduced register target | Depth 12 |
 
-Each harness also has a `cover` task that must reach its cover statements, so a bound cannot pass
-by over-constraint. The same properties run as concurrent assertions in the bound checkers
-(`rtl/sva/*_fv_sva.sv`) in every top-level test.
+The arbiter harnesses and the doorbell harness also have a `cover` task that must reach every cover
+statement, so their bounds cannot pass by over-constraint. The CQ ring harness has none yet,
+because at depth 15 it reaches no wrap (see the known issues). The same properties run as
+concurrent assertions in the bound checkers (`rtl/sva/*_fv_sva.sv`) in every top-level test.
 
 ### Mutants
 
