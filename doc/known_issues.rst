@@ -56,11 +56,11 @@ Checks not yet in CI
 * The CQ ring harness runs bounded to depth 15, which reaches no CQ wrap, so the phase rule at
   wrap is not yet checked formally, and the harness has no cover task. An unbounded proof with
   abc pdr at 2-entry CQs was undecided after 900 seconds, and a cover of the wrap was not reached
-  within depth 20.
+  within depth 18.
 * The arbiter share bound has no unbounded proof. abc pdr over three functions did not converge
   in ten minutes, so the bound is checked to depth 24 for two functions and 16 for three.
 * The doorbell harness is bounded to depth 12. Its pdr proofs did not finish within their time
-  limit and were taken out of the task list.
+  limit in earlier runs and were taken out of the task list.
 * The formal depths and the time limit of 900 seconds per task were set from runs on the shared
   development machine at a load average of 40 to 60, where every task of the full set timed out.
   No complete ``make formal`` run has been seen yet.

@@ -164,7 +164,7 @@ class tb_cover;
   // Host register writes: CC.EN and CC.SHN
   function void mmio_write(int func, int qoff, bit [63:0] data, bit [7:0] byte_en);
     bit [31:0] value;
-    if (qoff != (CC_OFFSET & ~7) || byte_en[7:4] != 4'hf) return;
+    if (func >= TB_NUM_FUNC || qoff != (CC_OFFSET & ~7) || byte_en[7:4] != 4'hf) return;
     value = data[63:32];
     if (!cc[func][0] && value[0] && state[func] == FV_DISABLED) enter(func, FV_ENABLING);
     if (cc[func][0] && !value[0] && state[func] != FV_DISABLED) begin
@@ -185,7 +185,7 @@ class tb_cover;
   // Host register reads: CSTS
   function void mmio_read(int func, int qoff, bit [7:0] byte_en, bit [63:0] data);
     bit [31:0] csts;
-    if (qoff != (CSTS_OFFSET & ~7) || byte_en[7:4] != 4'hf) return;
+    if (func >= TB_NUM_FUNC || qoff != (CSTS_OFFSET & ~7) || byte_en[7:4] != 4'hf) return;
     csts = data[63:32];
     if (csts[1]) enter(func, FV_FATAL);
     else if (csts[0] && csts[3:2] == 2'b10) enter(func, FV_SHUT_DOWN);
