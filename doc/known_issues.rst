@@ -65,9 +65,10 @@ Checks not yet in CI
   development machine at a load average of 40 to 60, where every task of the full set timed out.
   No complete ``make formal`` run has been seen yet.
 * The mutation table has two waived rows, M04 and M25. M04 survives every arbiter test,
-  including two from random initial state, and a miter proof of it did not finish. M25 is
-  equivalent by reasoning, but the miter of the DMA engine with its submodules cut out was too
-  large to finish. M18 and M27 are proved equivalent by their proofs under ``dv/mutants/eqy``,
+  including two from random initial state, and a miter of two arbiters with two functions and
+  two pool queues was undecided after 25 minutes of abc pdr. M25 is equivalent by reasoning, but
+  the miter of the DMA engine with its submodules cut out did not finish building its model in
+  15 minutes. M18 and M27 are proved equivalent by their proofs under ``dv/mutants/eqy``,
   which the mutation runner runs.
 * No CI time has been measured for the new targets. The top-level build takes about 8 minutes on
   an idle machine, and the runners now print per-test, per-task and per-mutant times.
