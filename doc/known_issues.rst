@@ -61,9 +61,11 @@ Checks not yet in CI
   in ten minutes, so the bound is checked to depth 24 for two functions and 16 for three.
 * The doorbell harness is bounded to depth 12. Its pdr proofs did not finish within their time
   limit in earlier runs and were taken out of the task list.
-* The formal depths and the time limit of 900 seconds per task were set from runs on the shared
-  development machine at a load average of 40 to 60, where every task of the full set timed out.
-  No complete ``make formal`` run has been seen yet.
+* One run of ``make formal`` with four jobs on the shared development machine, at a load average
+  of 33 to 48, passed every bounded task (wall times 28 to 341 seconds per task, about 1,400
+  seconds in all). The two arbiter cover tasks timed out at their limit of 900 seconds, the ring
+  cover with six of its seven cover statements reached. Their limit is now 1,800 seconds, and
+  they have not yet been seen to pass.
 * The mutation table has two waived rows, M04 and M25. M04 survives every arbiter test,
   including two from random initial state, and a miter of two arbiters with two functions and
   two pool queues was undecided after 25 minutes of abc pdr. M25 is equivalent by reasoning, but
@@ -71,7 +73,9 @@ Checks not yet in CI
   15 minutes. M18 and M27 are proved equivalent by their proofs under ``dv/mutants/eqy``,
   which the mutation runner runs.
 * No CI time has been measured for the new targets. The top-level build takes about 8 minutes on
-  an idle machine, and the runners now print per-test, per-task and per-mutant times.
+  an idle machine, and the runners now print per-test, per-task and per-mutant times. The
+  coverage-instrumented binary has been timed only on the arbiter unit bench, where two tests ran
+  1.7 to 2.1 times slower than the plain binary.
 
 Weaknesses
 ----------

@@ -22,7 +22,7 @@ run_one() {
   name="$(basename "$dir")_${file%.sby}_$task"
   start=$(date +%s)
   # sby enforces each task's own time limit; this one only catches a hung tool
-  (cd "$dir" && timeout 1800 sby -f -d "$build/$name" "$file" "$task" >"$build/$name.log" 2>&1)
+  (cd "$dir" && timeout 2400 sby -f -d "$build/$name" "$file" "$task" >"$build/$name.log" 2>&1)
   took=$(($(date +%s) - start))
   status=$(cat "$build/$name/status" 2>/dev/null | awk '{print $1}')
   depth=$(awk '$1 == "depth" {print $2}' "$build/$name/config.sby" 2>/dev/null)

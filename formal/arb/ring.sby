@@ -8,7 +8,7 @@ bmc: mode bmc
 bmc: timeout 900
 bmc: depth 20
 cover: mode cover
-cover: timeout 900
+cover: timeout 1800
 cover: depth 24
 multiclock off
 

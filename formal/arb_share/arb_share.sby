@@ -11,7 +11,7 @@ bmc_two_1_3: depth 24
 bmc_three_1_3_8: depth 16
 bmc_three_8_8_1: depth 16
 cover: mode cover
-cover: timeout 900
+cover: timeout 1800
 cover: depth 40
 multiclock off
 
