@@ -62,9 +62,9 @@ Checks not yet in CI
 * The doorbell harness is bounded to depth 12. Its pdr proofs did not finish within their time
   limit in earlier runs and were taken out of the task list.
 * One run of ``make formal`` with four jobs on the shared development machine, at a load average
-  of 33 to 48, passed every bounded task (wall times 28 to 341 seconds per task, about 1,400
-  seconds in all). The two arbiter cover tasks timed out at their limit of 900 seconds, the ring
-  cover with six of its seven cover statements reached. Their limit is now 1,800 seconds, and
+  of 33 to 48, took 1,185 seconds. It passed every bounded task and the doorbell cover task (30 to
+  343 seconds each, 1,445 seconds in all), and the two arbiter cover tasks timed out at their
+  limit of 900 seconds, the ring cover with six of its seven cover statements reached. Their limit is now 1,800 seconds, and
   they have not yet been seen to pass.
 * The mutation table has two waived rows, M04 and M25. M04 survives every arbiter test,
   including two from random initial state, and a miter of two arbiters with two functions and
