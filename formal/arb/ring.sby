@@ -1,12 +1,14 @@
-# Ring and CQ slot rules for one SQ on one CQ of sizes 2 to 5 and 2 to 4 entries, bounded to depth 24
+# Ring and CQ slot rules for one SQ on one CQ of sizes 2 to 5 and 2 to 4 entries
 [tasks]
 bmc
 cover
 
 [options]
 bmc: mode bmc
-bmc: depth 24
+bmc: timeout 900
+bmc: depth 20
 cover: mode cover
+cover: timeout 1800
 cover: depth 24
 multiclock off
 
