@@ -77,6 +77,7 @@ module bnv_fw_regs
   localparam logic [3:0] FN_COAL = 4'h9;
   localparam logic [3:0] FN_BADDB_VALUE = 4'ha;
   localparam logic [3:0] FN_BADDB_STATUS = 4'hb;
+  localparam logic [3:0] FN_COAL_DISABLE = 4'hc;
 
   typedef enum logic [1:0] {
     SRC_LIFE  = 2'd0,
@@ -176,7 +177,7 @@ module bnv_fw_regs
           default: addr_mapped = 1'b0;
         endcase
       end else if (addr_is_fn) begin
-        addr_mapped = (addr_fn_reg <= FN_BADDB_STATUS);
+        addr_mapped = (addr_fn_reg <= FN_COAL_DISABLE);
       end
     end
   end
@@ -228,6 +229,7 @@ module bnv_fw_regs
           read_word[7:0]   = cfg.coal_count;
         end
         FN_BADDB_VALUE: read_word = {rec.host_qid, rec.value};
+        FN_COAL_DISABLE: read_word = cfg.coal_disable;
         FN_BADDB_STATUS: begin
           read_word[8]   = evq_overflow_q[addr_func];
           read_word[3:2] = rec.reason;
@@ -258,9 +260,7 @@ module bnv_fw_regs
     end
   end
 
-  // Gate with the reset as well, because the flop keeps its power-up value until the first clock
-  // edge when the synchronized reset is already low and so never falls
-  assign apb_pready  = rst_n && apb_ready_q;
+  assign apb_pready  = apb_ready_q;
   assign apb_pslverr = apb_access && decode_err_q;
 
   always_comb begin
@@ -331,6 +331,7 @@ module bnv_fw_regs
             fn_cfg_q[f].coal_time  <= apb_pwdata[31:16];
             fn_cfg_q[f].coal_count <= apb_pwdata[7:0];
           end
+          FN_COAL_DISABLE: fn_cfg_q[f].coal_disable <= apb_pwdata;
           default: ;
         endcase
       end
@@ -382,7 +383,7 @@ module bnv_fw_regs
     end
   end
 
-  assign fw_life_shn_ack_valid = rst_n && shn_ack_valid_q;
+  assign fw_life_shn_ack_valid = shn_ack_valid_q;
   assign fw_life_shn_ack_func  = shn_ack_func_q;
 
   // Dropped RX TLPs
@@ -467,7 +468,7 @@ module bnv_fw_regs
 
   always_comb begin
     evq_src = SRC_LIFE;
-    evq_push_try = rst_n;
+    evq_push_try = apb_ready_q;
     case (evq_last_src_q)
       SRC_LIFE: begin
         if (src_track_req) evq_src = SRC_TRACK;

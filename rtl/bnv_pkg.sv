@@ -479,6 +479,7 @@ package bnv_pkg;
     logic [15:0] cmd_timeout;
     logic [7:0] coal_count;
     logic [15:0] coal_time;
+    logic [NUM_VEC-1:0] coal_disable;
   } fn_cfg_t;
 
   // Firmware configuration, global

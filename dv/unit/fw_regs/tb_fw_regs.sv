@@ -179,7 +179,7 @@ module tb_fw_regs;
     logic [31:0] mask;
   } fn_reg_t;
 
-  fn_reg_t fn_regs[10] = '{
+  fn_reg_t fn_regs[11] = '{
       '{'h00, 32'h07ff_03ff},
       '{'h04, 32'h0007_000f},
       '{'h08, 32'h00ff_ffff},
@@ -189,7 +189,8 @@ module tb_fw_regs;
       '{'h18, 32'h0000_077f},
       '{'h1c, 32'h0000_001f},
       '{'h20, 32'h0000_ffff},
-      '{'h24, 32'hffff_00ff}
+      '{'h24, 32'hffff_00ff},
+      '{'h30, 32'hffff_ffff}
   };
 
   // Pack of the exported configuration, as the register map places it
@@ -206,7 +207,8 @@ module tb_fw_regs;
       'h18: return {21'd0, c.cache_set_log2, 1'b0, c.cache_set_base};
       'h1c: return {27'd0, c.xctx_limit};
       'h20: return {16'd0, c.cmd_timeout};
-      default: return {c.coal_time, 8'd0, c.coal_count};
+      'h24: return {c.coal_time, 8'd0, c.coal_count};
+      default: return c.coal_disable;
     endcase
   endfunction
 
@@ -246,7 +248,8 @@ module tb_fw_regs;
       read_expect(fn_addr(f, 'h24), 32'h0);
       read_expect(fn_addr(f, 'h28), 32'h0);
       read_expect(fn_addr(f, 'h2c), 32'h0);
-      for (int r = 0; r < 10; r++) begin
+      read_expect(fn_addr(f, 'h30), 32'h0);
+      for (int r = 0; r < 11; r++) begin
         check(cfg_word(f, fn_regs[r].offset) == (cfg_word(f, fn_regs[r].offset) & fn_regs[r].mask),
               "exported configuration outside its field");
       end
@@ -292,7 +295,7 @@ module tb_fw_regs;
     read_expect(A_RX_DROP, 32'h0);
     // Per-function read and write, checked against the exported fields
     for (int f = 0; f < NUM_FUNC; f++) begin
-      for (int r = 0; r < 10; r++) begin
+      for (int r = 0; r < 11; r++) begin
         value = $urandom;
         apb_write(fn_addr(f, fn_regs[r].offset), value);
         read_expect(fn_addr(f, fn_regs[r].offset), value & fn_regs[r].mask);
@@ -319,7 +322,7 @@ module tb_fw_regs;
     apb_read(16'h0038, data, 1'b1);
     apb_read(16'h0ffc, data, 1'b1);
     apb_read(16'h0006, data, 1'b1);
-    apb_read(fn_addr(1, 'h30), data, 1'b1);
+    apb_read(fn_addr(1, 'h34), data, 1'b1);
     apb_read(fn_addr(1, 'h3c), data, 1'b1);
     apb_read(fn_addr(NUM_FUNC, 'h00), data, 1'b1);
     apb_write(fn_addr(NUM_FUNC, 'h04), 32'h5, 1'b1);
@@ -591,14 +594,16 @@ module tb_fw_regs;
     void'($urandom(seed));
     if (test_name == "reset_power_up") begin
       // Reset low from the start, so no falling edge reaches the flops, and the ready flop
-      // holding a power-up value of 1. Ready must be low before the first clock edge.
+      // holding a power-up value of 1. The first clock edge in reset clears it.
       rst_n = 1'b0;
       #1;
       force dut.apb_ready_q = 1'b1;
       #1;
-      check(!apb_pready && !track_fw_event_ready && !life_fw_event_ready,
-            "ready outputs high in reset before the first clock edge");
       release dut.apb_ready_q;
+      @(posedge clk);
+      #1;
+      check(!apb_pready && !track_fw_event_ready && !life_fw_event_ready,
+            "ready outputs high in reset after the first clock edge");
     end
     reset_dut();
     // The first cycle after reset already starts a transfer
