@@ -1,10 +1,10 @@
 // Completion and interrupt engine.
-// A completion from the tracker reads its CQ context and the CQ tail and phase, takes SQHD from
-// the fetch engine and is built into a CQE two stages later, with the new tail written back and
-// forwarded to the next completion of the same CQ. The CQE then waits in one of 16 slots for the
-// translation of its CQ page, is written with one MWr, and its interrupt follows on the same port.
-// A function holds at most half of the slots, and the tracker is told per function how many more
-// CQEs we can take, so it never queues one that we would refuse.
+// A completion reads its CQ context and the CQ tail and phase, takes SQHD from the fetch engine
+// and is built into a CQE two stages later, with the new tail written back and forwarded to the
+// next completion of the same CQ. The CQE then waits on a ring of its own function, and a pop
+// stage sends ring heads in turn. Each function has one CQ page translation in flight at a time,
+// which later CQEs on the same page share, so a function that waits on a translation, or has bus
+// mastering off, holds nothing but its own ring.
 module bnv_cpl
   import bnv_pkg::*;
 #(
@@ -38,6 +38,7 @@ module bnv_cpl
     output tx_hdr_t cpl_tx_hdr,
     output logic [TLP_W-1:0] cpl_tx_data,
     output logic cpl_tx_last,
+    output logic cpl_tx_null,
     input logic regs_cpl_msix_valid,
     input mmio_req_t regs_cpl_msix,
     output logic cpl_regs_msix_rdata_valid,
@@ -51,6 +52,7 @@ module bnv_cpl
     input logic [NUM_FUNC-1:0][GEN_W-1:0] life_fn_gen,
     input fn_state_e [NUM_FUNC-1:0] life_fn_state,
     input logic [NUM_FUNC-1:0] fn_bme,
+    input logic [NUM_FUNC-1:0] fn_ats_en,
     input logic [NUM_FUNC-1:0] fn_msix_en,
     input logic [NUM_FUNC-1:0] fn_msix_mask,
     // Only the coalescing settings are used here
@@ -61,16 +63,21 @@ module bnv_cpl
 
   localparam int unsigned NUM_QUEUE = NUM_FUNC + NUM_POOL;
   localparam int unsigned QIDX_W = $clog2(NUM_QUEUE);
-  localparam int unsigned NUM_SLOT = 16;
-  localparam int unsigned SLOT_W = $clog2(NUM_SLOT);
-  // One function may hold at most half of the slots, so a CQE whose CQ page misses in the
-  // translation cache cannot take the slots another function needs
-  localparam int unsigned FN_SLOT_CAP = NUM_SLOT / 2;
-  localparam int unsigned FN_CNT_W = SLOT_W + 1;
+  localparam int unsigned FIDX_W = (NUM_FUNC > 1) ? $clog2(NUM_FUNC) : 1;
+  localparam int unsigned RING_DEPTH = 8;
+  localparam int unsigned RING_W = $clog2(RING_DEPTH);
+  localparam int unsigned NUM_ENTRY = NUM_FUNC * RING_DEPTH;
+  localparam int unsigned ENTRY_IDX_W = $clog2(NUM_ENTRY);
+  localparam int unsigned FN_CNT_W = RING_W + 1;
   localparam int unsigned ROOM_MAX = (1 << CPL_ROOM_W) - 1;
   localparam int unsigned CQE_W = 128;
   localparam int unsigned BASE_W = ADDR_W - 12;
   localparam int unsigned ROW_W = 8;
+  // A shared translation is given up after this many CQEs, which bounds how long an
+  // invalidation of the CQ page waits for us
+  localparam int unsigned WIN_USES = 32;
+  localparam int unsigned USES_W = $clog2(WIN_USES + 1);
+  localparam int unsigned IDLE_W = 4;
 
   typedef struct packed {
     logic valid;
@@ -86,35 +93,37 @@ module bnv_cpl
     logic phase;
   } cq_ptr_t;
 
-  typedef enum logic [2:0] {
-    SLOT_FREE  = 3'd0,
-    SLOT_XREQ  = 3'd1,
-    SLOT_XWAIT = 3'd2,
-    SLOT_READY = 3'd3,
-    SLOT_FAIL  = 3'd4
-  } slot_state_e;
-
   typedef struct packed {
-    logic [FUNC_W-1:0] func;
-    logic [GEN_W-1:0] gen;
     logic [TAG_W-1:0] tag;
+    logic [GEN_W-1:0] gen;
     logic [VEC_W-1:0] vector;
     logic ien;
-    logic [ADDR_W-1:0] addr;
-    logic at;
-    logic [EPOCH_W-1:0] epoch;
+    logic admin;
+    logic direct;
+    logic [BASE_W-1:0] page;
+    logic [ROW_W-1:0] row;
     logic [CQE_W-1:0] cqe;
-  } slot_t;
+  } entry_t;
 
   typedef struct packed {
     logic is_cqe;
+    logic is_null;
     tx_hdr_t hdr;
     logic [CQE_W-1:0] data;
     logic [TAG_W-1:0] tag;
     logic ien;
+    logic admin;
     logic [GEN_W-1:0] gen;
     logic [VEC_W-1:0] vector;
   } tx_out_t;
+
+  function automatic logic [ENTRY_IDX_W-1:0] entry_index(input logic [FIDX_W-1:0] func,
+                                                         input logic [RING_W-1:0] ptr);
+    return ENTRY_IDX_W'(32'(func) * RING_DEPTH + 32'(ptr));
+  endfunction
+
+  logic run_q;
+  logic [NUM_FUNC-1:0] bme_q;
 
   // Init capture
   logic init_pend_q;
@@ -124,8 +133,6 @@ module bnv_cpl
   logic s0_take_cqe;
   logic s0_take_init;
   logic [QIDX_W-1:0] s0_rd_qid;
-  logic slot_room;
-  logic fn_room;
   logic [NUM_FUNC-1:0][FN_CNT_W-1:0] fn_used_q;
 
   // Stage s1
@@ -165,42 +172,78 @@ module bnv_cpl
   cq_ptr_t s2_ptr_q;
   logic [ROW_W:0] s2_row_sum_q;
   logic [QPTR_W-1:0] s2_sqhd_q;
-  logic [ADDR_W-1:0] s2_addr;
-  logic [CQE_W-1:0] s2_cqe_data;
+  logic s2_admin_q;
   logic init_done_q;
+  logic [FIDX_W-1:0] push_func;
+  entry_t push_entry;
 
-  // Slots
-  slot_state_e [NUM_SLOT-1:0] slot_state_q;
-  slot_t [NUM_SLOT-1:0] slot_q;
-  logic [NUM_SLOT-1:0][NUM_SLOT-1:0] slot_older_q;
-  logic [NUM_SLOT-1:0] slot_used;
-  logic [SLOT_W:0] slot_free_count_q;
-  logic [NUM_SLOT-1:0] slot_live;
-  logic [NUM_SLOT-1:0] slot_fatal;
-  logic [NUM_SLOT-1:0] tx_cand;
-  logic [NUM_SLOT-1:0] xreq_cand;
-  logic [NUM_SLOT-1:0] drop_cand;
-  logic alloc_en;
-  logic [SLOT_W-1:0] alloc_slot;
-  logic tx_pick_valid;
-  logic [SLOT_W-1:0] tx_pick_slot;
-  logic xreq_pick_valid;
-  logic [SLOT_W-1:0] xreq_pick_slot;
-  logic drop_pick_valid;
-  logic [SLOT_W-1:0] drop_pick_slot;
-  logic rsp_live;
-  logic [SLOT_W-1:0] rsp_slot;
+  // Function rings
+  logic [NUM_FUNC-1:0][RING_W:0] ring_head_q;
+  logic [NUM_FUNC-1:0][RING_W:0] ring_tail_q;
+  logic [NUM_FUNC-1:0] ring_empty;
+  logic [NUM_FUNC-1:0] fn_block;
+
+  // Shared translation per function
+  logic [NUM_FUNC-1:0] win_open_q;
+  logic [NUM_FUNC-1:0] win_fail_q;
+  logic [NUM_FUNC-1:0] win_at_q;
+  logic [NUM_FUNC-1:0][EPOCH_W-1:0] win_epoch_q;
+  logic [NUM_FUNC-1:0][GEN_W-1:0] win_gen_q;
+  logic [NUM_FUNC-1:0][USES_W-1:0] win_uses_q;
+  logic [NUM_FUNC-1:0] req_busy_q;
+  logic [BASE_W-1:0] win_page_rd;
+  logic [BASE_W-1:0] win_xpage_rd;
+  logic [FIDX_W-1:0] rsp_func;
+
+  // Closing a translation
+  logic [NUM_FUNC-1:0] close_pend_q;
+  logic [NUM_FUNC-1:0] close_used_q;
+  logic [NUM_FUNC-1:0][EPOCH_W-1:0] close_epoch_q;
+  logic [NUM_FUNC-1:0] idle_mark_q;
+  logic [NUM_FUNC-1:0] fn_quiet;
+  logic [NUM_FUNC-1:0] idle_close;
+  logic [IDLE_W-1:0] idle_count_q;
+  logic idle_tick;
+  logic close_pick_valid;
+  logic [FIDX_W-1:0] close_pick_func;
+  logic close_direct;
+  logic close_fire;
+
+  // Pop stage p0
+  logic [NUM_FUNC-1:0] pop_req;
+  logic pop_pick_valid;
+  logic [FIDX_W-1:0] pop_pick_func;
+  logic p0_fire;
+  logic [ENTRY_IDX_W-1:0] p0_index;
+
+  // Pop stage p1
+  logic p1_valid_q;
+  logic [FIDX_W-1:0] p1_func_q;
+  logic [RING_W:0] p1_ptr_q;
+  entry_t p1_entry;
+  logic p1_live;
+  logic p1_block;
+  logic p1_win_hit;
+  logic p1_discard;
+  logic p1_hold;
+  logic p1_send;
+  logic p1_ask;
+  logic p1_send_ok;
+  logic p1_done;
+  logic p1_free;
+  logic p1_rewind;
+  logic p1_consume;
+  logic p1_carrier;
+  logic p1_win_use;
 
   // Translation request
   logic areq_valid_q;
   atc_req_t areq_q;
-  logic areq_load;
+  logic areq_free;
 
   // Retire paths
   logic tx_free_now;
-  logic drop_discard;
-  logic drop_hold;
-  logic drop_fire;
+  logic discard_fire;
   logic [NUM_FUNC-1:0] hold_fn_accept;
   logic hold_free_valid;
   logic [TAG_W-1:0] hold_free_tag;
@@ -218,11 +261,24 @@ module bnv_cpl
   logic [31:0] msix_tx_data;
   logic msix_drop;
   logic msix_load;
+  logic null_load;
   logic cqe_load;
   logic cqe_msix_req_room;
   logic [NUM_FUNC-1:0] msix_fn_busy;
   logic [NUM_FUNC-1:0][7:0] coal_count;
   logic [NUM_FUNC-1:0][15:0] coal_time;
+  logic [NUM_FUNC-1:0][NUM_VEC-1:0] coal_disable;
+
+  // Run flag and sampled bus master enables
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= 1'b0;
+      bme_q <= '0;
+    end else begin
+      run_q <= 1'b1;
+      bme_q <= fn_bme;
+    end
+  end
 
   // Queue state RAMs
   bnv_ram_1r1w #(
@@ -267,9 +323,8 @@ module bnv_cpl
   end
 
   // Stage s0: accept and read
-  assign slot_room = 32'(slot_free_count_q) > 32'(s1_cqe_valid_q) + 32'(s2_valid_q);
-  assign fn_room = 32'(fn_used_q[track_cpl_cqe.func]) < FN_SLOT_CAP;
-  assign track_cpl_cqe_ready = rst_n && !init_pend_q && slot_room && fn_room;
+  assign track_cpl_cqe_ready = run_q && !init_pend_q &&
+      (32'(fn_used_q[track_cpl_cqe.func]) < RING_DEPTH);
   assign s0_take_cqe = track_cpl_cqe_valid && track_cpl_cqe_ready;
   assign s0_take_init = init_pend_q;
   assign s0_rd_qid = QIDX_W'(track_cpl_cqe.cqid);
@@ -376,120 +431,282 @@ module bnv_cpl
       s2_ptr_q <= s1_ptr;
       s2_row_sum_q <= s1_row_sum;
       s2_sqhd_q <= fetch_cpl_sqhd;
+      s2_admin_q <= (32'(s1_cqe_q.cqid) < NUM_FUNC);
     end
   end
 
-  // Stage s2: address and entry
-  assign s2_addr = {
-    s2_ctx_q.base_page[BASE_W-1:ROW_W] + (BASE_W - ROW_W)'(s2_row_sum_q[ROW_W]),
-    s2_row_sum_q[ROW_W-1:0],
-    s2_ptr_q.tail[ROW_W-1:0],
-    4'b0
-  };
-  assign s2_cqe_data = {
-    s2_cqe_q.status,
-    s2_ptr_q.phase,
-    s2_cqe_q.cid,
-    s2_cqe_q.host_sqid,
-    s2_sqhd_q,
-    s2_cqe_q.dw1,
-    s2_cqe_q.dw0
-  };
+  // Stage s2: entry onto the function ring
+  assign push_func = FIDX_W'(s2_cqe_q.func);
+  assign push_entry = '{
+          tag: s2_cqe_q.tag,
+          gen: s2_cqe_q.gen,
+          vector: s2_ctx_q.vector,
+          ien: s2_ctx_q.ien,
+          admin: s2_admin_q,
+          direct: !fn_ats_en[push_func],
+          page: {
+            s2_ctx_q.base_page[BASE_W-1:ROW_W] + (BASE_W - ROW_W)'(s2_row_sum_q[ROW_W]),
+            s2_row_sum_q[ROW_W-1:0]
+          },
+          row: s2_ptr_q.tail[ROW_W-1:0],
+          cqe: {
+            s2_cqe_q.status,
+            s2_ptr_q.phase,
+            s2_cqe_q.cid,
+            s2_cqe_q.host_sqid,
+            s2_sqhd_q,
+            s2_cqe_q.dw1,
+            s2_cqe_q.dw0
+          }
+      };
 
+  bnv_ram_1r1w #(
+      .DEPTH(NUM_ENTRY),
+      .WIDTH($bits(entry_t))
+  ) u_entry_ram (
+      .clk(clk),
+      .rd_en(p0_fire),
+      .rd_addr(p0_index),
+      .rd_data(p1_entry),
+      .wr_en(s2_valid_q),
+      .wr_addr(entry_index(push_func, ring_tail_q[push_func][RING_W-1:0])),
+      .wr_data(push_entry)
+  );
+
+  // Ring heads that may move
   always_comb begin
-    alloc_slot = '0;
-    for (int i = NUM_SLOT - 1; i >= 0; i--) begin
-      if (!slot_used[i]) begin
-        alloc_slot = SLOT_W'(i);
-      end
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      ring_empty[f] = (ring_head_q[f] == ring_tail_q[f]);
+      fn_block[f] = !bme_q[f] || (life_fn_state[f] == FN_FATAL);
+      pop_req[f] = !ring_empty[f] && !req_busy_q[f] && !close_pend_q[f] &&
+          (!fn_block[f] || hold_fn_accept[f]);
     end
   end
 
-  assign alloc_en = s2_valid_q;
+  bnv_rr_pick #(
+      .N(NUM_FUNC)
+  ) u_pop_pick (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(pop_req),
+      .take(p0_fire),
+      .pick_valid(pop_pick_valid),
+      .pick_index(pop_pick_func)
+  );
 
-  // Slot conditions
-  always_comb begin
-    for (int i = 0; i < NUM_SLOT; i++) begin
-      slot_used[i] = (slot_state_q[i] != SLOT_FREE);
-      slot_live[i] = (slot_q[i].gen == life_fn_gen[slot_q[i].func]);
-      slot_fatal[i] = !fn_bme[slot_q[i].func] || (life_fn_state[slot_q[i].func] == FN_FATAL);
-      tx_cand[i] = (slot_state_q[i] == SLOT_READY) && slot_live[i] && !slot_fatal[i] &&
-          (!slot_q[i].ien || cqe_msix_req_room);
-      xreq_cand[i] = (slot_state_q[i] == SLOT_XREQ) && slot_live[i] && !slot_fatal[i];
-      drop_cand[i] = ((slot_state_q[i] == SLOT_XREQ) || (slot_state_q[i] == SLOT_READY) ||
-                      (slot_state_q[i] == SLOT_FAIL)) &&
-          (!slot_live[i] || ((slot_fatal[i] || (slot_state_q[i] == SLOT_FAIL)) &&
-                             hold_fn_accept[slot_q[i].func]));
-    end
-  end
-
-  // Oldest first for transmit and translation
-  always_comb begin
-    tx_pick_valid = 1'b0;
-    tx_pick_slot = '0;
-    xreq_pick_valid = 1'b0;
-    xreq_pick_slot = '0;
-    drop_pick_valid = 1'b0;
-    drop_pick_slot = '0;
-    for (int i = 0; i < NUM_SLOT; i++) begin
-      if (tx_cand[i] && !(|(slot_older_q[i] & tx_cand))) begin
-        tx_pick_valid = 1'b1;
-        tx_pick_slot  = SLOT_W'(i);
-      end
-      if (xreq_cand[i] && !(|(slot_older_q[i] & xreq_cand))) begin
-        xreq_pick_valid = 1'b1;
-        xreq_pick_slot  = SLOT_W'(i);
-      end
-    end
-    for (int i = NUM_SLOT - 1; i >= 0; i--) begin
-      if (drop_cand[i]) begin
-        drop_pick_valid = 1'b1;
-        drop_pick_slot  = SLOT_W'(i);
-      end
-    end
-  end
-
-  // Translation request
-  assign areq_load = (!areq_valid_q || cpl_atc_req_ready) && xreq_pick_valid;
+  assign p0_fire  = pop_pick_valid && p1_free;
+  assign p0_index = entry_index(pop_pick_func, ring_head_q[pop_pick_func][RING_W-1:0]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      areq_valid_q <= 1'b0;
-    end else if (!areq_valid_q || cpl_atc_req_ready) begin
-      areq_valid_q <= xreq_pick_valid;
+      p1_valid_q <= 1'b0;
+    end else if (p1_free) begin
+      p1_valid_q <= p0_fire && !(p1_rewind && (pop_pick_func == p1_func_q));
     end
   end
 
   always_ff @(posedge clk) begin
-    if (areq_load) begin
+    if (p0_fire) begin
+      p1_func_q <= pop_pick_func;
+      p1_ptr_q  <= ring_head_q[pop_pick_func];
+    end
+  end
+
+  // Page translations, one row per function
+  bnv_ram_1r1w #(
+      .DEPTH(NUM_FUNC),
+      .WIDTH(BASE_W)
+  ) u_win_page_ram (
+      .clk(clk),
+      .rd_en(p0_fire),
+      .rd_addr(pop_pick_func),
+      .rd_data(win_page_rd),
+      .wr_en(p1_rewind),
+      .wr_addr(p1_func_q),
+      .wr_data(p1_entry.page)
+  );
+
+  bnv_ram_1r1w #(
+      .DEPTH(NUM_FUNC),
+      .WIDTH(BASE_W)
+  ) u_win_xpage_ram (
+      .clk(clk),
+      .rd_en(p0_fire),
+      .rd_addr(pop_pick_func),
+      .rd_data(win_xpage_rd),
+      .wr_en(atc_cpl_rsp_valid && atc_cpl_rsp.ok),
+      .wr_addr(rsp_func),
+      .wr_data(atc_cpl_rsp.page)
+  );
+
+  // Stage p1: send, hold, discard, or go back and ask for the page
+  assign p1_live = (p1_entry.gen == life_fn_gen[p1_func_q]);
+  assign p1_block = fn_block[p1_func_q] ||
+      (win_fail_q[p1_func_q] && (win_gen_q[p1_func_q] == p1_entry.gen));
+  assign p1_win_hit = win_open_q[p1_func_q] && (win_gen_q[p1_func_q] == p1_entry.gen) &&
+      (win_page_rd == p1_entry.page) && (32'(win_uses_q[p1_func_q]) < WIN_USES);
+  assign p1_discard = p1_valid_q && !p1_live;
+  assign p1_hold = p1_valid_q && p1_live && p1_block;
+  assign p1_send = p1_valid_q && p1_live && !p1_block && (p1_entry.direct || p1_win_hit);
+  assign p1_ask = p1_valid_q && p1_live && !p1_block && !p1_entry.direct && !p1_win_hit;
+  assign p1_send_ok = out_load_en && !msix_tx_valid && !null_load &&
+      (!p1_entry.ien || cqe_msix_req_room);
+
+  always_comb begin
+    p1_done = 1'b0;
+    if (p1_discard) p1_done = !tx_free_now;
+    else if (p1_hold) p1_done = 1'b1;
+    else if (p1_send) p1_done = p1_send_ok;
+    else if (p1_ask) p1_done = areq_free;
+  end
+
+  assign p1_free = !p1_valid_q || p1_done;
+  assign p1_rewind = p1_ask && areq_free;
+  assign p1_consume = p1_valid_q && p1_done && !p1_ask;
+  assign p1_win_use = p1_send && p1_send_ok && !p1_entry.direct;
+  assign p1_carrier = (32'(win_uses_q[p1_func_q]) == WIN_USES - 1);
+  assign discard_fire = p1_discard && p1_done;
+
+  // Translation request, tagged with the function
+  assign areq_free = !areq_valid_q || cpl_atc_req_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      areq_valid_q <= 1'b0;
+    end else if (areq_free) begin
+      areq_valid_q <= p1_rewind;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p1_rewind) begin
       areq_q <= '{
-          func: slot_q[xreq_pick_slot].func,
-          gen: slot_q[xreq_pick_slot].gen,
-          page: slot_q[xreq_pick_slot].addr[ADDR_W-1:12],
+          func: FUNC_W'(p1_func_q),
+          gen: p1_entry.gen,
+          page: p1_entry.page,
           write: 1'b1,
-          id: ATC_REQ_ID_W'(xreq_pick_slot)
+          id: ATC_REQ_ID_W'(p1_func_q)
       };
     end
   end
 
   assign cpl_atc_req_valid = areq_valid_q;
   assign cpl_atc_req = areq_q;
+  assign rsp_func = FIDX_W'(atc_cpl_rsp.id);
+  assign cpl_life_fatal_valid = atc_cpl_rsp_valid && !atc_cpl_rsp.ok &&
+      (win_gen_q[rsp_func] == life_fn_gen[rsp_func]);
+  assign cpl_life_fatal_func = FUNC_W'(rsp_func);
 
-  // Translation response
-  assign rsp_slot = atc_cpl_rsp.id[SLOT_W-1:0];
-  assign rsp_live = slot_live[rsp_slot];
-  assign cpl_life_fatal_valid = atc_cpl_rsp_valid && !atc_cpl_rsp.ok && rsp_live;
-  assign cpl_life_fatal_func = slot_q[rsp_slot].func;
+  // A translation left unused for one to two idle ticks is closed
+  assign idle_tick = (idle_count_q == '1);
+
+  always_comb begin
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      fn_quiet[f] = ring_empty[f] && !(p1_valid_q && (p1_func_q == FIDX_W'(f)));
+      idle_close[f] = idle_tick && idle_mark_q[f] && win_open_q[f] && fn_quiet[f];
+    end
+  end
+
+  bnv_rr_pick #(
+      .N(NUM_FUNC)
+  ) u_close_pick (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(close_pend_q),
+      .take(close_fire),
+      .pick_valid(close_pick_valid),
+      .pick_index(close_pick_func)
+  );
+
+  // A translation that no TLP used is released here. Otherwise an empty TLP carries the release
+  // through the transmit port, so it follows every CQE that used the page.
+  assign close_direct = close_pick_valid && !close_used_q[close_pick_func];
+  assign null_load = close_pick_valid && close_used_q[close_pick_func] && out_load_en &&
+      !msix_tx_valid;
+  assign close_fire = close_direct || null_load;
+  assign cpl_atc_rel_valid = close_direct;
+  assign cpl_atc_rel = '{func: FUNC_W'(close_pick_func), epoch: close_epoch_q[close_pick_func]};
+
+  // Rings and translation state per function
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_head_q <= '0;
+      ring_tail_q <= '0;
+      fn_used_q <= '0;
+      win_open_q <= '0;
+      win_fail_q <= '0;
+      win_at_q <= '0;
+      win_epoch_q <= '0;
+      win_gen_q <= '0;
+      win_uses_q <= '0;
+      req_busy_q <= '0;
+      close_pend_q <= '0;
+      close_used_q <= '0;
+      close_epoch_q <= '0;
+      idle_mark_q <= '0;
+      idle_count_q <= '0;
+    end else begin
+      idle_count_q <= idle_count_q + 1'b1;
+
+      for (int f = 0; f < NUM_FUNC; f++) begin
+        fn_used_q[f] <= fn_used_q[f] +
+            FN_CNT_W'(s0_take_cqe && (track_cpl_cqe.func == FUNC_W'(f))) -
+            FN_CNT_W'(p1_consume && (p1_func_q == FIDX_W'(f)));
+        idle_mark_q[f] <= win_open_q[f] && fn_quiet[f] && (idle_tick || idle_mark_q[f]);
+        if (idle_close[f]) begin
+          win_open_q[f] <= 1'b0;
+          close_pend_q[f] <= 1'b1;
+          close_used_q[f] <= (win_uses_q[f] != '0);
+          close_epoch_q[f] <= win_epoch_q[f];
+        end
+      end
+
+      if (s2_valid_q) begin
+        ring_tail_q[push_func] <= ring_tail_q[push_func] + 1'b1;
+      end
+      if (p0_fire) begin
+        ring_head_q[pop_pick_func] <= ring_head_q[pop_pick_func] + 1'b1;
+      end
+
+      if (p1_win_use) begin
+        win_uses_q[p1_func_q] <= win_uses_q[p1_func_q] + 1'b1;
+        if (p1_carrier) begin
+          win_open_q[p1_func_q] <= 1'b0;
+        end
+      end
+
+      // Going back to ask puts the entry back at the head and closes a page that differs
+      if (p1_rewind) begin
+        ring_head_q[p1_func_q] <= p1_ptr_q;
+        req_busy_q[p1_func_q] <= 1'b1;
+        win_fail_q[p1_func_q] <= 1'b0;
+        win_gen_q[p1_func_q] <= p1_entry.gen;
+        if (win_open_q[p1_func_q]) begin
+          win_open_q[p1_func_q] <= 1'b0;
+          close_pend_q[p1_func_q] <= 1'b1;
+          close_used_q[p1_func_q] <= (win_uses_q[p1_func_q] != '0);
+          close_epoch_q[p1_func_q] <= win_epoch_q[p1_func_q];
+        end
+      end
+
+      if (atc_cpl_rsp_valid) begin
+        req_busy_q[rsp_func] <= 1'b0;
+        win_open_q[rsp_func] <= atc_cpl_rsp.ok;
+        win_fail_q[rsp_func] <= !atc_cpl_rsp.ok;
+        win_at_q[rsp_func] <= atc_cpl_rsp.at;
+        win_epoch_q[rsp_func] <= atc_cpl_rsp.epoch;
+        win_uses_q[rsp_func] <= '0;
+      end
+
+      if (close_fire) begin
+        close_pend_q[close_pick_func] <= 1'b0;
+      end
+    end
+  end
 
   // Retire: transmit takes the tag port first, then discards, then the held lists
   assign out_fire = out_valid_q && cpl_tx_ready;
   assign tx_free_now = out_fire && out_q.is_cqe;
-  assign drop_discard = drop_pick_valid && !slot_live[drop_pick_slot] && !tx_free_now;
-  assign drop_hold = drop_pick_valid && slot_live[drop_pick_slot];
-  assign drop_fire = drop_discard || drop_hold;
-
-  assign cpl_atc_rel_valid = drop_fire && (slot_state_q[drop_pick_slot] == SLOT_READY);
-  assign cpl_atc_rel = '{func: slot_q[drop_pick_slot].func, epoch: slot_q[drop_pick_slot].epoch};
 
   bnv_cpl_hold #(
       .NUM_FUNC(NUM_FUNC),
@@ -497,12 +714,12 @@ module bnv_cpl
   ) u_hold (
       .clk(clk),
       .rst_n(rst_n),
-      .hold_push_valid(drop_hold),
-      .hold_push_func(slot_q[drop_pick_slot].func),
-      .hold_push_gen(slot_q[drop_pick_slot].gen),
-      .hold_push_tag(slot_q[drop_pick_slot].tag),
+      .hold_push_valid(p1_hold),
+      .hold_push_func(FUNC_W'(p1_func_q)),
+      .hold_push_gen(p1_entry.gen),
+      .hold_push_tag(p1_entry.tag),
       .hold_fn_accept(hold_fn_accept),
-      .hold_free_grant(!tx_free_now && !drop_discard),
+      .hold_free_grant(!tx_free_now && !discard_fire),
       .hold_free_valid(hold_free_valid),
       .hold_free_tag(hold_free_tag),
       .hold_fn_busy(hold_fn_busy),
@@ -515,35 +732,45 @@ module bnv_cpl
     if (tx_free_now) begin
       cpl_track_free_valid = 1'b1;
       cpl_track_free_tag   = out_q.tag;
-    end else if (drop_discard) begin
+    end else if (discard_fire) begin
       cpl_track_free_valid = 1'b1;
-      cpl_track_free_tag   = slot_q[drop_pick_slot].tag;
+      cpl_track_free_tag   = p1_entry.tag;
     end else if (hold_free_valid) begin
       cpl_track_free_valid = 1'b1;
       cpl_track_free_tag   = hold_free_tag;
     end
   end
 
-  // Transmit register: messages first, then the oldest translated CQE
+  // Room left on each function's ring, saturated, which the tracker compares with its own queue
+  always_comb begin
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      if ((RING_DEPTH - 32'(fn_used_q[f])) >= ROOM_MAX) begin
+        cpl_track_room[f] = CPL_ROOM_W'(ROOM_MAX);
+      end else begin
+        cpl_track_room[f] = CPL_ROOM_W'(RING_DEPTH - 32'(fn_used_q[f]));
+      end
+    end
+  end
+
+  // Transmit register: messages first, then translation releases, then CQEs
   assign out_load_en = !out_valid_q || cpl_tx_ready;
   assign msix_drop = msix_tx_valid &&
-      (!fn_bme[msix_tx_func] || (life_fn_state[msix_tx_func] == FN_FATAL));
+      (!bme_q[msix_tx_func] || (life_fn_state[msix_tx_func] == FN_FATAL));
   assign msix_load = out_load_en && msix_tx_valid && !msix_drop;
   assign msix_tx_ready = msix_load || msix_drop;
-  assign cqe_load = out_load_en && !msix_tx_valid && tx_pick_valid;
+  assign cqe_load = p1_send && p1_send_ok;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid_q <= 1'b0;
     end else if (out_load_en) begin
-      out_valid_q <= msix_load || cqe_load;
+      out_valid_q <= msix_load || null_load || cqe_load;
     end
   end
 
   always_ff @(posedge clk) begin
     if (msix_load) begin
       out_q <= '{
-          is_cqe: 1'b0,
           hdr: '{
               kind: TX_MWR,
               func: msix_tx_func,
@@ -555,26 +782,44 @@ module bnv_cpl
           data: CQE_W'(msix_tx_data),
           default: '0
       };
+    end else if (null_load) begin
+      out_q <= '{
+          is_null: 1'b1,
+          hdr: '{
+              kind: TX_MWR,
+              func: FUNC_W'(close_pick_func),
+              len_dw: 10'd1,
+              first_be: 4'hf,
+              epoch_release: 1'b1,
+              epoch: close_epoch_q[close_pick_func],
+              default: '0
+          },
+          default: '0
+      };
     end else if (cqe_load) begin
       out_q <= '{
           is_cqe: 1'b1,
+          is_null: 1'b0,
           hdr: '{
               kind: TX_MWR,
-              func: slot_q[tx_pick_slot].func,
-              addr: slot_q[tx_pick_slot].addr,
-              at: slot_q[tx_pick_slot].at,
+              func: FUNC_W'(p1_func_q),
+              addr: {
+                p1_entry.direct ? p1_entry.page : win_xpage_rd, p1_entry.row, 4'b0
+              },
+              at: !p1_entry.direct && win_at_q[p1_func_q],
               len_dw: 10'd4,
               first_be: 4'hf,
               last_be: 4'hf,
-              epoch_release: 1'b1,
-              epoch: slot_q[tx_pick_slot].epoch,
+              epoch_release: !p1_entry.direct && p1_carrier,
+              epoch: win_epoch_q[p1_func_q],
               default: '0
           },
-          data: slot_q[tx_pick_slot].cqe,
-          tag: slot_q[tx_pick_slot].tag,
-          ien: slot_q[tx_pick_slot].ien,
-          gen: slot_q[tx_pick_slot].gen,
-          vector: slot_q[tx_pick_slot].vector
+          data: p1_entry.cqe,
+          tag: p1_entry.tag,
+          ien: p1_entry.ien,
+          admin: p1_entry.admin,
+          gen: p1_entry.gen,
+          vector: p1_entry.vector
       };
     end
   end
@@ -583,83 +828,7 @@ module bnv_cpl
   assign cpl_tx_hdr   = out_q.hdr;
   assign cpl_tx_data  = TLP_W'(out_q.data);
   assign cpl_tx_last  = 1'b1;
-
-  // Slot state
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_state_q <= {NUM_SLOT{SLOT_FREE}};
-      slot_free_count_q <= (SLOT_W + 1)'(NUM_SLOT);
-    end else begin
-      if (atc_cpl_rsp_valid) begin
-        slot_state_q[rsp_slot] <= atc_cpl_rsp.ok ? SLOT_READY : SLOT_FAIL;
-      end
-      if (areq_load) begin
-        slot_state_q[xreq_pick_slot] <= SLOT_XWAIT;
-      end
-      if (cqe_load) begin
-        slot_state_q[tx_pick_slot] <= SLOT_FREE;
-      end
-      if (drop_fire) begin
-        slot_state_q[drop_pick_slot] <= SLOT_FREE;
-      end
-      if (alloc_en) begin
-        slot_state_q[alloc_slot] <= SLOT_XREQ;
-      end
-      slot_free_count_q <= slot_free_count_q - (SLOT_W + 1)'(alloc_en) + (SLOT_W + 1)'(cqe_load) +
-          (SLOT_W + 1)'(drop_fire);
-    end
-  end
-
-  // Slots held per function, from acceptance until the slot is freed
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fn_used_q <= '0;
-    end else begin
-      for (int f = 0; f < NUM_FUNC; f++) begin
-        fn_used_q[f] <= fn_used_q[f] +
-            FN_CNT_W'(s0_take_cqe && (track_cpl_cqe.func == FUNC_W'(f))) -
-            FN_CNT_W'(cqe_load && (slot_q[tx_pick_slot].func == FUNC_W'(f))) -
-            FN_CNT_W'(drop_fire && (slot_q[drop_pick_slot].func == FUNC_W'(f)));
-      end
-    end
-  end
-
-  // Slots left under the cap, saturated, which the tracker compares with its own queue
-  always_comb begin
-    for (int f = 0; f < NUM_FUNC; f++) begin
-      if ((FN_SLOT_CAP - 32'(fn_used_q[f])) >= ROOM_MAX) begin
-        cpl_track_room[f] = CPL_ROOM_W'(ROOM_MAX);
-      end else begin
-        cpl_track_room[f] = CPL_ROOM_W'(FN_SLOT_CAP - 32'(fn_used_q[f]));
-      end
-    end
-  end
-
-  // Slot payload and age; a response only lands on a slot that is waiting
-  always_ff @(posedge clk) begin
-    if (alloc_en) begin
-      slot_q[alloc_slot] <= '{
-          func: s2_cqe_q.func,
-          gen: s2_cqe_q.gen,
-          tag: s2_cqe_q.tag,
-          vector: s2_ctx_q.vector,
-          ien: s2_ctx_q.ien,
-          addr: s2_addr,
-          at: 1'b0,
-          epoch: '0,
-          cqe: s2_cqe_data
-      };
-      slot_older_q[alloc_slot] <= slot_used;
-      for (int i = 0; i < NUM_SLOT; i++) begin
-        slot_older_q[i][alloc_slot] <= 1'b0;
-      end
-    end
-    if (atc_cpl_rsp_valid) begin
-      slot_q[rsp_slot].addr[ADDR_W-1:12] <= atc_cpl_rsp.page;
-      slot_q[rsp_slot].at <= atc_cpl_rsp.at;
-      slot_q[rsp_slot].epoch <= atc_cpl_rsp.epoch;
-    end
-  end
+  assign cpl_tx_null  = out_q.is_null;
 
   // Interrupts
   bnv_cpl_msix #(
@@ -676,6 +845,7 @@ module bnv_cpl
       .cqe_msix_req_func(out_q.hdr.func),
       .cqe_msix_req_gen(out_q.gen),
       .cqe_msix_req_vector(out_q.vector),
+      .cqe_msix_req_admin(out_q.admin),
       .msix_tx_valid(msix_tx_valid),
       .msix_tx_ready(msix_tx_ready),
       .msix_tx_func(msix_tx_func),
@@ -687,35 +857,31 @@ module bnv_cpl
       .msix_fn_busy(msix_fn_busy),
       .life_fn_gen(life_fn_gen),
       .life_fn_state(life_fn_state),
-      .fn_bme(fn_bme),
+      .fn_bme(bme_q),
       .fn_msix_en(fn_msix_en),
       .fn_msix_mask(fn_msix_mask),
       .coal_count(coal_count),
-      .coal_time(coal_time)
+      .coal_time(coal_time),
+      .coal_disable(coal_disable)
   );
 
   always_comb begin
     for (int f = 0; f < NUM_FUNC; f++) begin
       coal_count[f] = fw_fn_cfg[f].coal_count;
-      coal_time[f]  = fw_fn_cfg[f].coal_time;
+      coal_time[f] = fw_fn_cfg[f].coal_time;
+      coal_disable[f] = fw_fn_cfg[f].coal_disable;
     end
   end
 
   // Busy per function
   always_comb begin
-    cpl_fn_busy = hold_fn_busy | msix_fn_busy;
-    for (int i = 0; i < NUM_SLOT; i++) begin
-      if (slot_used[i]) begin
-        cpl_fn_busy[slot_q[i].func] = 1'b1;
+    cpl_fn_busy = hold_fn_busy | msix_fn_busy | win_open_q | req_busy_q | close_pend_q;
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      if (fn_used_q[f] != '0) begin
+        cpl_fn_busy[f] = 1'b1;
       end
     end
-    if (s1_cqe_valid_q) begin
-      cpl_fn_busy[s1_cqe_q.func] = 1'b1;
-    end
-    if (s2_valid_q) begin
-      cpl_fn_busy[s2_cqe_q.func] = 1'b1;
-    end
-    if (out_valid_q && out_q.is_cqe) begin
+    if (out_valid_q && (out_q.is_cqe || out_q.is_null)) begin
       cpl_fn_busy[out_q.hdr.func] = 1'b1;
     end
   end

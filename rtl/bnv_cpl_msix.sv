@@ -1,8 +1,10 @@
-// MSI-X tables, pending bits and message engine of the completion unit.
+// MSI-X tables, pending bits, coalescing and message engine of the completion unit.
 // Every function has 32 table entries in one 1R1W RAM and its pending bits and mask bits in
 // flops. An entry that was never written since reset or a function clear reads as its reset
 // value (mask set, address and data zero), tracked by a valid bit, so no sweep is needed.
 // Host accesses own the RAM read port, and message reads take the cycles the host leaves free.
+// Coalescing counts CQEs per vector in a RAM and stamps the tick of the first one, and a scan
+// that visits one vector per cycle releases vectors whose time has run out.
 module bnv_cpl_msix
   import bnv_pkg::*;
 #(
@@ -13,7 +15,8 @@ module bnv_cpl_msix
     localparam int unsigned OUT_DEPTH = 4,
     localparam int unsigned BUSY_W = 5,
     localparam int unsigned COAL_TICK = 400,
-    localparam int unsigned TICK_W = $clog2(COAL_TICK)
+    localparam int unsigned TICK_W = $clog2(COAL_TICK),
+    localparam int unsigned STAMP_W = 17
 ) (
     input logic clk,
     input logic rst_n,
@@ -30,6 +33,7 @@ module bnv_cpl_msix
     input logic [FUNC_W-1:0] cqe_msix_req_func,
     input logic [GEN_W-1:0] cqe_msix_req_gen,
     input logic [VEC_W-1:0] cqe_msix_req_vector,
+    input logic cqe_msix_req_admin,
 
     // Message to the transmit mux
     output logic msix_tx_valid,
@@ -50,7 +54,8 @@ module bnv_cpl_msix
     input logic [NUM_FUNC-1:0] fn_msix_en,
     input logic [NUM_FUNC-1:0] fn_msix_mask,
     input logic [NUM_FUNC-1:0][7:0] coal_count,
-    input logic [NUM_FUNC-1:0][15:0] coal_time
+    input logic [NUM_FUNC-1:0][15:0] coal_time,
+    input logic [NUM_FUNC-1:0][NUM_VEC-1:0] coal_disable
 );
 
   typedef struct packed {
@@ -157,16 +162,40 @@ module bnv_cpl_msix
   logic [$clog2(OUT_DEPTH+1)-1:0] out_count;
 
   // Coalescing
-  logic [NUM_FUNC-1:0] coal_on;
   logic coal_req;
-  logic [NUM_FUNC-1:0][7:0] agg_count_q;
-  logic [NUM_FUNC-1:0][15:0] agg_timer_q;
-  logic [NUM_FUNC-1:0][NUM_VEC-1:0] agg_vec_q;
+  logic [NUM_FUNC-1:0][NUM_VEC-1:0] armed_q;
   logic [NUM_FUNC-1:0][NUM_VEC-1:0] due_q;
-  logic [NUM_FUNC-1:0] agg_release;
-  logic [NUM_FUNC-1:0] agg_arrive;
   logic [TICK_W-1:0] tick_count_q;
   logic tick;
+  logic [STAMP_W-1:0] stamp_now_q;
+
+  // Counting stage a1
+  logic a1_valid_q;
+  logic [FUNC_W-1:0] a1_func_q;
+  logic [VEC_W-1:0] a1_vector_q;
+  logic [ENTRY_W-1:0] a1_index;
+  logic [7:0] count_rd_data;
+  logic [7:0] a1_count_old;
+  logic a1_armed;
+  logic [7:0] a1_count_new;
+  logic a1_release;
+  logic a1_count_wr;
+  logic count_fwd_valid_q;
+  logic [ENTRY_W-1:0] count_fwd_index_q;
+  logic [7:0] count_fwd_data_q;
+
+  // Scan stage c1
+  logic [ENTRY_W-1:0] scan_index_q;
+  logic [ENTRY_W-1:0] c1_index_q;
+  logic [STAMP_W-1:0] stamp_rd_data;
+  logic [STAMP_W-1:0] c1_stamp;
+  logic [FUNC_W-1:0] c1_func;
+  logic [VEC_W-1:0] c1_vector;
+  logic c1_coal_off;
+  logic c1_expired;
+  logic c1_release;
+  logic stamp_fwd_valid_q;
+  logic [STAMP_W-1:0] stamp_fwd_data_q;
 
   // Busy counters
   logic [NUM_FUNC-1:0][BUSY_W-1:0] busy_count_q;
@@ -462,56 +491,125 @@ module bnv_cpl_msix
     end
   end
 
-  // Coalescing by count and time. A CQE's interrupt is deferred while its function aggregates:
-  // the function's deferred vectors are released together once coal_count interrupts have been
-  // deferred, or coal_time ticks of 1 us after the first of them. Released vectors go through
-  // the pending-bit service, which checks the masks when it reads the entry.
-  always_comb begin
-    for (int f = 0; f < NUM_FUNC; f++) begin
-      coal_on[f] = (coal_count[f] != '0) || (coal_time[f] != '0);
-      agg_arrive[f] = cqe_msix_req_valid && coal_req && (cqe_msix_req_func == FUNC_W'(f));
-      agg_release[f] = (agg_count_q[f] != '0) &&
-          (((coal_count[f] != '0) && (agg_count_q[f] >= coal_count[f])) ||
-           ((coal_time[f] != '0) && (agg_timer_q[f] >= coal_time[f])));
-    end
-  end
-
-  assign coal_req = coal_on[cqe_msix_req_func] &&
+  // Coalescing: which CQEs are counted
+  assign coal_req = !cqe_msix_req_admin &&
+      ((coal_count[cqe_msix_req_func] != '0) || (coal_time[cqe_msix_req_func] != '0)) &&
+      !coal_disable[cqe_msix_req_func][cqe_msix_req_vector] &&
       (cqe_msix_req_gen == life_fn_gen[cqe_msix_req_func]);
   assign tick = (tick_count_q == TICK_W'(COAL_TICK - 1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tick_count_q <= '0;
-      agg_count_q <= '0;
-      agg_timer_q <= '0;
-      agg_vec_q <= '0;
-      due_q <= '0;
+      stamp_now_q  <= '0;
     end else begin
       tick_count_q <= tick ? '0 : tick_count_q + 1'b1;
-      for (int f = 0; f < NUM_FUNC; f++) begin
-        if (agg_release[f]) begin
-          due_q[f] <= due_q[f] | agg_vec_q[f];
-        end
-        if (agg_release[f] || (life_cpl_clear_valid && (life_cpl_clear_func == FUNC_W'(f)))) begin
-          agg_count_q[f] <= 8'(agg_arrive[f]);
-          agg_timer_q[f] <= '0;
-          agg_vec_q[f]   <= agg_arrive[f] ? (NUM_VEC'(1) << cqe_msix_req_vector) : '0;
-        end else begin
-          if (agg_arrive[f]) begin
-            agg_count_q[f] <= agg_count_q[f] + ((agg_count_q[f] != 8'hff) ? 8'd1 : 8'd0);
-            agg_vec_q[f][cqe_msix_req_vector] <= 1'b1;
-          end
-          if (tick && (agg_count_q[f] != '0) && (agg_timer_q[f] != 16'hffff)) begin
-            agg_timer_q[f] <= agg_timer_q[f] + 1'b1;
-          end
-        end
+      if (tick) begin
+        stamp_now_q <= stamp_now_q + 1'b1;
+      end
+    end
+  end
+
+  // Count RAM, read as the CQE is sent and written back one cycle later
+  bnv_ram_1r1w #(
+      .DEPTH(NUM_ENTRY),
+      .WIDTH(8)
+  ) u_count_ram (
+      .clk(clk),
+      .rd_en(cqe_msix_req_valid && coal_req),
+      .rd_addr(ENTRY_W'({cqe_msix_req_func, cqe_msix_req_vector})),
+      .rd_data(count_rd_data),
+      .wr_en(a1_count_wr),
+      .wr_addr(a1_index),
+      .wr_data(a1_count_new)
+  );
+
+  // Tick of the first counted CQE, read by the scan
+  bnv_ram_1r1w #(
+      .DEPTH(NUM_ENTRY),
+      .WIDTH(STAMP_W)
+  ) u_stamp_ram (
+      .clk(clk),
+      .rd_en(1'b1),
+      .rd_addr(scan_index_q),
+      .rd_data(stamp_rd_data),
+      .wr_en(a1_count_wr && !a1_armed),
+      .wr_addr(a1_index),
+      .wr_data(stamp_now_q)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a1_valid_q <= 1'b0;
+      count_fwd_valid_q <= 1'b0;
+      stamp_fwd_valid_q <= 1'b0;
+      scan_index_q <= '0;
+    end else begin
+      a1_valid_q <= cqe_msix_req_valid && coal_req;
+      count_fwd_valid_q <= a1_count_wr;
+      stamp_fwd_valid_q <= a1_count_wr && !a1_armed && (a1_index == scan_index_q);
+      scan_index_q <= scan_index_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cqe_msix_req_valid && coal_req) begin
+      a1_func_q   <= cqe_msix_req_func;
+      a1_vector_q <= cqe_msix_req_vector;
+    end
+    if (a1_count_wr) begin
+      count_fwd_index_q <= a1_index;
+      count_fwd_data_q  <= a1_count_new;
+    end
+    if (a1_count_wr && !a1_armed) begin
+      stamp_fwd_data_q <= stamp_now_q;
+    end
+    c1_index_q <= scan_index_q;
+  end
+
+  // Stage a1: count, and release at the threshold. A vector that the scan releases in this
+  // cycle already covers the CQE, so the CQE is not counted again.
+  assign a1_index = ENTRY_W'({a1_func_q, a1_vector_q});
+  assign a1_count_old = (count_fwd_valid_q && (count_fwd_index_q == a1_index)) ?
+      count_fwd_data_q : count_rd_data;
+  assign a1_armed = armed_q[a1_func_q][a1_vector_q];
+  assign a1_count_new = !a1_armed ? 8'd1 : (a1_count_old == 8'hff) ? 8'hff : a1_count_old + 1'b1;
+  assign a1_release = a1_valid_q && !(c1_release && (c1_index_q == a1_index)) &&
+      (coal_count[a1_func_q] != '0) && (a1_count_new >= coal_count[a1_func_q]);
+  assign a1_count_wr = a1_valid_q && !(c1_release && (c1_index_q == a1_index)) && !a1_release;
+
+  // Stage c1: release a counting vector whose time is up or whose coalescing was turned off
+  assign c1_func = FUNC_W'(c1_index_q >> VEC_W);
+  assign c1_vector = VEC_W'(c1_index_q);
+  assign c1_stamp = stamp_fwd_valid_q ? stamp_fwd_data_q : stamp_rd_data;
+  assign c1_coal_off = ((coal_count[c1_func] == '0) && (coal_time[c1_func] == '0)) ||
+      coal_disable[c1_func][c1_vector];
+  assign c1_expired = (coal_time[c1_func] != '0) &&
+      ((stamp_now_q - c1_stamp) >= STAMP_W'(coal_time[c1_func]));
+  assign c1_release = armed_q[c1_func][c1_vector] && (c1_coal_off || c1_expired);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_q <= '0;
+      due_q   <= '0;
+    end else begin
+      if (a1_count_wr) begin
+        armed_q[a1_func_q][a1_vector_q] <= 1'b1;
+      end
+      if (a1_release) begin
+        armed_q[a1_func_q][a1_vector_q] <= 1'b0;
+        due_q[a1_func_q][a1_vector_q]   <= 1'b1;
+      end
+      if (c1_release) begin
+        armed_q[c1_func][c1_vector] <= 1'b0;
+        due_q[c1_func][c1_vector]   <= 1'b1;
       end
       if (msg_issue && !msg_issue_from_req) begin
         due_q[svc_func_q][svc_vector] <= 1'b0;
       end
       if (life_cpl_clear_valid) begin
-        due_q[life_cpl_clear_func] <= '0;
+        armed_q[life_cpl_clear_func] <= '0;
+        due_q[life_cpl_clear_func]   <= '0;
       end
     end
   end

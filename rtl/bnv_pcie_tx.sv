@@ -3,6 +3,9 @@
 // TLP and then its payload beats into the output register. Register completions win, then CQE and
 // MSI-X writes, then fetch, PRP, DMA read and DMA write in turn, and a started TLP keeps the port
 // until its last transfer, so back-to-back TLPs leave without a bubble when everyone is ready.
+// A request whose function has lost bus mastering, or an empty TLP from the completion engine, is
+// cut as its header would enter the output register: its beats pass as bubbles and its
+// translation is released in order.
 module bnv_pcie_tx
   import bnv_pkg::*;
 #(
@@ -20,6 +23,7 @@ module bnv_pcie_tx
     input tx_hdr_t cpl_tx_hdr,
     input logic [TLP_W-1:0] cpl_tx_data,
     input logic cpl_tx_last,
+    input logic cpl_tx_null,
     input logic fetch_tx_valid,
     output logic fetch_tx_ready,
     input tx_hdr_t fetch_tx_hdr,
@@ -48,6 +52,9 @@ module bnv_pcie_tx
     output logic [TLP_DW-1:0] pcie_tx_dw_en,
     output logic tx_atc_rel_valid,
     output epoch_rel_t tx_atc_rel,
+    output logic tx_rd_drop_valid,
+    output logic [7:0] tx_rd_drop_tag,
+    input logic [NUM_FUNC-1:0] fn_bme,
     input logic [NUM_FUNC-1:0][15:0] fn_rid
 );
 
@@ -79,6 +86,9 @@ module bnv_pcie_tx
   logic [NUM_CLIENT-1:0] client_last;
   logic [NUM_CLIENT-1:0] client_ready;
 
+  logic run_q;
+  logic [NUM_FUNC-1:0] bme_q;
+
   // Arbitration
   logic lock_q;
   logic [CLIENT_W-1:0] owner_q;
@@ -100,6 +110,11 @@ module bnv_pcie_tx
   tx_hdr_t hold_hdr_q;
   logic [TLP_W-1:0] hold_data_q;
   logic hold_last_q;
+  logic hold_null_q;
+  logic hold_request;
+  logic cut_start;
+  logic cut_beat;
+  logic cut_tlp_q;
   logic hold_free;
   logic hold_load;
   logic hold_has_payload;
@@ -113,6 +128,7 @@ module bnv_pcie_tx
   logic [TLP_DW-1:0] out_dw_en_d;
   logic out_rel_d;
   logic out_rel_q;
+  logic out_cut_eop_q;
   epoch_rel_t out_rel_info_d;
   epoch_rel_t out_rel_info_q;
 
@@ -189,13 +205,24 @@ module bnv_pcie_tx
   assign hold_emit_hdr = hold_start_q && !hold_hdr_sent_q;
   assign out_load = hold_valid_q && (!pcie_tx_valid || pcie_tx_ready);
   assign hold_free = !hold_valid_q || (out_load && !(hold_emit_hdr && hold_has_payload));
-  assign grant_take = rst_n && grant_valid && hold_free;
+  assign grant_take = run_q && grant_valid && hold_free;
   assign grant_start = grant_take && !lock_q;
   assign hold_load = grant_take;
 
   always_comb begin
     client_ready = '0;
     client_ready[grant] = grant_take;
+  end
+
+  // Run flag and sampled bus master enables
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= 1'b0;
+      bme_q <= '0;
+    end else begin
+      run_q <= 1'b1;
+      bme_q <= fn_bme;
+    end
   end
 
   // Arbitration state
@@ -238,6 +265,7 @@ module bnv_pcie_tx
   always_ff @(posedge clk) begin
     if (grant_start) begin
       hold_hdr_q <= client_hdr[grant];
+      hold_null_q <= (grant == CLIENT_CPL) && cpl_tx_null;
     end
     if (hold_load) begin
       hold_data_q <= client_data[grant];
@@ -304,6 +332,24 @@ module bnv_pcie_tx
   // Length 0 encodes 1024 dwords
   assign hdr_len_total = (hold_hdr_q.len_dw == 10'd0) ? LEN_W'(1024) : LEN_W'(hold_hdr_q.len_dw);
 
+  // Bus master cutoff, decided when the header beat would enter the output register
+  assign hold_request = (hold_hdr_q.kind == TX_MRD) || (hold_hdr_q.kind == TX_MWR);
+  assign cut_start = hold_null_q || (hold_request && !bme_q[hold_hdr_q.func]);
+  assign cut_beat = hold_emit_hdr ? cut_start : cut_tlp_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut_tlp_q <= 1'b0;
+    end else if (out_load) begin
+      cut_tlp_q <= cut_beat && !out_eop_d;
+    end
+  end
+
+  // A cut MRd is reported by tag, so its owner ends the read at once instead of timing out
+  assign tx_rd_drop_valid = out_load && hold_emit_hdr && cut_start && !hold_null_q &&
+      (hold_hdr_q.kind == TX_MRD);
+  assign tx_rd_drop_tag = hold_hdr_q.tag;
+
   // Next beat for the output register
   always_comb begin
     out_sop_d = 1'b0;
@@ -341,12 +387,14 @@ module bnv_pcie_tx
       pcie_tx_sop <= 1'b0;
       pcie_tx_eop <= 1'b0;
       out_rel_q <= 1'b0;
+      out_cut_eop_q <= 1'b0;
       remain_q <= '0;
     end else begin
+      out_cut_eop_q <= out_load && cut_beat && out_eop_d;
       if (out_load) begin
-        pcie_tx_valid <= 1'b1;
-        pcie_tx_sop <= out_sop_d;
-        pcie_tx_eop <= out_eop_d;
+        pcie_tx_valid <= !cut_beat;
+        pcie_tx_sop <= out_sop_d && !cut_beat;
+        pcie_tx_eop <= out_eop_d && !cut_beat;
         out_rel_q <= out_rel_d;
       end else if (pcie_tx_ready) begin
         pcie_tx_valid <= 1'b0;
@@ -365,8 +413,9 @@ module bnv_pcie_tx
     end
   end
 
-  // Epoch release as the closing beat leaves
-  assign tx_atc_rel_valid = pcie_tx_valid && pcie_tx_ready && pcie_tx_eop && out_rel_q;
+  // Epoch release as the closing beat leaves, or one cycle after a cut TLP's last beat
+  assign tx_atc_rel_valid = ((pcie_tx_valid && pcie_tx_ready && pcie_tx_eop) || out_cut_eop_q) &&
+      out_rel_q;
   assign tx_atc_rel = out_rel_info_q;
 
 endmodule

@@ -301,10 +301,16 @@ module bnv_top
   tx_hdr_t cpl_tx_hdr;
   logic [TLP_W-1:0] cpl_tx_data;
   logic cpl_tx_last;
+  logic cpl_tx_null;
 
   // Transmit
   logic tx_atc_rel_valid;
   epoch_rel_t tx_atc_rel;
+  // Reads cut at the bus master cutoff, for the owners of their tags
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic tx_rd_drop_valid;
+  logic [7:0] tx_rd_drop_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Firmware configuration
   fn_cfg_t [NUM_FUNC-1:0] fw_fn_cfg;
@@ -805,6 +811,7 @@ module bnv_top
       .cpl_tx_hdr(cpl_tx_hdr),
       .cpl_tx_data(cpl_tx_data),
       .cpl_tx_last(cpl_tx_last),
+      .cpl_tx_null(cpl_tx_null),
       .regs_cpl_msix_valid(regs_cpl_msix_valid),
       .regs_cpl_msix(regs_cpl_msix),
       .cpl_regs_msix_rdata_valid(cpl_regs_msix_rdata_valid),
@@ -818,6 +825,7 @@ module bnv_top
       .life_fn_gen(life_fn_gen),
       .life_fn_state(life_fn_state),
       .fn_bme(fn_bme),
+      .fn_ats_en(fn_ats_en),
       .fn_msix_en(fn_msix_en),
       .fn_msix_mask(fn_msix_mask),
       .fw_fn_cfg(fw_fn_cfg)
@@ -838,6 +846,7 @@ module bnv_top
       .cpl_tx_hdr(cpl_tx_hdr),
       .cpl_tx_data(cpl_tx_data),
       .cpl_tx_last(cpl_tx_last),
+      .cpl_tx_null(cpl_tx_null),
       .fetch_tx_valid(fetch_tx_valid),
       .fetch_tx_ready(fetch_tx_ready),
       .fetch_tx_hdr(fetch_tx_hdr),
@@ -866,6 +875,9 @@ module bnv_top
       .pcie_tx_dw_en(pcie_tx_dw_en),
       .tx_atc_rel_valid(tx_atc_rel_valid),
       .tx_atc_rel(tx_atc_rel),
+      .tx_rd_drop_valid(tx_rd_drop_valid),
+      .tx_rd_drop_tag(tx_rd_drop_tag),
+      .fn_bme(fn_bme),
       .fn_rid(fn_rid)
   );
 

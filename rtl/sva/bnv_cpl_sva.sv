@@ -2,10 +2,9 @@
 module bnv_cpl_sva
   import bnv_pkg::*;
 #(
-    parameter int unsigned NUM_FUNC    = 64,
-    parameter int unsigned NUM_QUEUE   = 1088,
-    parameter int unsigned NUM_SLOT    = 16,
-    parameter int unsigned FN_SLOT_CAP = 8
+    parameter int unsigned NUM_FUNC   = 64,
+    parameter int unsigned NUM_QUEUE  = 1088,
+    parameter int unsigned RING_DEPTH = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,18 +15,21 @@ module bnv_cpl_sva
     input logic cpl_tx_ready,
     input tx_hdr_t cpl_tx_hdr,
     input logic [TLP_W-1:0] cpl_tx_data,
+    input logic cpl_tx_null,
     input logic cpl_atc_req_valid,
     input logic cpl_atc_req_ready,
     input atc_req_t cpl_atc_req,
     input logic atc_cpl_rsp_valid,
-    input logic [NUM_SLOT-1:0][2:0] slot_state_q,
-    input logic [$clog2(NUM_SLOT):0] slot_free_count_q,
-    input logic [$clog2(NUM_SLOT)-1:0] rsp_slot,
+    input atc_rsp_t atc_cpl_rsp,
+    input logic cpl_atc_rel_valid,
+    input epoch_rel_t cpl_atc_rel,
+    input logic [NUM_FUNC-1:0] req_busy_q,
+    input logic [NUM_FUNC-1:0][$clog2(RING_DEPTH):0] ring_head_q,
+    input logic [NUM_FUNC-1:0][$clog2(RING_DEPTH):0] ring_tail_q,
     input logic qctx_init_valid,
     input logic cpl_qctx_init_done,
     input logic s1_cqe_valid_q,
-    input logic s2_valid_q,
-    input logic [NUM_FUNC-1:0][$clog2(NUM_SLOT):0] fn_used_q,
+    input logic [NUM_FUNC-1:0][$clog2(RING_DEPTH):0] fn_used_q,
     input logic s1_live,
     input logic [QID_W-1:0] s1_cqid,
     input logic [QPTR_W-1:0] s1_size,
@@ -107,40 +109,68 @@ module bnv_cpl_sva
   ))
   else $error("init done without an event");
 
-  // Translation responses land only on waiting slots
+  // One translation in flight per function, tagged with the function
   assert property (@(posedge clk) disable iff (!rst_n)
-    atc_cpl_rsp_valid |-> slot_state_q[rsp_slot] == 3'd2)
-  else $error("translation response for a slot that is not waiting");
+    cpl_atc_req_valid |-> (32'(cpl_atc_req.id) == 32'(cpl_atc_req.func)) &&
+      req_busy_q[cpl_atc_req.func])
+  else $error("translation request without its function marked busy");
 
-  // Free slot count matches the slot states
-  always_comb begin
-    int free_slots;
-    free_slots = 0;
-    for (int i = 0; i < NUM_SLOT; i++) begin
-      if (slot_state_q[i] == 3'd0) free_slots++;
-    end
-    if (rst_n) begin
-      assert (free_slots == int'(slot_free_count_q))
-      else $error("free slot count out of step");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    atc_cpl_rsp_valid |-> req_busy_q[int'(atc_cpl_rsp.id) % NUM_FUNC])
+  else $error("translation response for a function with none in flight");
+
+  // Ring occupancy stays within the room given to the tracker
+  for (genvar f = 0; f < NUM_FUNC; f++) begin : g_ring
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (32'(fn_used_q[f]) <= RING_DEPTH) &&
+        (32'(ring_tail_q[f] - ring_head_q[f]) % (2 * RING_DEPTH) <= 32'(fn_used_q[f])))
+    else $error("function %0d ring holds more than its room", f);
+  end
+
+  // Translation counts held per function and epoch: one per good response, returned by a
+  // release on the translation port or by a TLP that carries it through the transmit port
+  int held[NUM_FUNC][4];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (held[f, e]) held[f][e] <= 0;
+    end else begin
+      int delta[NUM_FUNC][4];
+      foreach (delta[f, e]) delta[f][e] = 0;
+      if (atc_cpl_rsp_valid && atc_cpl_rsp.ok) begin
+        delta[int'(atc_cpl_rsp.id) % NUM_FUNC][atc_cpl_rsp.epoch]++;
+      end
+      if (cpl_atc_rel_valid) begin
+        delta[int'(cpl_atc_rel.func) % NUM_FUNC][cpl_atc_rel.epoch]--;
+      end
+      if (cpl_tx_valid && cpl_tx_ready && cpl_tx_hdr.epoch_release) begin
+        delta[int'(cpl_tx_hdr.func) % NUM_FUNC][cpl_tx_hdr.epoch]--;
+      end
+      foreach (held[f, e]) held[f][e] <= held[f][e] + delta[f][e];
     end
   end
 
-  // Per-function slot counts add up to the slots and stages in use, each within its cap
   always_comb begin
-    int used;
-    used = 0;
-    for (int f = 0; f < NUM_FUNC; f++) begin
-      used += int'(fn_used_q[f]);
-      if (rst_n) begin
-        assert (int'(fn_used_q[f]) <= FN_SLOT_CAP)
-        else $error("function %0d holds more slots than its cap", f);
+    if (rst_n) begin
+      for (int f = 0; f < NUM_FUNC; f++) begin
+        for (int e = 0; e < 4; e++) begin
+          assert (held[f][e] >= 0)
+          else $error("function %0d epoch %0d released more than it got", f, e);
+          assert (cpl_fn_busy[f] || (held[f][e] == 0))
+          else $error("function %0d idle while it holds a translation", f);
+        end
       end
     end
-    if (rst_n) begin
-      assert (used == NUM_SLOT - int'(slot_free_count_q) + int'(s1_cqe_valid_q) + int'(s2_valid_q))
-      else $error("per-function slot counts out of step");
-    end
   end
+
+  // A translated CQE goes out only while its translation is held
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_tx_valid && cpl_tx_hdr.at |-> held[int'(cpl_tx_hdr.func)%NUM_FUNC][cpl_tx_hdr.epoch] > 0)
+  else $error("translated CQE without a translation held");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_tx_valid && cpl_tx_null |-> cpl_tx_hdr.epoch_release)
+  else $error("empty TLP that releases nothing");
 
   // Ring rule: a CQE lands at or below the size, the tail steps by one and wraps at the size,
   // and the phase flips exactly at the wrap
@@ -181,8 +211,7 @@ endmodule
 bind bnv_cpl bnv_cpl_sva #(
     .NUM_FUNC(NUM_FUNC),
     .NUM_QUEUE(NUM_QUEUE),
-    .NUM_SLOT(NUM_SLOT),
-    .FN_SLOT_CAP(FN_SLOT_CAP)
+    .RING_DEPTH(RING_DEPTH)
 ) u_bnv_cpl_sva (
     .clk(clk),
     .rst_n(rst_n),
@@ -193,17 +222,20 @@ bind bnv_cpl bnv_cpl_sva #(
     .cpl_tx_ready(cpl_tx_ready),
     .cpl_tx_hdr(cpl_tx_hdr),
     .cpl_tx_data(cpl_tx_data),
+    .cpl_tx_null(cpl_tx_null),
     .cpl_atc_req_valid(cpl_atc_req_valid),
     .cpl_atc_req_ready(cpl_atc_req_ready),
     .cpl_atc_req(cpl_atc_req),
     .atc_cpl_rsp_valid(atc_cpl_rsp_valid),
-    .slot_state_q(slot_state_q),
-    .slot_free_count_q(slot_free_count_q),
-    .rsp_slot(rsp_slot),
+    .atc_cpl_rsp(atc_cpl_rsp),
+    .cpl_atc_rel_valid(cpl_atc_rel_valid),
+    .cpl_atc_rel(cpl_atc_rel),
+    .req_busy_q(req_busy_q),
+    .ring_head_q(ring_head_q),
+    .ring_tail_q(ring_tail_q),
     .qctx_init_valid(qctx_init_valid),
     .cpl_qctx_init_done(cpl_qctx_init_done),
     .s1_cqe_valid_q(s1_cqe_valid_q),
-    .s2_valid_q(s2_valid_q),
     .fn_used_q(fn_used_q),
     .s1_live(s1_live),
     .s1_cqid(s1_cqe_q.cqid),

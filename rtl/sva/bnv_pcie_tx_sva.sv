@@ -16,7 +16,15 @@ module bnv_pcie_tx_sva
     input logic pcie_tx_eop,
     input logic [TLP_DW-1:0] pcie_tx_dw_en,
     input logic tx_atc_rel_valid,
-    input logic [10:0] remain_q
+    input logic [10:0] remain_q,
+    input logic out_cut_eop_q,
+    input logic out_load,
+    input logic hold_emit_hdr,
+    input logic cut_beat,
+    input logic hold_request,
+    input logic hold_null_q,
+    input logic [FUNC_W-1:0] hold_func,
+    input logic [63:0] fn_bme
 );
 
   logic in_tlp_q;
@@ -76,7 +84,31 @@ module bnv_pcie_tx_sva
 
   a_release_at_eop :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   tx_atc_rel_valid |-> port_fire && pcie_tx_eop);
+                   tx_atc_rel_valid |-> (port_fire && pcie_tx_eop) || out_cut_eop_q);
+
+  // Bus master cutoff: count the cycles each function has had bus mastering low, and no request
+  // header enters the output register two cycles or more after the fall
+  int bme_low_cycles[64];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (bme_low_cycles[f]) bme_low_cycles[f] <= 0;
+    end else begin
+      foreach (bme_low_cycles[f]) begin
+        bme_low_cycles[f] <= fn_bme[f] ? 0 : ((bme_low_cycles[f] < 100) ? bme_low_cycles[f] + 1 : 100);
+      end
+    end
+  end
+
+  a_cutoff :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   out_load && hold_emit_hdr && hold_request && !cut_beat |->
+                   bme_low_cycles[hold_func] < 2)
+  else $error("request of function %0d started after bus mastering fell", hold_func);
+
+  a_null_cut :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   out_load && hold_emit_hdr && hold_null_q |-> cut_beat);
 
   // At most one client moves per cycle, and a started TLP keeps the port
   a_one_grant :
@@ -119,5 +151,13 @@ bind bnv_pcie_tx bnv_pcie_tx_sva u_bnv_pcie_tx_sva (
     .pcie_tx_eop(pcie_tx_eop),
     .pcie_tx_dw_en(pcie_tx_dw_en),
     .tx_atc_rel_valid(tx_atc_rel_valid),
-    .remain_q(remain_q)
+    .remain_q(remain_q),
+    .out_cut_eop_q(out_cut_eop_q),
+    .out_load(out_load),
+    .hold_emit_hdr(hold_emit_hdr),
+    .cut_beat(cut_beat),
+    .hold_request(hold_request),
+    .hold_null_q(hold_null_q),
+    .hold_func(hold_hdr_q.func),
+    .fn_bme(64'(fn_bme))
 );

@@ -35,6 +35,7 @@ module tb_cpl;
   tx_hdr_t cpl_tx_hdr;
   logic [TLP_W-1:0] cpl_tx_data;
   logic cpl_tx_last;
+  logic cpl_tx_null;
   logic regs_cpl_msix_valid;
   mmio_req_t regs_cpl_msix;
   logic cpl_regs_msix_rdata_valid;
@@ -48,6 +49,7 @@ module tb_cpl;
   logic [NUM_FUNC-1:0][GEN_W-1:0] life_fn_gen;
   fn_state_e [NUM_FUNC-1:0] life_fn_state;
   logic [NUM_FUNC-1:0] fn_bme;
+  logic [NUM_FUNC-1:0] fn_ats_en;
   logic [NUM_FUNC-1:0] fn_msix_en;
   logic [NUM_FUNC-1:0] fn_msix_mask;
   fn_cfg_t [NUM_FUNC-1:0] fw_fn_cfg;
@@ -83,6 +85,7 @@ module tb_cpl;
       .cpl_tx_hdr(cpl_tx_hdr),
       .cpl_tx_data(cpl_tx_data),
       .cpl_tx_last(cpl_tx_last),
+      .cpl_tx_null(cpl_tx_null),
       .regs_cpl_msix_valid(regs_cpl_msix_valid),
       .regs_cpl_msix(regs_cpl_msix),
       .cpl_regs_msix_rdata_valid(cpl_regs_msix_rdata_valid),
@@ -96,6 +99,7 @@ module tb_cpl;
       .life_fn_gen(life_fn_gen),
       .life_fn_state(life_fn_state),
       .fn_bme(fn_bme),
+      .fn_ats_en(fn_ats_en),
       .fn_msix_en(fn_msix_en),
       .fn_msix_mask(fn_msix_mask),
       .fw_fn_cfg(fw_fn_cfg)
@@ -114,6 +118,8 @@ module tb_cpl;
   bit [NUM_FUNC-1:0] ats_on;
   bit [NUM_FUNC-1:0] ats_fail;
   int atc_fn_delay[NUM_FUNC];
+
+  assign fn_ats_en = ats_on;
 
   // Named seeds hash to a number, a number is taken as is
   function automatic int unsigned seed_from_text(input string text);
@@ -190,6 +196,9 @@ module tb_cpl;
 
   // Epoch accounting of translations handed to the unit
   int epoch_out[NUM_FUNC][4];
+  longint unsigned bme_low_since[NUM_FUNC];
+  longint unsigned tx_offer_start;
+  logic tx_offer_q;
   int fatal_seen[NUM_FUNC];
 
   // SQHD responder, one cycle after the request
@@ -265,6 +274,8 @@ module tb_cpl;
   logic tx_hold_valid;
 
   always @(posedge clk) begin
+    if (cpl_tx_valid && !tx_offer_q) tx_offer_start = cycle;
+    tx_offer_q <= rst_n && cpl_tx_valid && !cpl_tx_ready;
     if (!rst_n) begin
       tx_hold_valid <= 1'b0;
     end else begin
@@ -276,7 +287,12 @@ module tb_cpl;
     end
     if (rst_n && cpl_tx_valid && cpl_tx_ready) begin
       if (!cpl_tx_last || cpl_tx_hdr.kind != TX_MWR) fail("transmit request is not a one-beat MWr");
-      if (cpl_tx_hdr.len_dw == 10'd4) begin
+      if (cpl_tx_null) begin
+        if (!cpl_tx_hdr.epoch_release) fail("empty TLP without a release");
+        epoch_out[cpl_tx_hdr.func][cpl_tx_hdr.epoch]--;
+        if (epoch_out[cpl_tx_hdr.func][cpl_tx_hdr.epoch] < 0)
+          fail("empty TLP released an epoch with no count");
+      end else if (cpl_tx_hdr.len_dw == 10'd4) begin
         int unsigned seq;
         exp_cqe_t e;
         longint unsigned xaddr;
@@ -292,9 +308,14 @@ module tb_cpl;
         if (cpl_tx_data[127:0] != e.data)
           fail($sformatf("CQE %0d data %h, expected %h", seq, cpl_tx_data[127:0], e.data));
         if (cpl_tx_hdr.first_be != 4'hf || cpl_tx_hdr.last_be != 4'hf) fail("CQE byte enables");
-        if (!cpl_tx_hdr.epoch_release) fail("CQE without epoch release");
-        epoch_out[e.func][cpl_tx_hdr.epoch]--;
-        if (epoch_out[e.func][cpl_tx_hdr.epoch] < 0) fail("CQE released an epoch with no count");
+        if (!ats_on[e.func] && cpl_tx_hdr.epoch_release) fail("untranslated CQE with a release");
+        if (cpl_tx_hdr.epoch_release) begin
+          epoch_out[e.func][cpl_tx_hdr.epoch]--;
+          if (epoch_out[e.func][cpl_tx_hdr.epoch] < 0) fail("CQE released an epoch with no count");
+        end
+        if (bme_low_since[e.func] != 0 && tx_offer_start > bme_low_since[e.func] + 2)
+          fail($sformatf("CQE of function %0d offered %0d cycles after bus mastering fell", e.func,
+                         tx_offer_start - bme_low_since[e.func]));
         if (!cpl_track_free_valid || cpl_track_free_tag != TAG_W'(e.tag))
           fail("tag not freed with its CQE");
         exp_cqe.delete(seq);
@@ -310,6 +331,9 @@ module tb_cpl;
         bit found;
         found = 0;
         if (cpl_tx_hdr.epoch_release || cpl_tx_hdr.at) fail("message with translation fields");
+        if (bme_low_since[cpl_tx_hdr.func] != 0 &&
+            tx_offer_start > bme_low_since[cpl_tx_hdr.func] + 2)
+          fail("message offered after bus mastering fell");
         for (int v = 0; v < 32; v++) begin
           int f;
           f = cpl_tx_hdr.func;
@@ -817,9 +841,11 @@ module tb_cpl;
     rst_n = 1'b1;
     mmio_read_issue(1, 'h4008);
     #1;
-    if (!track_cpl_cqe_ready) fail("completion port not ready in the first cycle after reset");
+    if (track_cpl_cqe_ready) fail("completion port ready before the first clock edge out of reset");
     @(negedge clk);
     regs_cpl_msix_valid = 1'b0;
+    // The run flag is set on the first clock edge out of reset
+    if (!track_cpl_cqe_ready) fail("completion port not ready in the first cycle after reset");
     repeat (3) @(negedge clk);
     if (rdata_queue.size() != 1 || rdata_queue[0] != 64'h0000_0001_0000_0000)
       fail("MSI-X entry not at its reset value after reset");
@@ -888,9 +914,10 @@ module tb_cpl;
     n = 0;
     while (msg_seen[2][0] < 3) begin
       @(negedge clk);
-      if (++n > 3000) fail("time threshold did not release the interrupt");
+      if (++n > 4000) fail("time threshold did not release the interrupt");
     end
-    if (msg_last_cycle - last_cqe < 2 * 400 || msg_last_cycle - last_cqe > 4 * 400 + 100)
+    // Expiry on the third tick after the first counted CQE, then at most one scan lap
+    if (msg_last_cycle - last_cqe < 2 * 400 || msg_last_cycle - last_cqe > 3 * 400 + 2112)
       fail($sformatf("timed release after %0d cycles", msg_last_cycle - last_cqe));
     // A masked vector collects the released interrupt in its pending bit
     set_vector_mask(2, 0, 1'b1);
@@ -901,6 +928,184 @@ module tb_cpl;
     set_vector_mask(2, 0, 1'b0);
     drain(2000);
     check_pba(2);
+  endtask
+
+  // Functions 0, 1 and 3 wait 400 cycles for every CQ page translation while function 2's are
+  // immediate. Eight CQEs each of functions 0 and 1 are inside the engine before function 2
+  // starts, and every CQE of function 2 must still be written within 16 cycles of being offered.
+  task automatic test_xlat_isolate_many();
+    tx_ready_pct = 100;
+    atc_ready_pct = 100;
+    atc_max_delay = 0;
+    atc_reorder = 1'b0;
+    ats_on = 4'b1111;
+    atc_fn_delay[0] = 400;
+    atc_fn_delay[1] = 400;
+    atc_fn_delay[3] = 400;
+    create_cq(NUM_FUNC + 0, 0, 64'h0000_0000_0020_0000, 255, 0, 1'b0);
+    create_cq(NUM_FUNC + 1, 1, 64'h0000_0000_0030_0000, 255, 0, 1'b0);
+    create_cq(NUM_FUNC + 2, 2, 64'h0000_0000_0040_0000, 1023, 0, 1'b0);
+    create_cq(NUM_FUNC + 3, 3, 64'h0000_0000_0050_0000, 255, 0, 1'b0);
+    for (int i = 0; i < 8; i++) begin
+      send_cqe(NUM_FUNC + 0, NUM_FUNC + 0, 1, i, 0, 0);
+      send_cqe(NUM_FUNC + 1, NUM_FUNC + 1, 1, i, 0, 0);
+    end
+    iso_func = 2;
+    iso_n = 0;
+    iso_max = 0;
+    iso_on = 1;
+    for (int i = 0; i < 120; i++) begin
+      send_cqe(NUM_FUNC + 2, NUM_FUNC + 2, 1, i, 0, 0);
+      if (i % 16 == 0) send_cqe(NUM_FUNC + 3, NUM_FUNC + 3, 1, i, 0, 0);
+    end
+    drain(5000);
+    iso_on = 0;
+    $display("xlat_isolate_many: %0d CQEs of function 2, written up to %0d cycles after offer",
+             iso_n, iso_max);
+    if (iso_n != 120) fail($sformatf("%0d CQEs of function 2 seen", iso_n));
+    if (iso_max > 16)
+      fail($sformatf("a CQE of function 2 waited %0d cycles behind other functions' translations",
+                     iso_max));
+  endtask
+
+  // Count only, per vector: vector 1 reaches the count while vector 2 of the same function stays
+  // below it, vector 3 has coalescing disabled, and the admin CQ is never coalesced. A masked
+  // vector collects its release in the pending bit.
+  task automatic test_coal_vectors();
+    coal_mode = 1'b1;
+    fw_fn_cfg[2].coal_count = 8'd4;
+    fw_fn_cfg[2].coal_time = 16'd0;
+    fw_fn_cfg[2].coal_disable = 32'h0000_0008;
+    for (int v = 0; v < 4; v++) begin
+      program_vector(2, v, 64'h0000_0000_fee0_0200 + 64'(16 * v), 32'h0000_0700 + 32'(v), 1'b0);
+    end
+    create_cq(2, 2, 64'h0000_0000_00a0_0000, 15, 0, 1'b1);
+    create_cq(NUM_FUNC + 4, 2, 64'h0000_0000_00b0_0000, 31, 1, 1'b1);
+    create_cq(NUM_FUNC + 5, 2, 64'h0000_0000_00c0_0000, 31, 2, 1'b1);
+    create_cq(NUM_FUNC + 6, 2, 64'h0000_0000_00d0_0000, 31, 3, 1'b1);
+    msg_expected[2][1] = 1;
+    msg_expected[2][3] = 3;
+    msg_expected[2][0] = 2;
+    for (int i = 0; i < 6; i++) send_cqe(NUM_FUNC + 4, NUM_FUNC + 4, 1, i, 0, 0);
+    for (int i = 0; i < 3; i++) send_cqe(NUM_FUNC + 5, NUM_FUNC + 5, 2, i, 0, 0);
+    for (int i = 0; i < 3; i++) send_cqe(NUM_FUNC + 6, NUM_FUNC + 6, 3, i, 0, 0);
+    for (int i = 0; i < 2; i++) send_cqe(2, 2, 0, i, 0, 0);
+    drain(2000);
+    repeat (500) @(negedge clk);
+    if (msg_seen[2][1] != 1 || msg_seen[2][2] != 0 || msg_seen[2][3] != 3 || msg_seen[2][0] != 2)
+      fail($sformatf("messages per vector %0d %0d %0d %0d, expected 2 1 0 3", msg_seen[2][0],
+                     msg_seen[2][1], msg_seen[2][2], msg_seen[2][3]));
+    msg_expected[2][2] = 1;
+    send_cqe(NUM_FUNC + 5, NUM_FUNC + 5, 2, 3, 0, 0);
+    drain(2000);
+    set_vector_mask(2, 1, 1'b1);
+    for (int i = 0; i < 2; i++) send_cqe(NUM_FUNC + 4, NUM_FUNC + 4, 1, 10 + i, 0, 0);
+    drain(2000);
+    pba_model[2][1] = 1'b1;
+    check_pba(2);
+    set_vector_mask(2, 1, 1'b0);
+    drain(2000);
+    check_pba(2);
+  endtask
+
+  // Time only: each vector's message follows its own first counted CQE by two to three ticks of
+  // 400 cycles plus at most one scan lap, and later CQEs of the vector ride on that message
+  task automatic test_coal_time();
+    longint unsigned first0;
+    longint unsigned first1;
+    longint unsigned seen0;
+    longint unsigned seen1;
+    int n;
+    int lap;
+    lap = NUM_FUNC * 32;
+    coal_mode = 1'b1;
+    tx_ready_pct = 100;
+    fw_fn_cfg[1].coal_count = 8'd0;
+    fw_fn_cfg[1].coal_time = 16'd3;
+    program_vector(1, 0, 64'h0000_0000_fee0_0300, 32'h0000_0800, 1'b0);
+    program_vector(1, 1, 64'h0000_0000_fee0_0310, 32'h0000_0801, 1'b0);
+    create_cq(NUM_FUNC + 7, 1, 64'h0000_0000_00e0_0000, 63, 0, 1'b1);
+    create_cq(NUM_FUNC + 8, 1, 64'h0000_0000_00f0_0000, 63, 1, 1'b1);
+    msg_expected[1][0] = 1;
+    msg_expected[1][1] = 1;
+    send_cqe(NUM_FUNC + 7, NUM_FUNC + 7, 1, 0, 0, 0);
+    first0 = cycle;
+    repeat (300) @(negedge clk);
+    send_cqe(NUM_FUNC + 8, NUM_FUNC + 8, 2, 0, 0, 0);
+    first1 = cycle;
+    for (int i = 1; i < 4; i++) begin
+      repeat (50) @(negedge clk);
+      send_cqe(NUM_FUNC + 7, NUM_FUNC + 7, 1, i, 0, 0);
+    end
+    seen0 = 0;
+    seen1 = 0;
+    n = 0;
+    while (seen0 == 0 || seen1 == 0) begin
+      @(negedge clk);
+      if (seen0 == 0 && msg_seen[1][0] != 0) seen0 = cycle;
+      if (seen1 == 0 && msg_seen[1][1] != 0) seen1 = cycle;
+      if (++n > 5000) fail("time did not release the vectors");
+    end
+    $display("coal_time: vector 0 after %0d cycles, vector 1 after %0d cycles", seen0 - first0,
+             seen1 - first1);
+    if (seen0 - first0 < 2 * 400 || seen0 - first0 > 3 * 400 + lap + 80)
+      fail($sformatf("vector 0 released %0d cycles after its first CQE", seen0 - first0));
+    if (seen1 - first1 < 2 * 400 || seen1 - first1 > 3 * 400 + lap + 80)
+      fail($sformatf("vector 1 released %0d cycles after its first CQE", seen1 - first1));
+    drain(2000);
+  endtask
+
+  // Bus mastering of function 1 falls in the middle of its CQE stream. No CQE or message of
+  // function 1 is offered later than two cycles after, its other CQEs are held until its reset,
+  // and function 2 keeps going.
+  task automatic test_bme_cut();
+    int unsigned keep;
+    int n;
+    tx_ready_pct = 60;
+    ats_on = 4'b0010;
+    program_vector(1, 0, 64'h0000_0000_fee0_0400, 32'h0000_0900, 1'b0);
+    create_cq(NUM_FUNC + 9, 1, 64'h0000_0000_0110_0000, 255, 0, 1'b1);
+    create_cq(NUM_FUNC + 10, 2, 64'h0000_0000_0120_0000, 255, 0, 1'b0);
+    keep = '1;
+    for (int i = 0; i < 80; i++) begin
+      send_cqe(NUM_FUNC + 9, NUM_FUNC + 9, 1, i, 0, 0);
+      send_cqe(NUM_FUNC + 10, NUM_FUNC + 10, 1, i, 0, 0);
+      if (i == 30) begin
+        @(negedge clk);
+        fn_bme[1] = 1'b0;
+        bme_low_since[1] = cycle;
+        repeat (3) @(negedge clk);
+        life_fn_state[1] = FN_FATAL;
+        repeat (6) @(negedge clk);
+        // A CQE offered before the cutoff may still wait for the port
+        if (cpl_tx_valid && !cpl_tx_null && cpl_tx_hdr.func == 1 && cpl_tx_hdr.len_dw == 10'd4)
+          keep = cpl_tx_data[31:0];
+        foreach (exp_cqe[q]) begin
+          if (exp_cqe[q].func == 1 && exp_cqe[q].write && q != keep) begin
+            exp_cqe[q].write = 1'b0;
+            cqes_expected--;
+          end
+        end
+      end
+    end
+    n = 0;
+    while (cqes_written != cqes_expected) begin
+      @(negedge clk);
+      if (++n > 5000) fail($sformatf("%0d of %0d CQEs written", cqes_written, cqes_expected));
+    end
+    // Messages of function 1 not sent before the cutoff are dropped
+    repeat (100) @(negedge clk);
+    msg_expected[1][0] = msg_seen[1][0];
+    drain(5000);
+    if (!cpl_fn_busy[1]) fail("function with held CQEs not busy");
+    @(negedge clk);
+    life_fn_gen[1] = 8'd1;
+    life_fn_state[1] = FN_RESET;
+    n = 0;
+    while (tag_busy != '0) begin
+      @(negedge clk);
+      if (++n > 2000) fail("held tags not freed after reset");
+    end
   endtask
 
   task automatic final_checks();
@@ -950,6 +1155,7 @@ module tb_cpl;
       end
       for (int e = 0; e < 4; e++) epoch_out[f][e] = 0;
       fatal_seen[f] = 0;
+      bme_low_since[f] = 0;
     end
     reset_dut();
     case (test_name)
@@ -972,6 +1178,10 @@ module tb_cpl;
       "reset_mid": test_reset_mid();
       "coalesce": test_coalesce();
       "xlat_isolate": test_xlat_isolate();
+      "xlat_isolate_many": test_xlat_isolate_many();
+      "coal_vectors": test_coal_vectors();
+      "coal_time": test_coal_time();
+      "bme_cut": test_bme_cut();
       default: fail("unknown test");
     endcase
     final_checks();

@@ -40,6 +40,10 @@ module tb_tlp;
   logic [TLP_DW-1:0] pcie_tx_dw_en;
   logic tx_atc_rel_valid;
   epoch_rel_t tx_atc_rel;
+  logic cl_null;
+  logic tx_rd_drop_valid;
+  logic [7:0] tx_rd_drop_tag;
+  logic [NUM_FUNC-1:0] fn_bme;
   logic [NUM_FUNC-1:0][15:0] fn_rid;
 
   bnv_pcie_rx #(
@@ -79,6 +83,7 @@ module tb_tlp;
       .cpl_tx_hdr(cl_hdr[1]),
       .cpl_tx_data(cl_data[1]),
       .cpl_tx_last(cl_last[1]),
+      .cpl_tx_null(cl_null),
       .fetch_tx_valid(cl_valid[2]),
       .fetch_tx_ready(cl_ready[2]),
       .fetch_tx_hdr(cl_hdr[2]),
@@ -107,6 +112,9 @@ module tb_tlp;
       .pcie_tx_dw_en(pcie_tx_dw_en),
       .tx_atc_rel_valid(tx_atc_rel_valid),
       .tx_atc_rel(tx_atc_rel),
+      .tx_rd_drop_valid(tx_rd_drop_valid),
+      .tx_rd_drop_tag(tx_rd_drop_tag),
+      .fn_bme(fn_bme),
       .fn_rid(fn_rid)
   );
 
@@ -150,6 +158,7 @@ module tb_tlp;
     tx_hdr_t hdr;
     logic [31:0] payload[$];
     int client;
+    bit is_null;
   } tx_tlp_t;
 
   tx_tlp_t cl_queue[NUM_CLIENT][$];
@@ -165,6 +174,13 @@ module tb_tlp;
   int tx_arb_checked;
   logic tx_nobubble;
   logic tx_started;
+  int tx_cut_checked;
+  bit tx_null_on;
+  // Bus master cutoff of one function
+  int cut_func;
+  longint unsigned cut_cycle;
+  longint unsigned sop_offer_cycle;
+  logic port_hold_q;
 
   // Port reassembly
   logic [TLP_W-1:0] port_beats[$];
@@ -196,6 +212,7 @@ module tb_tlp;
     tx_tlp_t t;
     int len;
     t.client = client;
+    t.is_null = 1'b0;
     t.hdr = '0;
     t.hdr.func = FUNC_W'($urandom % NUM_FUNC);
     t.hdr.tag = 8'($urandom);
@@ -220,6 +237,12 @@ module tb_tlp;
         len = ($urandom % 2) ? 4 : 1;
         t.hdr.epoch_release = 1'($urandom);
         t.hdr.epoch = EPOCH_W'($urandom);
+        // An empty TLP only carries a release and never reaches the port
+        if (tx_null_on && $urandom % 8 == 0) begin
+          t.is_null = 1'b1;
+          t.hdr.epoch_release = 1'b1;
+          len = 1;
+        end
       end
       5: begin
         t.hdr.kind = TX_MWR;
@@ -254,8 +277,11 @@ module tb_tlp;
         end
         if (cl_fire[c]) tx_locked = !cl_last[c];
       end
+      if (pcie_tx_valid && !port_hold_q) sop_offer_cycle = cycle;
       if (pcie_tx_valid && pcie_tx_ready) port_beat();
-      else if (tx_atc_rel_valid) fail("epoch release without a closing beat");
+      else if (tx_atc_rel_valid) cut_event(1'b1);
+      if (tx_rd_drop_valid) cut_event(1'b0);
+      port_hold_q = pcie_tx_valid && !pcie_tx_ready;
       if (tx_nobubble && tx_started && !pcie_tx_valid && tx_pending() != 0)
         fail("bubble on the port with clients and core ready");
       if (pcie_tx_valid) tx_started = 1'b1;
@@ -306,11 +332,35 @@ module tb_tlp;
             tx_hdr_t'($bits(tx_hdr_t)'({$urandom, $urandom, $urandom, $urandom}));
         cl_data[c] = transfer_data(cl_queue[c][0], cl_beat[c]);
         cl_last[c] = (cl_beat[c] == transfers(cl_queue[c][0]) - 1);
+        if (c == 1) cl_null = cl_queue[c][0].is_null;
       end
     end
     cl_fire = '0;
     pcie_tx_ready = rst_n && (($urandom % 100) < port_ready_pct);
   end
+
+  // A TLP that never reached the port, seen by its release or by its read drop report, in the
+  // order the clients started them
+  function automatic bit cut_allowed(tx_tlp_t t);
+    return t.is_null || ((t.hdr.kind == TX_MRD || t.hdr.kind == TX_MWR) && cut_cycle != 0 &&
+                         int'(t.hdr.func) == cut_func);
+  endfunction
+
+  task automatic cut_event(input bit by_release);
+    tx_tlp_t t;
+    if (port_beats.size() != 0) fail("cut TLP inside a TLP on the port");
+    if (tx_expect.size() == 0) fail("cut TLP that no client started");
+    t = tx_expect.pop_front();
+    if (!cut_allowed(t)) fail($sformatf("client %0d TLP of function %0d cut", t.client, t.hdr.func));
+    if (by_release) begin
+      if (!t.hdr.epoch_release || tx_atc_rel.func != t.hdr.func || tx_atc_rel.epoch != t.hdr.epoch)
+        fail("release of a cut TLP does not match it");
+      tx_rel_checked++;
+    end else begin
+      if (t.hdr.kind != TX_MRD || tx_rd_drop_tag != t.hdr.tag) fail("read drop report does not match");
+    end
+    tx_cut_checked++;
+  endtask
 
   // Port monitor, checks every TLP against the order in which clients started them
   task automatic port_beat();
@@ -340,6 +390,11 @@ module tb_tlp;
     int beats;
     if (tx_expect.size() == 0) fail("TLP on the port that no client started");
     t = tx_expect.pop_front();
+    if (t.is_null) fail("empty TLP reached the port");
+    if (cut_cycle != 0 && int'(t.hdr.func) == cut_func && sop_offer_cycle > cut_cycle + 2 &&
+        (t.hdr.kind == TX_MRD || t.hdr.kind == TX_MWR))
+      fail($sformatf("request offered %0d cycles after bus mastering fell",
+                     sop_offer_cycle - cut_cycle));
     dw0 = port_beats[0][31:0];
     dw1 = port_beats[0][63:32];
     dw2 = port_beats[0][95:64];
@@ -837,10 +892,36 @@ module tb_tlp;
     tx_wait_done();
   endtask
 
+  // Bus mastering of function 1 falls during traffic with a stalled port. Its requests whose
+  // header has not yet been offered are cut, reads are reported by tag and releases still come.
+  task automatic test_tx_cutoff();
+    cl_go_pct = 70;
+    port_ready_pct = 30;
+    for (int round = 0; round < 4; round++) begin
+      tx_fill(80, 64, 1'b0);
+      for (int c = 1; c < NUM_CLIENT; c++) begin
+        foreach (cl_queue[c][i]) begin
+          if (cl_queue[c][i].hdr.kind == TX_MWR) cl_queue[c][i].hdr.epoch_release = 1'b1;
+        end
+      end
+      repeat (200 + $urandom % 300) @(posedge clk);
+      #3;
+      cut_func = 1;
+      cut_cycle = cycle;
+      fn_bme[1] = 1'b0;
+      tx_wait_done();
+      cut_cycle = 0;
+      fn_bme = '1;
+    end
+    if (tx_cut_checked == 0) fail("no TLP was cut");
+  endtask
+
   task automatic test_tx_nobubble();
     cl_go_pct = 100;
     port_ready_pct = 100;
     tx_nobubble = 1'b1;
+    // An empty TLP passes the output register as a bubble by design
+    tx_null_on = 1'b0;
     tx_fill(100, 256, 1'b1);
     tx_wait_done();
     tx_fill(60, 40, 1'b0);
@@ -879,20 +960,29 @@ module tb_tlp;
     pcie_rx_func = '0;
     pcie_rx_bar = '0;
     for (int f = 0; f < NUM_FUNC; f++) fn_rid[f] = 16'h0200 + 16'(f * 3);
+    fn_bme = '1;
+    cl_null = 1'b0;
+    cut_func = 0;
+    cut_cycle = 0;
+    sop_offer_cycle = 0;
+    port_hold_q = 1'b0;
+    tx_cut_checked = 0;
+    tx_null_on = 1'b1;
     do_reset();
     case (test_name)
       "rx_split": test_rx_split();
       "tx_arb": test_tx_arb();
       "tx_backpressure": test_tx_backpressure();
       "tx_nobubble": test_tx_nobubble();
+      "tx_cutoff": test_tx_cutoff();
       "reset_mid": test_reset_mid();
       default: fail("unknown test");
     endcase
     if (rx_checked + tx_tlps_checked == 0) fail("nothing was checked");
     $display(
-        "checked: rx %0d outputs (%0d MMIO), %0d drops; tx %0d TLPs, %0d grants, %0d epoch releases",
+        "checked: rx %0d outputs (%0d MMIO), %0d drops; tx %0d TLPs, %0d grants, %0d epoch releases, %0d cut",
         rx_checked, rx_mmio_checked, rx_seen_drops, tx_tlps_checked, tx_arb_checked,
-        tx_rel_checked);
+        tx_rel_checked, tx_cut_checked);
     $display("TEST PASSED: %s", test_name);
     $finish;
   end
