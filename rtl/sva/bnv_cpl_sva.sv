@@ -44,6 +44,14 @@ module bnv_cpl_sva
     input logic [NUM_FUNC-1:0] cpl_fn_busy
 );
 
+  logic reset_seen;
+
+  bnv_sva_reset u_reset (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reset_seen(reset_seen)
+  );
+
   // A function is busy from the cycle one of its CQEs is taken until the tag is freed
   int held_count[NUM_FUNC];
   logic [FUNC_W-1:0] held_func[int];
@@ -151,7 +159,7 @@ module bnv_cpl_sva
   end
 
   always_comb begin
-    if (rst_n) begin
+    if (rst_n && reset_seen) begin
       for (int f = 0; f < NUM_FUNC; f++) begin
         for (int e = 0; e < 4; e++) begin
           assert (held[f][e] >= 0)
