@@ -169,6 +169,15 @@ moves its function to the next of four epochs and completes when the closed epoc
 Invalidations are taken off the stream at once into a 32-entry table, so one function's slow
 drain never holds up another function's translation responses.
 
+The completion engine needs care of its own, because a built CQE has already taken its CQ slot
+and cannot be given back. Each function keeps its built CQEs on a ring of eight entries and asks
+for one CQ page translation at a time, with its function number as the request id. A good
+translation then serves the following CQEs of the same page, up to 32, and the last of them
+carries the release through the transmit port, or an empty TLP does when the function goes idle,
+so the count still comes back only after every CQE that used it has left. A function whose
+translation misses or whose bus mastering is off waits on its own ring and holds nothing that
+another function needs.
+
 Data movement
 -------------
 

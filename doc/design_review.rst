@@ -192,3 +192,51 @@ Second review
      - A function that becomes active after being idle may take one grant ahead of the round, at
        most once per round, charged to its deficit.
      - Arbiter unit test ``qd1_load``
+
+Isolation rework
+----------------
+
+These cases were found by working the isolation rules through the completion path after the
+second review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - I1
+     - Two functions whose CQ page translations miss each hold 8 of the completion engine's 16
+       CQE slots for a host round trip, and every other function's CQEs wait behind them.
+     - serious
+     - Built CQEs wait on a ring of their own function. Each function has one CQ page translation
+       in flight, with the function number as the request id, so a miss holds only its own ring.
+     - Completion unit test ``xlat_isolate_many`` (408 cycles before the fix, 12 after)
+   * - I2
+     - With one translation in flight per function, a function's burst of CQEs on one page takes
+       a translation round trip per CQE and cannot keep up with the back end.
+     - serious
+     - A good translation serves up to 32 CQEs of the same page. The last of them, or an empty TLP
+       that the transmit port drops, carries the release, so an invalidation still waits for
+       every CQE that used the page.
+     - Completion unit tests ``xlat_isolate`` and ``random``, translation count assertions in the
+       completion checker
+   * - I3
+     - A CQE already in the completion engine's output register, or any request granted before
+       ``fn_bme`` falls, is sent long after the fall when the core stalls TX.
+     - serious
+     - The transmit port cuts a request whose function has had bus mastering low since the
+       previous cycle when its header would be offered, releases its translation in order and
+       reports a cut read by tag.
+     - TLP unit test ``tx_cutoff``, completion unit test ``bme_cut``, cutoff assertion in the
+       transmit checker
+   * - I4
+     - Coalescing per function lets one vector's CQEs release, or hold back, another vector's
+       messages.
+     - minor
+     - Count and start tick per vector in RAM, a scan that visits one vector per cycle, a
+       per-vector disable, and no coalescing for admin CQs.
+     - Completion unit tests ``coal_vectors`` and ``coal_time``

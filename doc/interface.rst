@@ -257,9 +257,14 @@ TX (``pcie_tx_valid`` and ``pcie_tx_sop`` high), and a translation request start
 
 Requests that are cut off are accounted for as follows. A data MWr or MRd that is not sent ends
 its transfer with Data Transfer Error, its translation is released as if it had been sent, and
-the transfer is answered with XFER_DONE as usual. A CQE that is not sent is held until the
-function is reset, and an MSI-X message that is not sent is dropped. Translation requests of a
-function in reset or with ``fn_bme`` low are not sent.
+the transfer is answered with XFER_DONE as usual. A CQE or MSI-X message that is not sent is
+never sent later. Translation requests of a function in reset or with ``fn_bme`` low are not
+sent.
+
+The transmit port is the last place where the rule is applied. A request whose function has had
+``fn_bme`` low since the previous cycle is cut at the moment its header beat would be offered, so
+a TLP granted earlier but held behind a TX stall is cut as well. Its beats never appear on the
+port, and a cut MRd is reported to the owner of its tag, which ends the read at once.
 
 Register map (BAR0)
 -------------------
@@ -716,15 +721,16 @@ reset discards the counts of its vectors.
 CQE latency
 ~~~~~~~~~~~
 
-The bounds below hold when the CQ page translation is in the cache (or ``fn_ats_en`` is clear for
-the function) and the core takes every TX beat. A COMPLETE counts from the cycle it is taken on
-``be_rsp``, and a CQE from the first cycle its sop beat is offered on TX.
+A CQE of a command with no XFER outstanding starts on TX at most 64 cycles after its COMPLETE,
+when the CQ page translation is in the cache (or ``fn_ats_en`` is clear for the function) and
+the core takes every TX beat. A COMPLETE counts from the cycle it is taken on ``be_rsp``, and a
+CQE from the first cycle its sop beat is offered on TX. The same bound holds while other
+functions have CQ page translations outstanding, have full CQs or have bus mastering off.
 
-* A CQE of a command with no XFER outstanding starts at most 64 cycles after its COMPLETE. The
-  same bound holds while other functions have CQ page translations outstanding, have full CQs or
-  have bus mastering off.
-* When one function's back end sends 64 COMPLETEs back to back, every one of their CQEs starts
-  within 512 cycles of its COMPLETE.
+Each function has one CQ page translation in flight at a time, and a good translation serves up
+to 32 CQEs of that page. It is released after the last CQE that used it has left the TX port, or
+once the function has had no CQE waiting for 16 to 32 cycles, so an invalidation of a CQ page
+waits at most that long for the completion engine.
 
 Arbitration
 -----------
@@ -984,6 +990,8 @@ atc         Parked misses      256 x 52        Page per parked request
 cpl         CQ context         1,088 x 81      Base, size, vector, function
 cpl         CQ pointers        1,088 x 17      Tail and phase
 cpl         Held CQEs          4,096 x 12      Per-function list links by tag
+cpl         CQE rings          512 x 216       Eight built CQEs per function
+cpl         CQ page            2 x 64 x 52     Untranslated and translated page per function
 cpl         MSI-X table        2,048 x 128     32 vectors per function
 cpl         Coalescing count   2,048 x 8       CQEs counted per vector
 cpl         Coalescing start   2,048 x 17      Tick of the first counted CQE per vector

@@ -67,16 +67,20 @@ Weaknesses
 * The command tracker allows 16 outstanding CQ slot requests for Asynchronous Event Requests in
   all, so one function with 16 event requests waiting on a full admin CQ delays another
   function's event completion.
-* Each function may hold 8 of the completion engine's 16 CQE slots, so two functions whose CQ
-  page translations miss at the same time can hold up a third.
 * The translation cache's 32 MSHRs are shared with a cap of 8 per function, so four functions
   missing at once make a fifth function's misses wait (its hits are unaffected). Parked misses of
   a function being reset are still sent to the ATS agent.
 * A CQE whose function has no completion-engine room waits for the tracker's next sweep pass,
   up to 4,096 cycles.
-* Interrupt coalescing counts per function, not per vector.
-* A CQE already in the completion engine's output register when bus mastering drops is still
-  sent.
+* The transmit port reports every MRd it cuts at the bus master cutoff (``tx_rd_drop_valid``
+  and ``tx_rd_drop_tag``), but fetch, PRP and DMA do not take the report yet, so a cut read ends
+  only at its read timeout and holds its function's reset for that long.
+* A data MWr that the transmit port cuts after the DMA engine has already sent XFER_DONE for its
+  transfer (the TLP was granted before ``fn_bme`` fell and then waited behind a TX stall) leaves
+  that XFER_DONE with Successful Completion status.
+* A function with ATS enabled has one CQ page translation in flight at a time. CQEs on the same
+  page share it, but a function whose consecutive CQEs go to different CQ pages gets at most one
+  CQE per translation round trip.
 * Top-level tests do not yet inject errors (AXI error responses, completion time-outs, failed
   or denied translations, PRP offset violations, invalid doorbells, bus master cleared, normal
   and abrupt shutdown). These are covered only by unit tests.

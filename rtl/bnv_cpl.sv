@@ -252,6 +252,10 @@ module bnv_cpl
   // Transmit
   logic out_valid_q;
   tx_out_t out_q;
+  logic out_next_valid_q;
+  tx_out_t out_next_q;
+  tx_out_t out_word;
+  logic out_push;
   logic out_load_en;
   logic out_fire;
   logic msix_tx_valid;
@@ -752,75 +756,72 @@ module bnv_cpl
     end
   end
 
-  // Transmit register: messages first, then translation releases, then CQEs
-  assign out_load_en = !out_valid_q || cpl_tx_ready;
+  // Transmit queue: messages first, then translation releases, then CQEs. It is two entries deep
+  // so that its room is a flop, and no path runs from the TX port's ready into the pop stage.
+  assign out_load_en = !out_next_valid_q;
   assign msix_drop = msix_tx_valid &&
       (!bme_q[msix_tx_func] || (life_fn_state[msix_tx_func] == FN_FATAL));
   assign msix_load = out_load_en && msix_tx_valid && !msix_drop;
   assign msix_tx_ready = msix_load || msix_drop;
   assign cqe_load = p1_send && p1_send_ok;
 
+  always_comb begin
+    out_word = '0;
+    out_word.hdr.kind = TX_MWR;
+    out_word.hdr.first_be = 4'hf;
+    out_word.hdr.len_dw = 10'd1;
+    if (msix_load) begin
+      out_word.hdr.func = msix_tx_func;
+      out_word.hdr.addr = msix_tx_addr;
+      out_word.data = CQE_W'(msix_tx_data);
+    end else if (null_load) begin
+      out_word.is_null = 1'b1;
+      out_word.hdr.func = FUNC_W'(close_pick_func);
+      out_word.hdr.epoch_release = 1'b1;
+      out_word.hdr.epoch = close_epoch_q[close_pick_func];
+    end else begin
+      out_word.is_cqe = 1'b1;
+      out_word.hdr.func = FUNC_W'(p1_func_q);
+      out_word.hdr.addr = {p1_entry.direct ? p1_entry.page : win_xpage_rd, p1_entry.row, 4'b0};
+      out_word.hdr.at = !p1_entry.direct && win_at_q[p1_func_q];
+      out_word.hdr.len_dw = 10'd4;
+      out_word.hdr.last_be = 4'hf;
+      out_word.hdr.epoch_release = !p1_entry.direct && p1_carrier;
+      out_word.hdr.epoch = win_epoch_q[p1_func_q];
+      out_word.data = p1_entry.cqe;
+      out_word.tag = p1_entry.tag;
+      out_word.ien = p1_entry.ien;
+      out_word.admin = p1_entry.admin;
+      out_word.gen = p1_entry.gen;
+      out_word.vector = p1_entry.vector;
+    end
+  end
+
+  assign out_push = msix_load || null_load || cqe_load;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid_q <= 1'b0;
-    end else if (out_load_en) begin
-      out_valid_q <= msix_load || null_load || cqe_load;
+      out_next_valid_q <= 1'b0;
+    end else begin
+      if (out_fire) begin
+        out_valid_q <= out_next_valid_q || out_push;
+        out_next_valid_q <= out_next_valid_q && out_push;
+      end else if (out_push) begin
+        out_valid_q <= 1'b1;
+        out_next_valid_q <= out_valid_q;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (msix_load) begin
-      out_q <= '{
-          hdr: '{
-              kind: TX_MWR,
-              func: msix_tx_func,
-              addr: msix_tx_addr,
-              len_dw: 10'd1,
-              first_be: 4'hf,
-              default: '0
-          },
-          data: CQE_W'(msix_tx_data),
-          default: '0
-      };
-    end else if (null_load) begin
-      out_q <= '{
-          is_null: 1'b1,
-          hdr: '{
-              kind: TX_MWR,
-              func: FUNC_W'(close_pick_func),
-              len_dw: 10'd1,
-              first_be: 4'hf,
-              epoch_release: 1'b1,
-              epoch: close_epoch_q[close_pick_func],
-              default: '0
-          },
-          default: '0
-      };
-    end else if (cqe_load) begin
-      out_q <= '{
-          is_cqe: 1'b1,
-          is_null: 1'b0,
-          hdr: '{
-              kind: TX_MWR,
-              func: FUNC_W'(p1_func_q),
-              addr: {
-                p1_entry.direct ? p1_entry.page : win_xpage_rd, p1_entry.row, 4'b0
-              },
-              at: !p1_entry.direct && win_at_q[p1_func_q],
-              len_dw: 10'd4,
-              first_be: 4'hf,
-              last_be: 4'hf,
-              epoch_release: !p1_entry.direct && p1_carrier,
-              epoch: win_epoch_q[p1_func_q],
-              default: '0
-          },
-          data: p1_entry.cqe,
-          tag: p1_entry.tag,
-          ien: p1_entry.ien,
-          admin: p1_entry.admin,
-          gen: p1_entry.gen,
-          vector: p1_entry.vector
-      };
+    if (out_fire && out_next_valid_q) begin
+      out_q <= out_next_q;
+    end else if (out_push && (out_fire || !out_valid_q)) begin
+      out_q <= out_word;
+    end
+    if (out_push && (out_fire ? out_next_valid_q : out_valid_q)) begin
+      out_next_q <= out_word;
     end
   end
 
@@ -883,6 +884,9 @@ module bnv_cpl
     end
     if (out_valid_q && (out_q.is_cqe || out_q.is_null)) begin
       cpl_fn_busy[out_q.hdr.func] = 1'b1;
+    end
+    if (out_next_valid_q && (out_next_q.is_cqe || out_next_q.is_null)) begin
+      cpl_fn_busy[out_next_q.hdr.func] = 1'b1;
     end
   end
 

@@ -53,6 +53,7 @@ module fv_cpl_ring
   tx_hdr_t cpl_tx_hdr;
   logic [TLP_W-1:0] cpl_tx_data;
   logic cpl_tx_last;
+  logic cpl_tx_null;
   logic cpl_regs_msix_rdata_valid;
   logic [63:0] cpl_regs_msix_rdata;
   logic cpl_life_fatal_valid;
@@ -94,6 +95,7 @@ module fv_cpl_ring
       .cpl_tx_hdr(cpl_tx_hdr),
       .cpl_tx_data(cpl_tx_data),
       .cpl_tx_last(cpl_tx_last),
+      .cpl_tx_null(cpl_tx_null),
       .regs_cpl_msix_valid(1'b0),
       .regs_cpl_msix('0),
       .cpl_regs_msix_rdata_valid(cpl_regs_msix_rdata_valid),
@@ -107,6 +109,7 @@ module fv_cpl_ring
       .life_fn_gen('0),
       .life_fn_state(life_fn_state),
       .fn_bme({NUM_FUNC{1'b1}}),
+      .fn_ats_en({NUM_FUNC{1'b1}}),
       .fn_msix_en(in_msix_en),
       .fn_msix_mask(in_msix_mask),
       .fw_fn_cfg(fw_fn_cfg)
