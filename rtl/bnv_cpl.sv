@@ -775,7 +775,9 @@ module bnv_cpl
       out_word.hdr.addr = msix_tx_addr;
       out_word.data = CQE_W'(msix_tx_data);
     end else if (null_load) begin
+      // An empty TLP goes as a read header, one beat with no payload, which the port cuts
       out_word.is_null = 1'b1;
+      out_word.hdr.kind = TX_MRD;
       out_word.hdr.func = FUNC_W'(close_pick_func);
       out_word.hdr.epoch_release = 1'b1;
       out_word.hdr.epoch = close_epoch_q[close_pick_func];

@@ -286,7 +286,8 @@ module tb_cpl;
       tx_hold_hdr   <= cpl_tx_hdr;
     end
     if (rst_n && cpl_tx_valid && cpl_tx_ready) begin
-      if (!cpl_tx_last || cpl_tx_hdr.kind != TX_MWR) fail("transmit request is not a one-beat MWr");
+      if (!cpl_tx_last || (cpl_tx_hdr.kind != TX_MWR && !cpl_tx_null))
+        fail("transmit request is not a one-beat MWr");
       if (cpl_tx_null) begin
         if (!cpl_tx_hdr.epoch_release) fail("empty TLP without a release");
         epoch_out[cpl_tx_hdr.func][cpl_tx_hdr.epoch]--;
