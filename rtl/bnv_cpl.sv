@@ -558,7 +558,10 @@ module bnv_cpl
 
   always_comb begin
     p1_done = 1'b0;
-    if (p1_discard) p1_done = !tx_free_now;
+    // A discard waits while a CQE heads the transmit queue, whose tag may take the free port in
+    // this cycle. Testing the queue head rather than the TX ready keeps the port's ready out of
+    // the pop stage.
+    if (p1_discard) p1_done = !(out_valid_q && out_q.is_cqe);
     else if (p1_hold) p1_done = 1'b1;
     else if (p1_send) p1_done = p1_send_ok;
     else if (p1_ask) p1_done = areq_free;
