@@ -729,8 +729,8 @@ functions have CQ page translations outstanding, have full CQs or have bus maste
 
 Each function has one CQ page translation in flight at a time, and a good translation serves up
 to 32 CQEs of that page. It is released after the last CQE that used it has left the TX port, or
-once the function has had no CQE waiting for 16 to 32 cycles, so an invalidation of a CQ page
-waits at most that long for the completion engine.
+once the function has had no CQE waiting for 16 to 32 cycles. Apart from TX stalls, an
+invalidation of a CQ page therefore waits no longer than that for the completion engine.
 
 Arbitration
 -----------
