@@ -40,8 +40,11 @@ Targets
   unit-level synthesis and placement probe found three failing paths in ``bnv_fetch`` after
   placement (worst -538 ps, translation response to the issue queue; -214 ps, release finish
   to the slot table; -88 ps, SQ page add to the translation request). The arbiter, PRP, DMA,
-  translation cache and completion engine have not been timed. A unit synthesis of
-  ``bnv_cpl`` did not get past technology mapping of ``bnv_cpl_msix`` within the session, so the
+  translation cache and completion engine have not been timed. ``bnv_pcie_tx`` and
+  ``bnv_fw_regs``, each synthesized alone at full size with the stock flow and timed with
+  OpenSTA at the slow corner against ``syn/constraint.sdc`` before placement, meet 2.5 ns with
+  +562 ps and +605 ps worst slack (both on client valid to ready through the 30% port delays).
+  A unit synthesis of ``bnv_cpl`` did not get past technology mapping of ``bnv_cpl_msix``, so the
   completion engine's pop stage (a round-robin pick over 64 functions feeding the CQE ring RAM
   address) and its 52-bit CQ page compare are still unmeasured.
 
