@@ -1000,6 +1000,13 @@ static int sq_doorbell(model_fn *fn, int func, unsigned qid, uint32_t value) {
   return 0;
 }
 
+static int cq_quiet(const model_fn *fn, unsigned qid) {
+  unsigned q;
+  for (q = 0; q < MAX_HQID; q++)
+    if (fn->sq[q] && fn->sq[q]->cqid == qid && fn->sq[q]->head) return 0;
+  return 1;
+}
+
 static int cq_doorbell(model_fn *fn, int func, unsigned qid, uint32_t value) {
   model_cq *cq = qid < MAX_HQID ? fn->cq[qid] : NULL;
   uint32_t advance;
@@ -1014,6 +1021,14 @@ static int cq_doorbell(model_fn *fn, int func, unsigned qid, uint32_t value) {
   }
   advance = (value + cq->entries - cq->head) % cq->entries;
   pending = (cq->tail + cq->entries - cq->head) % cq->entries;
+
+  /* With no command of the CQ's SQs left, the only reserved slots hold posted CQEs, so a head
+     beyond them is known to be invalid and is dropped. */
+  if (advance > pending && cq_quiet(fn, qid)) {
+    note(1, "function %d: CQ %u head %u dropped, passes the %u posted entries", func, qid, value,
+         pending);
+    return 0;
+  }
   if (advance > pending)
     return fail("function %d: CQ %u head %u passes the %u entries posted so far (stimulus)", func,
                 qid, value, pending);

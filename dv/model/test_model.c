@@ -508,6 +508,9 @@ static void scenario_resets(void) {
   create_pair(0, &asq[0], &acq[0], &sq[0], &cq[0], 1);
   create_pair(1, &asq[1], &acq[1], &sq[1], &cq[1], 1);
 
+  /* A head past the posted CQEs of a quiet CQ is dropped and leaves the head where it was */
+  mmio32(1, 0x1004 + 8, 5);
+
   /* Delete SQ 1 of function 0 with three commands in flight */
   make_sqe(read30, 0x02, 0x30, 0x400000ull, 0, 0, 0);
   make_sqe(read31, 0x02, 0x31, 0x410000ull, 0, 0, 0);
