@@ -18,6 +18,7 @@ class ats_agent;
   tb_knobs knobs;
   tb_rng rng;
   iommu mmu;
+  pcie_bfm pcie;
 
   ats_item_t out_q[$];
   longint unsigned last_due;
@@ -30,6 +31,7 @@ class ats_agent;
   longint unsigned requests;
   longint inval_cycles[$];
   bit trace = $test$plusargs("ats_trace");
+  bit req_waiting;
 
   function new(virtual tb_if vif, tb_knobs knobs, tb_rng rng, iommu mmu);
     this.vif   = vif;
@@ -165,6 +167,12 @@ class ats_agent;
         in_take  = vif.rst_n && vif.ats_in_valid && vif.ats_in_ready;
         in_held  = vif.ats_in_valid && !vif.ats_in_ready;
         cpl_take = vif.rst_n && vif.ats_cpl_valid && vif.ats_cpl_ready;
+        // A translation request starts when its valid rises
+        if (vif.rst_n && vif.ats_req_valid && !req_waiting && pcie != null &&
+            pcie.bme_late(int'(vif.ats_req.func)))
+          tb_fail($sformatf("ATS request from f%0d more than 8 cycles after fn_bme fell",
+                            vif.ats_req.func));
+        req_waiting = vif.rst_n && vif.ats_req_valid && !vif.ats_req_ready;
         if (req_take) on_request(vif.ats_req);
         if (in_take) begin
           on_stream_accept(out_q[0].msg);

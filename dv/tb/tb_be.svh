@@ -193,6 +193,10 @@ class back_end;
       endcase
     end
     if (t.held) return;
+    if (t.cmd != null && t.cmd.be_hold > 0) begin
+      schedule(tag, t.has_data ? 0 : 1, t.cmd.be_hold);
+      return;
+    end
     schedule(tag, t.has_data ? 0 : 1, knobs.be_latency + int'(rng.range(0, knobs.be_latency / 2)));
   endfunction
 
@@ -519,7 +523,7 @@ class back_end;
           vif.axi_rvalid = 1'b1;
           vif.axi_rid = AXI_ID_W'(r_cur.id);
           vif.axi_rdata = buffer.rd_line(r_cur.addr + 64 * r_beat);
-          vif.axi_rresp = 2'b00;
+          vif.axi_rresp = axi_fault_resp(r_cur.addr, 0);
           vif.axi_rlast = (r_beat == r_cur.len);
         end else begin
           vif.axi_rvalid = 1'b0;
@@ -529,13 +533,26 @@ class back_end;
         if (b_q.size() > 0 && b_q[0].due <= cyc) begin
           vif.axi_bvalid = 1'b1;
           vif.axi_bid = AXI_ID_W'(b_q[0].id);
-          vif.axi_bresp = 2'b00;
+          vif.axi_bresp = axi_fault_resp(b_q[0].addr, 1);
         end else begin
           vif.axi_bvalid = 1'b0;
         end
       end
     end
   endtask
+
+  // Error response for a buffer burst whose command asked for one: codes 1 and 2 are SLVERR and
+  // DECERR on reads, 3 and 4 the same on writes
+  function bit [1:0] axi_fault_resp(longint unsigned addr, bit write);
+    int tag = int'(addr >> 17);
+    int code;
+    if (!tags.exists(tag) || !tags[tag].busy || tags[tag].cmd == null) return 2'b00;
+    code = tags[tag].cmd.axi_fault;
+    if (write) code -= 2;
+    if (code == 1) return 2'b10;
+    if (code == 2) return 2'b11;
+    return 2'b00;
+  endfunction
 
   function void reset_axi();
     ar_q.delete();

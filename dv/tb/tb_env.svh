@@ -29,6 +29,7 @@ class tb_env;
     rm.enabled = !$test$plusargs("no_model");
     pcie.host = host;
     pcie.ats = ats;
+    ats.pcie = pcie;
     be.host = host;
   endfunction
 

@@ -31,6 +31,11 @@ class host_cmd;
   longint done_cycle = -1;
   longint fetch_mrd_cycle = -1;
   longint fetch_cpl_cycle = -1;
+  // Error injection: AXI response fault code and a back-end hold time in cycles
+  int axi_fault;
+  int be_hold;
+  // Set when the test gives the status itself, so a failed transfer does not change it
+  bit fixed_status;
 endclass
 
 class host_sq;
@@ -743,7 +748,8 @@ class host_drv;
 
   function void on_xfer_error(int func, int sqid, int cid, bit [STATUS_W-1:0] status);
     longint unsigned k = cmd_key(func, sqid, cid);
-    if (outstanding.exists(k) && outstanding[k].exp_status == ST_SUCCESS)
+    if (outstanding.exists(k) && outstanding[k].exp_status == ST_SUCCESS &&
+        !outstanding[k].fixed_status)
       outstanding[k].exp_status = status;
   endfunction
 

@@ -32,6 +32,10 @@ class ref_model;
     if (enabled) check(bnv_model_fn_flr_done(func), $sformatf("fn_flr_done f%0d", func));
   endfunction
 
+  function void allow_errors(int func, bit enable);
+    if (enabled) bnv_model_allow_errors(func, int'(enable));
+  endfunction
+
   function void host_mem_write(int func, longint unsigned addr, bit [31:0] data);
     if (enabled) bnv_model_host_mem_write(func, addr, data);
   endfunction

@@ -3,6 +3,15 @@
 typedef class host_drv;
 typedef class ats_agent;
 
+// Completion faults the PCIe model can put on one host read
+localparam int CPL_FAULT_UR = 1;
+localparam int CPL_FAULT_CA = 2;
+localparam int CPL_FAULT_POISON = 3;
+localparam int CPL_FAULT_RID = 4;
+localparam int CPL_FAULT_COUNT = 5;
+localparam int CPL_FAULT_LATE = 6;
+localparam logic [2:0] CPL_CA = 3'b100;
+
 class tlp_t;
   bit [31:0] hdr[4];
   int hdr_dw;
@@ -41,6 +50,7 @@ class host_read_t;
   longint mrd_cycle;
   longint last_cpl_cycle = -1;
   bit [2:0] status;
+  int fault;
 endclass
 
 class pcie_bfm;
@@ -95,6 +105,16 @@ class pcie_bfm;
 
   bit mmio_64bit;
   bit mmio_trace = $test$plusargs("mmio_trace");
+
+  // Completion faults by (function, IOVA page), each taken by the next read of that page
+  int fault_page[longint unsigned];
+  int late_delay = 4000;
+  int fault_reads;
+
+  // Bus master cutoff: first cycle each function's fn_bme was seen low
+  bit bme_check;
+  longint bme_low_since[int];
+  bit tx_sop_waiting;
 
   function new(virtual tb_if vif, tb_knobs knobs, tb_rng rng, byte_mem mem, iommu mmu,
                dma_guard guard);
@@ -219,6 +239,27 @@ class pcie_bfm;
     end
   endfunction
 
+  function bit bme_late(int func);
+    return bme_check && bme_low_since.exists(func) && longint'(cyc) - bme_low_since[func] > 8;
+  endfunction
+
+  // The faulty completion of a read is its last one, so no good completion follows it
+  function void put_fault(host_read_t r, tlp_t t, ref int chunk);
+    bit last = (r.sent + chunk == r.bytes);
+    case (r.fault)
+      CPL_FAULT_UR, CPL_FAULT_CA: begin
+        t.hdr[0] = dw0(TLP_CPL, 2'b00, 0);
+        t.hdr[1] = {16'h0000, (r.fault == CPL_FAULT_UR) ? CPL_UR : CPL_CA, 1'b0, 12'(r.bytes - r.sent)};
+        t.data.delete();
+        chunk = r.bytes - r.sent;
+      end
+      CPL_FAULT_POISON: if (last) t.hdr[0][14] = 1'b1;
+      CPL_FAULT_RID: if (last) t.hdr[2][31:16] = rid_of[(r.func+1)%TB_NUM_FUNC];
+      CPL_FAULT_COUNT: if (last) t.hdr[1][11:0] = t.hdr[1][11:0] + 12'd4;
+      default: ;
+    endcase
+  endfunction
+
   // Next completion TLP for a read whose round trip has elapsed; tags are picked at random so
   // completions of different reads interleave, while one read stays in address order
   function tlp_t next_completion();
@@ -242,6 +283,7 @@ class pcie_bfm;
     t.hdr[2] = {r.rid, r.tag, 1'b0, 7'(addr)};
     t.hdr[3] = 0;
     for (int i = 0; i < chunk / 4; i++) t.data.push_back(mem.rd32(addr + 4 * i));
+    if (r.fault != 0) put_fault(r, t, chunk);
     t.func = r.func;
     t.bar = 0;
     t.cpl_read_id = r.id;
@@ -369,8 +411,12 @@ class pcie_bfm;
       if (!vif.rst_n) begin
         tx_in_tlp = 0;
         tx_words.delete();
-      end else if (vif.pcie_tx_valid && vif.pcie_tx_ready) begin
-        tx_beat(vif.pcie_tx_data, vif.pcie_tx_sop, vif.pcie_tx_eop, vif.pcie_tx_dw_en);
+      end else begin
+        // A request starts in the first cycle its sop beat is offered
+        if (vif.pcie_tx_valid && vif.pcie_tx_sop && !tx_sop_waiting) tx_start(vif.pcie_tx_data);
+        tx_sop_waiting = vif.pcie_tx_valid && vif.pcie_tx_sop && !vif.pcie_tx_ready;
+        if (vif.pcie_tx_valid && vif.pcie_tx_ready)
+          tx_beat(vif.pcie_tx_data, vif.pcie_tx_sop, vif.pcie_tx_eop, vif.pcie_tx_dw_en);
       end
       tx_tokens += knobs.link_rate_x8;
       if (tx_tokens > 8 * 512) tx_tokens = 8 * 512;
@@ -379,6 +425,13 @@ class pcie_bfm;
           && (!knobs.link_limit || tx_tokens > 0);
     end
   endtask
+
+  function void tx_start(bit [TLP_W-1:0] data);
+    int rid = int'(data[63:48]);
+    if (data[28:24] == 5'b00000 && func_of_rid.exists(rid) && bme_late(func_of_rid[rid]))
+      tb_fail($sformatf("TX: f%0d request starts more than 8 cycles after fn_bme fell",
+                        func_of_rid[rid]));
+  endfunction
 
   function void tx_beat(bit [TLP_W-1:0] data, bit sop, bit eop, bit [15:0] en);
     if (sop) begin
@@ -547,6 +600,12 @@ class pcie_bfm;
       r.bytes = len_dw * 4;
       r.due = cyc + knobs.host_rt + rng.range(0, knobs.host_rt_jitter);
       r.mrd_cycle = tx_sop_cycle;
+      if (fault_page.exists(dma_guard::key(func, r.iova >> 12))) begin
+        r.fault = fault_page[dma_guard::key(func, r.iova>>12)];
+        fault_page.delete(dma_guard::key(func, r.iova >> 12));
+        if (r.fault == CPL_FAULT_LATE) r.due = cyc + late_delay;
+        fault_reads++;
+      end
       pending.push_back(r);
       reads_by_id[r.id] = r;
       if (host != null) host.on_host_read(func, iova, bytes, r);
@@ -623,6 +682,8 @@ class pcie_bfm;
                       int'(vif.fn_mps[f]), int'(vif.fn_mrrs[f]), vif.fn_ats_en[f]);
         end
         if (vif.fn_flr_req[f]) rm.flr(f);
+        if (vif.fn_bme[f]) bme_low_since.delete(f);
+        else if (!bme_low_since.exists(f)) bme_low_since[f] = longint'(cyc);
         if (vif.rst_n && vif.fn_flr_done[f]) begin
           if (!flr_done_count.exists(f)) flr_done_count[f] = 0;
           flr_done_count[f]++;
