@@ -14,6 +14,7 @@ class tb_env;
   host_drv host;
 
   function new(virtual tb_if vif, bit [63:0] seed);
+    int verbose;
     this.vif = vif;
     knobs = new();
     rng = new(seed);
@@ -27,6 +28,7 @@ class tb_env;
     host = new(vif, knobs, rng, mem, mmu, guard, pcie);
     rm = new();
     rm.enabled = !$test$plusargs("no_model");
+    if ($value$plusargs("model_verbose=%d", verbose)) bnv_model_set_verbose(verbose);
     pcie.host = host;
     pcie.ats = ats;
     ats.pcie = pcie;

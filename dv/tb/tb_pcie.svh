@@ -100,6 +100,7 @@ class pcie_bfm;
 
   // Function-level statistics
   longint unsigned mrd_count;
+  longint unsigned data_mrd_count;
   longint unsigned mwr_count;
   longint unsigned cpl_bytes_sent;
 
@@ -584,6 +585,7 @@ class pcie_bfm;
       host_read_t r = new();
       int max_read = 128 << vif.fn_mrrs[func];
       mrd_count++;
+      if (tag >= DATA_TAG_BASE) data_mrd_count++;
       if (len_dw * 4 > max_read)
         tb_fail($sformatf(
                 "TX: MRd of %0d bytes exceeds MRRS %0d of f%0d", len_dw * 4, max_read, func));
