@@ -91,7 +91,7 @@ First review
      - serious
      - Timed-out tags are quarantined until their completion arrives or a longer timer expires.
        Requester ID and byte count of each completion are checked.
-     - Fetch unit test ``fetch_late_cpl``, DMA unit test ``dma_timeout``, PRP unit test ``prp_timeout``
+     - Fetch unit test ``fetch_late_cpl``, DMA unit test ``dma_timeout``, PRP unit test ``prp_timeout``, top-level test ``err_data`` (late completion while two other functions keep the data tags busy)
    * - R11
      - With weights 1 to 8 and 4 KiB reads the tracker fills, each function keeps its reserved
        entries busy, and shares follow occupancy, so a weight-1 function gets more than twice its
@@ -126,7 +126,7 @@ First review
      - serious
      - The first invalid doorbell per function is recorded with a sticky flag that raises one
        event until cleared, and each function has a reserved share of the event queue.
-     - Register unit test ``db_flood``, firmware register unit test ``evq_reserved``
+     - Register unit test ``db_flood``, firmware register unit test ``evq_reserved``, top-level test ``evq_flood``
    * - R16
      - Completion space reserved in 512-byte blocks halves write bandwidth at a 128-byte read
        request size.

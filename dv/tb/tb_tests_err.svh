@@ -1,6 +1,9 @@
-// Error injection tests
+// Error injection, firmware register and random tests
 
 class tb_tests_err extends tb_tests;
+  int streams_submitted[int];
+  int faults_injected;
+
   function new(tb_env env);
     super.new(env);
   endfunction
@@ -8,7 +11,771 @@ class tb_tests_err extends tb_tests;
   virtual task run_named(string name, output bit found);
     found = 1;
     case (name)
+      "fw_regs": t_fw_regs();
+      "evq_flood": t_evq_flood();
+      "bad_doorbell": t_bad_doorbell();
+      "err_data": t_err_data();
+      "err_ats": t_err_ats();
+      "err_bme": t_err_bme();
+      "random_err": t_random_err();
       default: found = 0;
     endcase
+  endtask
+
+  // APB helpers
+
+  function int fn_reg(int f, int off);
+    return 16'h1000 + 16'h40 * f + off;
+  endfunction
+
+  task apb_expect(int addr, bit [31:0] want, string what);
+    bit [31:0] v;
+    bit slverr;
+    env.be.apb_access(0, addr, 0, v, slverr);
+    tb_check(!slverr, $sformatf("%s: APB read of 0x%04h got PSLVERR", what, addr));
+    tb_check(v == want, $sformatf("%s: APB 0x%04h reads 0x%08h, expected 0x%08h", what, addr, v,
+                                  want));
+  endtask
+
+  task apb_write_ok(int addr, bit [31:0] data, string what);
+    bit [31:0] v;
+    bit slverr;
+    env.be.apb_access(1, addr, data, v, slverr);
+    tb_check(!slverr, $sformatf("%s: APB write of 0x%04h got PSLVERR", what, addr));
+  endtask
+
+  // Reset values and writable bits from the firmware register tables
+  function bit [31:0] fn_reset_value(int f, int off);
+    case (off)
+      'h00: return {5'h0, 11'(TB_NUM_POOL / TB_NUM_FUNC), 6'h0, 10'(f * (TB_NUM_POOL / TB_NUM_FUNC))};
+      'h04: return 32'h0007_0001;
+      'h0c: return 32'd32;
+      'h18: return {21'h0, 3'd1, 1'b0, 7'(2 * f)};
+      'h1c: return 32'd4;
+      default: return 32'h0;
+    endcase
+  endfunction
+
+  function bit [31:0] fn_writable(int off);
+    case (off)
+      'h00: return 32'h07ff_03ff;
+      'h04: return 32'h0007_000f;
+      'h08: return 32'h00ff_ffff;
+      'h0c: return 32'h0000_0fff;
+      'h10, 'h14: return 32'hffff_ffff;
+      'h18: return 32'h0000_077f;
+      'h1c: return 32'h0000_001f;
+      'h20: return 32'h0000_ffff;
+      'h24: return 32'hffff_00ff;
+      default: return 32'h0;
+    endcase
+  endfunction
+
+  task wait_csts(int f, bit [31:0] mask, bit [31:0] want, int limit, string what);
+    bit [31:0] v;
+    longint unsigned start = cyc;
+    forever begin
+      host.reg_read32(f, 32'h1c, v);
+      if ((v & mask) == want) return;
+      if (cyc - start > limit)
+        tb_fail($sformatf("%s: f%0d CSTS 0x%08h after %0d cycles, expected 0x%0h under mask 0x%0h",
+                          what, f, v, limit, want, mask));
+      cycles(20);
+    end
+  endtask
+
+  // Controller reset by CC.EN cleared; the host forgets the function once CSTS reads zero
+  task cc_reset(int f);
+    host.reg_write32(f, 32'h14, 32'h0046_0000);
+    wait_csts(f, 32'hf, 32'h0, 60000, "CC.EN cleared");
+    host.forget_fn(f);
+  endtask
+
+  task flr_reset(int f);
+    int done_before = env.pcie.flr_done_count.exists(f) ? env.pcie.flr_done_count[f] : 0;
+    longint unsigned start = cyc;
+    env.pcie.flr_pulse(f);
+    while (!env.pcie.flr_done_count.exists(f) || env.pcie.flr_done_count[f] == done_before) begin
+      cycles(1);
+      if (cyc - start > 100000) tb_fail($sformatf("f%0d FLR not done in 100000 cycles", f));
+    end
+    host.forget_fn(f);
+  endtask
+
+  function int events_of(int f, fw_event_code_e code);
+    int n = 0;
+    foreach (env.fw.events[i]) if (env.fw.events[i].func == f && env.fw.events[i].code == code) n++;
+    return n;
+  endfunction
+
+  task expect_status(host_cmd c, bit [STATUS_W-1:0] want, string what);
+    host.wait_done(c, 200000);
+    tb_check(c.status == want, $sformatf("%s: f%0d cid %0d status 0x%04h, expected 0x%04h", what,
+                                         c.func, c.cid, c.status, want));
+  endtask
+
+  function void expect_fault(host_cmd c, bit [STATUS_W-1:0] status);
+    c.exp_status = status;
+    c.alt_status = status;
+    c.fixed_status = 1;
+  endfunction
+
+  // One clean command shows that a function still works after a fault
+  task clean_cmd(int f, int sqid, string what);
+    host_cmd c = host.io_cmd(f, sqid, rng.chance(50), rng.range(0, 1 << 20), 8);
+    c.fixed_status = 1;
+    host.submit(c);
+    expect_status(c, ST_SUCCESS, what);
+  endtask
+
+  // Firmware registers: reset values, access types, unmapped addresses, BAR0 CAP and RX drops
+  task t_fw_regs();
+    int global_off[13] = '{'h00, 'h04, 'h08, 'h0c, 'h10, 'h14, 'h18, 'h20, 'h24, 'h28, 'h2c,
+                           'h30, 'h34};
+    bit [31:0] global_reset[13] = '{32'h424e_5600, 32'd1, 32'hffff, 32'h0428, 32'd100_000,
+                                    32'd1_000_000, 32'd1000, 0, 0, 0, 0, 0, 0};
+    bit [31:0] global_mask[13] = '{0, 32'hff, 32'hffff, 32'h0fff, 32'h00ff_ffff, 32'h00ff_ffff,
+                                   32'h3ff, 0, 0, 0, 32'h1, 0, 0};
+    int unmapped[12] = '{'h001c, 'h0038, 'h003c, 'h0100, 'h0ffc, 'h0002, 'h1034, 'h103c,
+                         'h1000 + 'h40 * 63 + 'h34, 'h1001, 'h1000 + 'h40 * TB_NUM_FUNC, 'hfffc};
+    bit [31:0] v;
+    bit slverr;
+    bit [63:0] cap;
+
+    // Reset values, SHN_ACK aside because it is write-only
+    for (int i = 0; i < 12; i++) apb_expect(global_off[i], global_reset[i], "global reset value");
+    for (int f = 0; f < TB_NUM_FUNC; f++)
+      for (int off = 0; off < 'h30; off += 4) apb_expect(fn_reg(f, off), fn_reset_value(f, off),
+                                                         $sformatf("f%0d reset value", f));
+    tb_check(vif.fw_irq == 1'b0, "fw_irq high out of reset");
+
+    // Global registers: ones, zeros, then the reset value back
+    for (int i = 0; i < 12; i++) begin
+      int a = global_off[i];
+      if (a == 'h24) continue;
+      apb_write_ok(a, 32'hffff_ffff, "global write");
+      apb_expect(a, global_mask[i] == 0 ? global_reset[i] : global_mask[i], "global ones");
+      apb_write_ok(a, 32'h0, "global write");
+      apb_expect(a, global_mask[i] == 0 ? global_reset[i] : 32'h0, "global zeros");
+      apb_write_ok(a, global_reset[i], "global restore");
+      apb_expect(a, global_reset[i], "global restore");
+    end
+    apb_write_ok('h0024, 32'hffff_ffff, "EVQ_POP write");
+    apb_expect('h0020, 0, "EVQ_STATUS after an EVQ_POP write");
+    apb_write_ok('h0034, 32'(TB_NUM_FUNC - 1), "SHN_ACK write");
+
+    // Per-function registers of every function
+    for (int f = 0; f < TB_NUM_FUNC; f++) begin
+      for (int off = 0; off < 'h2c; off += 4) begin
+        apb_write_ok(fn_reg(f, off), 32'hffff_ffff, "function write");
+        apb_expect(fn_reg(f, off), off == 'h28 ? 32'h0 : fn_writable(off),
+                   $sformatf("f%0d ones", f));
+        apb_write_ok(fn_reg(f, off), 32'h0, "function write");
+        apb_expect(fn_reg(f, off), 32'h0, $sformatf("f%0d zeros", f));
+        apb_write_ok(fn_reg(f, off), fn_reset_value(f, off), "function restore");
+        apb_expect(fn_reg(f, off), fn_reset_value(f, off), $sformatf("f%0d restore", f));
+      end
+      apb_write_ok(fn_reg(f, 'h2c), 32'hffff_ffff, "BADDB_STATUS write");
+      apb_expect(fn_reg(f, 'h2c), 32'h0, $sformatf("f%0d BADDB_STATUS with nothing recorded", f));
+    end
+
+    // Unmapped and misaligned addresses
+    foreach (unmapped[i]) begin
+      env.be.apb_access(0, unmapped[i], 0, v, slverr);
+      tb_check(slverr && v == 0, $sformatf("APB read of unmapped 0x%04h: PSLVERR %0b data 0x%08h",
+                                           unmapped[i], slverr, v));
+      env.be.apb_access(1, unmapped[i], 32'hffff_ffff, v, slverr);
+      tb_check(slverr, $sformatf("APB write of unmapped 0x%04h without PSLVERR", unmapped[i]));
+    end
+    apb_expect('h0004, 32'd1, "QSCALE after unmapped writes");
+    apb_expect(fn_reg(63, 'h2c), 32'h0, "f63 BADDB_STATUS after unmapped writes");
+
+    // BAR0 CAP follows CAP_MQES and CAP_MISC
+    env.be.apb_write('h0008, 32'h0000_03ff);
+    env.be.apb_write('h000c, 32'h0000_0320);
+    host.reg_read64(7, 0, cap);
+    tb_check(cap[15:0] == 16'h03ff && cap[31:24] == 8'h20 && cap[55:52] == 4'd3,
+             $sformatf("f7 CAP 0x%016h after CAP_MQES 3FFh and CAP_MISC 0320h", cap));
+    env.be.apb_write('h0008, 32'h0000_ffff);
+    env.be.apb_write('h000c, 32'h0000_0428);
+    host.reg_read64(7, 0, cap);
+    tb_check(cap[15:0] == 16'hffff && cap[31:24] == 8'h28 && cap[55:52] == 4'd4,
+             $sformatf("f7 CAP 0x%016h after restore", cap));
+
+    rx_drops();
+  endtask
+
+  // Six TLPs that RX must drop and count, and a long BAR0 read answered with UR
+  task rx_drops();
+    tlp_t t[$];
+    tlp_t x;
+    longint unsigned base = env.pcie.bar_base(3);
+    int tag = -1;
+    longint unsigned start;
+
+    x = env.pcie.mk_mem(1, 3, base + 'h20, 1, 4'hf, 4'h0, 0);
+    x.bar = 2;
+    x.data.push_back(32'h1);
+    t.push_back(x);
+    x = env.pcie.mk_mem(1, 3, base + 'h20, 3, 4'hf, 4'hf, 0);
+    repeat (3) x.data.push_back(32'h1);
+    t.push_back(x);
+    x = env.pcie.mk_mem(1, 3, base + 'h20, 1, 4'hf, 4'h0, 0);
+    x.hdr[0][14] = 1'b1;
+    x.data.push_back(32'h1);
+    t.push_back(x);
+    x = env.pcie.mk_mem(1, 3, base + 'h20, 1, 4'hf, 4'hf, 0);
+    x.data.push_back(32'h1);
+    t.push_back(x);
+    x = env.pcie.mk_mem(0, 3, 64'h0, 1, 4'hf, 4'h0, 0);
+    x.hdr_dw = 4;
+    x.hdr[0] = pcie_bfm::dw0(8'h30, 2'b00, 0);
+    t.push_back(x);
+    x = env.pcie.mk_mem(0, 3, 64'h0, 1, 4'hf, 4'h0, 0);
+    x.hdr[0] = pcie_bfm::dw0(8'h04, 2'b00, 1);
+    t.push_back(x);
+    foreach (t[i]) env.pcie.rx_q.push_back(t[i]);
+    start = cyc;
+    while (t[t.size()-1].last_cycle < 0) begin
+      cycles(1);
+      if (cyc - start > 5000) tb_fail("dropped TLPs never taken by RX");
+    end
+    cycles(50);
+    apb_expect('h0030, t.size(), "RX_DROP_COUNT");
+
+    // A four-dword MRd to BAR0 gets a Cpl with status UR
+    for (int i = 0; i < 16; i++) if (!env.pcie.mmio_busy[i] && tag < 0) tag = i;
+    env.pcie.mmio_busy[tag] = 1;
+    env.pcie.mmio_done[tag] = 0;
+    env.pcie.mmio_func[tag] = 3;
+    env.pcie.mmio_off[tag] = 0;
+    env.pcie.mmio_ndw[tag] = 4;
+    env.pcie.rx_q.push_back(env.pcie.mk_mem(0, 3, base, 4, 4'hf, 4'hf, 8'(tag)));
+    start = cyc;
+    while (!env.pcie.mmio_done[tag]) begin
+      cycles(1);
+      if (cyc - start > 5000) tb_fail("four-dword BAR0 read got no completion");
+    end
+    tb_check(env.pcie.mmio_status[tag] == CPL_UR, $sformatf(
+             "four-dword BAR0 read completed with status %0d, expected UR",
+             env.pcie.mmio_status[tag]));
+    env.pcie.mmio_busy[tag] = 0;
+    apb_expect('h0030, t.size(), "RX_DROP_COUNT after the UR read");
+  endtask
+
+  // Event queue: one function floods bad doorbells while another function's timeout still lands
+  task t_evq_flood();
+    int flooder = (TB_NUM_FUNC > 9) ? 9 : 1;
+    int victim = (TB_NUM_FUNC > 10) ? 10 : 2;
+    int shared = 128 - TB_NUM_FUNC;
+    int flood_count = 0;
+    int timeout_count = 0;
+    int other_count = 0;
+    bit [31:0] v;
+    host_cmd c;
+
+    host.enable(flooder);
+    setup_fn(victim, 1);
+
+    // The sticky flag is cleared after each record, so every bad doorbell raises one event
+    for (int i = 0; i < shared + 6; i++) begin
+      tlp_t t = env.pcie.mmio_write(flooder, 'h1000 + 8 * 5, 64'(i), 1);
+      longint unsigned start = cyc;
+      while (t.last_cycle < 0) cycles(1);
+      forever begin
+        env.be.apb_read(fn_reg(flooder, 'h2c), v);
+        if (v[0]) break;
+        if (cyc - start > 2000) tb_fail($sformatf("bad doorbell %0d of f%0d not recorded", i,
+                                                  flooder));
+      end
+      cycles(20);
+      env.be.apb_read(fn_reg(flooder, 'h2c), v);
+      tb_check(v[8] == (i > shared), $sformatf(
+               "f%0d overflow flag %0b after %0d events in a queue with %0d shared entries",
+               flooder, v[8], i + 1, shared));
+      env.be.apb_write(fn_reg(flooder, 'h2c), 32'h1);
+    end
+    apb_expect('h0020, shared + 1, "EVQ_STATUS after the flood");
+    tb_check(vif.fw_irq == 1'b0, "fw_irq high with IRQ_EN clear");
+
+    // A command timeout of the other function finds its reserved entry
+    env.be.apb_write('h0018, 32'd100);
+    env.be.apb_write(fn_reg(victim, 'h20), 32'd2);
+    c = host.flush_cmd(victim, 1);
+    c.be_hold = 12000;
+    host.submit(c);
+    begin
+      longint unsigned start = cyc;
+      forever begin
+        env.be.apb_read('h0020, v);
+        if (v == shared + 2) break;
+        if (cyc - start > 11000) tb_fail($sformatf(
+              "f%0d command timeout not queued beside the flood (EVQ_STATUS %0d)", victim, v));
+        cycles(50);
+      end
+    end
+    host.wait_done(c, 20000);
+    env.be.apb_write(fn_reg(victim, 'h20), 32'd0);
+
+    // fw_irq follows IRQ_EN and the queue, and each pop gives function, code and info
+    env.be.apb_write('h002c, 32'h1);
+    cycles(2);
+    tb_check(vif.fw_irq == 1'b1, "fw_irq low with IRQ_EN set and events queued");
+    for (int i = 0; i < shared + 2; i++) begin
+      bit [31:0] pop;
+      bit [31:0] info;
+      env.be.apb_read('h0024, pop);
+      env.be.apb_read('h0028, info);
+      tb_check(pop[31], $sformatf("EVQ_POP %0d of %0d not valid", i + 1, shared + 2));
+      if (pop[21:16] == flooder && pop[3:0] == EV_BAD_DOORBELL) begin
+        tb_check(info[1:0] == BADDB_NO_QUEUE, $sformatf("bad doorbell event info 0x%0h", info));
+        flood_count++;
+      end else if (pop[21:16] == victim && pop[3:0] == EV_TIMEOUT) begin
+        tb_check(info == c.be_tag, $sformatf("timeout event info 0x%0h, command tag %0d", info,
+                                             c.be_tag));
+        timeout_count++;
+      end else begin
+        other_count++;
+      end
+    end
+    tb_check(flood_count == shared + 1 && timeout_count == 1 && other_count == 0, $sformatf(
+             "popped %0d flood events (expected %0d), %0d timeouts (expected 1), %0d others",
+             flood_count, shared + 1, timeout_count, other_count));
+    env.be.apb_read('h0024, v);
+    tb_check(!v[31], $sformatf("EVQ_POP 0x%08h from an empty queue", v));
+    apb_expect('h0020, 0, "EVQ_STATUS after popping");
+    cycles(2);
+    tb_check(vif.fw_irq == 1'b0, "fw_irq high with the queue empty");
+
+    // Overflow clears by writing one, and the function reports again
+    env.be.apb_write(fn_reg(flooder, 'h2c), 32'h100);
+    apb_expect(fn_reg(flooder, 'h2c), 32'h0, "BADDB_STATUS after clearing the overflow");
+    void'(env.pcie.mmio_write(flooder, 'h1000 + 8 * 5, 64'd7, 1));
+    env.fw.enabled = 1;
+    expect_event(flooder, EV_BAD_DOORBELL, BADDB_NO_QUEUE, 3000);
+    apb_expect(fn_reg(flooder, 'h28), {16'd5, 16'd7}, "BADDB_VALUE after the flood");
+  endtask
+
+  // One invalid doorbell, its event and record, then the sticky flag cleared
+  task bad_db(int f, bit is_cq, int qid, int value, baddb_reason_e reason, string what);
+    bit [31:0] v;
+    tlp_t t = env.pcie.mmio_write(f, 'h1000 + 8 * qid + (is_cq ? 4 : 0), 64'(value), 1);
+    expect_event(f, EV_BAD_DOORBELL, 32'(reason), 3000);
+    apb_expect(fn_reg(f, 'h28), {16'(qid), 16'(value)}, {what, ": BADDB_VALUE"});
+    env.be.apb_read(fn_reg(f, 'h2c), v);
+    tb_check(v[3:0] == {2'(reason), is_cq, 1'b1} && !v[8], $sformatf(
+             "%s: BADDB_STATUS 0x%08h, expected reason %0d CQ %0b sticky", what, v, reason, is_cq));
+    env.be.apb_write(fn_reg(f, 'h2c), 32'h1);
+    env.be.apb_read(fn_reg(f, 'h2c), v);
+    tb_check(!v[0], $sformatf("%s: sticky flag still set after write one to clear", what));
+  endtask
+
+  // Invalid doorbells of every kind, each reported once to firmware
+  task t_bad_doorbell();
+    int f = (TB_NUM_FUNC > 5) ? 5 : 1;
+    int idle = (TB_NUM_FUNC > 6) ? 6 : 2;
+    int beyond = (TB_NUM_POOL / TB_NUM_FUNC) + 1;
+    host_cq cq;
+    bit [31:0] v;
+
+    env.fw_setup();
+    setup_fn(f, 1, 16, 16);
+    fork_stream(f, 1, 3, 1, 3, 1, 1);
+    wait_streams(1, 100000);
+    cycles(200);
+    cq = host.fns[f].cqs[1];
+
+    bad_db(f, 0, 1, 16, BADDB_RANGE, "SQ tail equal to the size");
+    bad_db(f, 0, 1, 40, BADDB_RANGE, "SQ tail beyond the size");
+    bad_db(f, 0, 0, 32, BADDB_RANGE, "admin SQ tail equal to the size");
+    bad_db(f, 1, 1, 17, BADDB_RANGE, "CQ head beyond the size");
+    bad_db(f, 1, 1, (cq.head + 2) % cq.entries, BADDB_PASSES_HEAD, "CQ head past the tail");
+    bad_db(f, 0, 2, 1, BADDB_NO_QUEUE, "SQ never created");
+    bad_db(f, 1, 3, 0, BADDB_NO_QUEUE, "CQ never created");
+    bad_db(f, 0, beyond, 0, BADDB_NO_QUEUE, "SQ beyond the pool count");
+    bad_db(f, 1, 1000, 1, BADDB_NO_QUEUE, "CQ far beyond the pool count");
+
+    // While the flag is set, later bad doorbells leave the record and raise nothing
+    void'(env.pcie.mmio_write(f, 'h1000 + 8 * 2, 64'd3, 1));
+    expect_event(f, EV_BAD_DOORBELL, BADDB_NO_QUEUE, 3000);
+    void'(env.pcie.mmio_write(f, 'h1000 + 8 * 1, 64'd50, 1));
+    void'(env.pcie.mmio_write(f, 'h1004 + 8 * 1, 64'd99, 1));
+    cycles(600);
+    tb_check(events_of(f, EV_BAD_DOORBELL) == 0, "bad doorbell event raised with the flag set");
+    apb_expect(fn_reg(f, 'h28), {16'd2, 16'd3}, "BADDB_VALUE kept while the flag is set");
+    env.be.apb_write(fn_reg(f, 'h2c), 32'h1);
+
+    // Deleted queues
+    host.create_cq(f, 2, 8, 2, 0);
+    host.create_sq(f, 2, 8, 2);
+    host.delete_sq(f, 2);
+    bad_db(f, 0, 2, 1, BADDB_NO_QUEUE, "SQ deleted");
+    host.delete_cq(f, 2);
+    bad_db(f, 1, 2, 1, BADDB_NO_QUEUE, "CQ deleted");
+
+    // A function that is not enabled keeps no record
+    void'(env.pcie.mmio_write(idle, 'h1000 + 8 * 1, 64'd1, 1));
+    cycles(600);
+    apb_expect(fn_reg(idle, 'h2c), 32'h0, "BADDB_STATUS of a disabled function");
+    tb_check(events_of(idle, EV_BAD_DOORBELL) == 0, "bad doorbell event from a disabled function");
+
+    // The queue still works and the dropped doorbells left no trace
+    fork_stream(f, 1, 24, 4, 2, 1, 16);
+    wait_streams(1, 400000);
+    env.drain(20000, "bad_doorbell");
+    env.be.apb_read(fn_reg(f, 'h2c), v);
+    tb_check(v[0] == 0 && v[8] == 0, $sformatf("BADDB_STATUS 0x%08h after valid traffic", v));
+  endtask
+
+  // AXI and PCIe completion errors, a late completion under tag pressure and PRP offset rules
+  task t_err_data();
+    int f = 1;
+    int axi_codes[4] = '{1, 2, 3, 4};
+    int cpl_codes[6] = '{CPL_FAULT_UR, CPL_FAULT_CA, CPL_FAULT_POISON, CPL_FAULT_RID,
+                         CPL_FAULT_COUNT, CPL_FAULT_LATE};
+    host_cmd c;
+    bit [63:0] prp2;
+
+    env.fw_setup();
+    env.be.apb_write('h0010, 32'd4000);
+    env.be.apb_write('h0014, 32'd200_000);
+    env.pcie.late_delay = 12000;
+    setup_fn(0, 2);
+    setup_fn(f, 1);
+    setup_fn(2, 1);
+    rm.allow_errors(f, 1);
+
+    // Writes from other functions keep the data tags busy
+    fork_stream(0, 1, 60, 8, 1, 64, 128);
+    fork_stream(0, 2, 80, 8, 2, 1, 64);
+    fork_stream(2, 1, 60, 8, 1, 32, 128);
+
+    foreach (axi_codes[i]) begin
+      c = host.io_cmd(f, 1, axi_codes[i] <= 2, rng.range(0, 1 << 20), 16);
+      c.axi_fault = axi_codes[i];
+      expect_fault(c, ST_DATA_XFER_ERROR);
+      host.submit(c);
+      expect_status(c, ST_DATA_XFER_ERROR, $sformatf("AXI fault %0d", axi_codes[i]));
+      clean_cmd(f, 1, "after an AXI fault");
+    end
+
+    foreach (cpl_codes[i]) begin
+      c = host.io_cmd(f, 1, 0, rng.range(0, 1 << 20), 16);
+      env.pcie.fault_page[dma_guard::key(f, c.pages[0] >> 12)] = cpl_codes[i];
+      expect_fault(c, ST_DATA_XFER_ERROR);
+      host.submit(c);
+      expect_status(c, ST_DATA_XFER_ERROR, $sformatf("completion fault %0d", cpl_codes[i]));
+      tb_check(!env.pcie.fault_page.exists(dma_guard::key(f, c.pages[0] >> 12)),
+               "faulty completion never used");
+      clean_cmd(f, 1, "after a completion fault");
+    end
+
+    // The late completion arrives while the other functions cycle through the data tags
+    begin
+      longint unsigned reads = env.pcie.data_mrd_count;
+      cycles(env.pcie.late_delay - 4000);
+      reads = env.pcie.data_mrd_count - reads;
+      tb_info($sformatf("err_data: %0d data reads while the late completion was outstanding",
+                        reads));
+      tb_check(reads >= 2 * DATA_TAG_NUM, "too few data reads to press on the quarantined tag");
+      cycles(500);
+    end
+    clean_cmd(f, 1, "after the late completion");
+
+    // PRP1 not dword aligned
+    c = host.io_cmd(f, 1, 1, rng.range(0, 1 << 20), 8, 2);
+    expect_fault(c, ST_INVALID_PRP_OFFSET);
+    host.submit(c);
+    expect_status(c, ST_INVALID_PRP_OFFSET, "PRP1 offset 2");
+
+    // PRP2 as a data pointer with an offset
+    c = host.io_cmd(f, 1, 1, rng.range(0, 1 << 20), 16);
+    c.sqe[8*32+:64] = c.sqe[8*32+:64] + 64'h100;
+    expect_fault(c, ST_INVALID_PRP_OFFSET);
+    host.submit(c);
+    expect_status(c, ST_INVALID_PRP_OFFSET, "PRP2 data pointer at offset 100h");
+
+    // A list entry with an offset
+    c = host.io_cmd(f, 1, 1, rng.range(0, 1 << 20), 24);
+    prp2 = c.sqe[8*32+:64];
+    host.wr32(f, prp2 + 8, c.pages[2][31:0] + 32'h200);
+    expect_fault(c, ST_INVALID_PRP_OFFSET);
+    host.submit(c);
+    expect_status(c, ST_INVALID_PRP_OFFSET, "list entry at offset 200h");
+
+    // A list pointer that is not qword aligned
+    c = host.io_cmd(f, 1, 0, rng.range(0, 1 << 20), 24);
+    c.sqe[8*32+:64] = c.sqe[8*32+:64] + 64'h4;
+    expect_fault(c, ST_INVALID_PRP_OFFSET);
+    host.submit(c);
+    expect_status(c, ST_INVALID_PRP_OFFSET, "list pointer at offset 4");
+
+    // A list read that completes with UR
+    c = host.io_cmd(f, 1, 0, rng.range(0, 1 << 20), 24);
+    env.pcie.fault_page[dma_guard::key(f, c.sqe[8*32+:64] >> 12)] = CPL_FAULT_UR;
+    expect_fault(c, ST_DATA_XFER_ERROR);
+    host.submit(c);
+    expect_status(c, ST_DATA_XFER_ERROR, "list read with UR");
+    clean_cmd(f, 1, "after the PRP faults");
+
+    wait_csts(f, 32'hf, 32'h1, 1000, "after data faults");
+    tb_check(events_of(f, EV_FATAL) == 0, "data fault raised EV_FATAL");
+    halted[0] = 1;
+    halted[2] = 1;
+    wait_streams(3, 3000000);
+    halted.delete();
+    env.drain(100000, "err_data");
+  endtask
+
+  // Failed and denied translations for data, PRP list, SQE and CQE addresses
+  task t_err_ats();
+    int f = (TB_NUM_FUNC > 3) ? 3 : 1;
+    host_cmd c;
+    longint unsigned page;
+
+    env.fw_setup();
+    env.mmu.offset[f] = 64'h0000_0300_0000_0000;
+    @(negedge vif.clk);
+    vif.fn_ats_en[f] = 1'b1;
+    setup_fn(0, 1);
+    setup_fn(f, 1);
+    rm.allow_errors(f, 1);
+    fork_stream(0, 1, 80, 8, 2, 1, 64);
+
+    c = host.io_cmd(f, 1, 1, rng.range(0, 1 << 20), 16);
+    env.mmu.failing[dma_guard::key(f, c.pages[0] >> 12)] = 1;
+    expect_fault(c, ST_DATA_XFER_ERROR);
+    host.submit(c);
+    expect_status(c, ST_DATA_XFER_ERROR, "data page translation failed");
+    clean_cmd(f, 1, "after a failed translation");
+
+    c = host.io_cmd(f, 1, 0, rng.range(0, 1 << 20), 16);
+    env.mmu.denied[dma_guard::key(f, c.pages[1] >> 12)] = 1;
+    expect_fault(c, ST_DATA_XFER_ERROR);
+    host.submit(c);
+    expect_status(c, ST_DATA_XFER_ERROR, "data page translation denied");
+    clean_cmd(f, 1, "after a denied translation");
+
+    c = host.io_cmd(f, 1, 1, rng.range(0, 1 << 20), 8);
+    env.mmu.read_only[dma_guard::key(f, c.pages[0] >> 12)] = 1;
+    expect_fault(c, ST_DATA_XFER_ERROR);
+    host.submit(c);
+    expect_status(c, ST_DATA_XFER_ERROR, "host write to a read-only page");
+
+    c = host.io_cmd(f, 1, 1, rng.range(0, 1 << 20), 24);
+    env.mmu.failing[dma_guard::key(f, c.sqe[8*32+:64] >> 12)] = 1;
+    expect_fault(c, ST_DATA_XFER_ERROR);
+    host.submit(c);
+    expect_status(c, ST_DATA_XFER_ERROR, "list page translation failed");
+
+    c = host.io_cmd(f, 1, 0, rng.range(0, 1 << 20), 24);
+    env.mmu.denied[dma_guard::key(f, c.sqe[8*32+:64] >> 12)] = 1;
+    expect_fault(c, ST_DATA_XFER_ERROR);
+    host.submit(c);
+    expect_status(c, ST_DATA_XFER_ERROR, "list page translation denied");
+    clean_cmd(f, 1, "after the list translation faults");
+    wait_csts(f, 32'hf, 32'h1, 1000, "after data translation faults");
+
+    // SQ and CQ page translations that fail or are denied are fatal for the function
+    for (int denied = 0; denied < 2; denied++) begin
+      host.create_cq(f, 2, 16, 2, 0);
+      host.create_sq(f, 2, 16, 2);
+      page = host.fns[f].sqs[2].base >> 12;
+      if (denied) env.mmu.denied[dma_guard::key(f, page)] = 1;
+      else env.mmu.failing[dma_guard::key(f, page)] = 1;
+      host.submit(host.flush_cmd(f, 2));
+      wait_csts(f, 32'h2, 32'h2, 20000, "SQ page translation fault");
+      expect_event(f, EV_FATAL, 32'h40, 5000);
+      cc_reset(f);
+      setup_fn(f, 1);
+
+      host.create_cq(f, 3, 16, 3, 0);
+      page = host.fns[f].cqs[3].base >> 12;
+      if (denied) env.mmu.denied[dma_guard::key(f, page)] = 1;
+      else env.mmu.failing[dma_guard::key(f, page)] = 1;
+      host.create_sq(f, 3, 16, 3);
+      host.submit(host.flush_cmd(f, 3));
+      wait_csts(f, 32'h2, 32'h2, 20000, "CQ page translation fault");
+      expect_event(f, EV_FATAL, 32'h80, 5000);
+      cc_reset(f);
+      setup_fn(f, 1);
+    end
+
+    // The function comes back clean
+    fork_stream(f, 1, 16, 4, 2, 1, 32);
+    wait_streams(2, 2000000);
+    env.drain(100000, "err_ats");
+  endtask
+
+  // Bus mastering cleared on a running function: fatal for it, the others unaffected
+  task t_err_bme();
+    int f = (TB_NUM_FUNC > 4) ? 4 : 1;
+    int other = (TB_NUM_FUNC > 5) ? 5 : 2;
+    env.fw_setup();
+    env.pcie.bme_check = 1;
+    knobs.be_latency = 200;
+    setup_fn(0, 1);
+    setup_fn(f, 2);
+    setup_fn(other, 1);
+    fork_stream(0, 1, 80, 8, 2, 1, 64);
+    fork_stream(other, 1, 80, 8, 2, 1, 64);
+    fork_stream(f, 1, 200, 8, 2, 1, 64);
+    fork_stream(f, 2, 200, 8, 0, 8, 64);
+    cycles(int'(rng.range(3000, 6000)));
+
+    halted[f] = 1;
+    @(negedge vif.clk);
+    vif.fn_bme[f] = 1'b0;
+    wait_csts(f, 32'h2, 32'h2, 20000, "bus master cleared");
+    expect_event(f, EV_FATAL, 32'h20, 5000);
+    tb_check(events_of(0, EV_FATAL) == 0 && events_of(other, EV_FATAL) == 0,
+             "another function reported a fatal error");
+    cycles(2000);
+    cc_reset(f);
+
+    @(negedge vif.clk);
+    vif.fn_bme[f] = 1'b1;
+    halted.delete(f);
+    setup_fn(f, 1);
+    fork_stream(f, 1, 16, 4, 2, 1, 32);
+    wait_streams(5, 2000000);
+    env.drain(100000, "err_bme");
+    wait_csts(0, 32'hf, 32'h1, 1000, "f0 after another function's fatal error");
+    wait_csts(other, 32'hf, 32'h1, 1000, "neighbour after another function's fatal error");
+  endtask
+
+  // Random traffic of one function, with faults on some commands of a faulty function
+  task random_stream(int f, int sqid, int count, int qd, bit faulty);
+    host_cmd inflight[$];
+    for (int i = 0; i < count; i++) begin
+      host_cmd c;
+      int kind = int'(rng.range(0, 9));
+      int blocks = rng.chance(85) ? int'(rng.range(1, 16)) : int'(rng.range(17, 72));
+      int off1 = rng.chance(50) ? int'(rng.range(0, 1023)) * 4 : 0;
+      int list_off = rng.chance(50) ? int'(rng.range(0, 511)) * 8 : 0;
+      while (inflight.size() >= qd && !halted.exists(f)) begin
+        for (int j = inflight.size() - 1; j >= 0; j--) if (inflight[j].done) inflight.delete(j);
+        if (inflight.size() >= qd) @(posedge vif.clk);
+      end
+      if (halted.exists(f)) break;
+      if (kind == 0) begin
+        c = host.flush_cmd(f, sqid);
+      end else begin
+        bit to_host = kind <= 5;
+        c = host.io_cmd(f, sqid, to_host, rng.range(0, 1 << 20), blocks, off1, list_off,
+                        rng.chance(20));
+        if (faulty && rng.chance(20)) begin
+          int fault = int'(rng.range(0, 2));
+          if (fault == 0) begin
+            c.axi_fault = to_host ? int'(rng.range(1, 2)) : int'(rng.range(3, 4));
+            expect_fault(c, ST_DATA_XFER_ERROR);
+          end else if (fault == 1 && !to_host) begin
+            env.pcie.fault_page[dma_guard::key(f, c.pages[0] >> 12)] = int'(rng.range(
+                CPL_FAULT_UR, CPL_FAULT_COUNT));
+            expect_fault(c, ST_DATA_XFER_ERROR);
+          end else begin
+            c.sqe[6*32+:64] = c.sqe[6*32+:64] + 64'h2;
+            expect_fault(c, ST_INVALID_PRP_OFFSET);
+          end
+        end
+      end
+      if (faulty) c.fixed_status = 1;
+      if (c.exp_status != ST_SUCCESS) faults_injected++;
+      host.submit(c);
+      inflight.push_back(c);
+    end
+    if (!streams_submitted.exists(f)) streams_submitted[f] = 0;
+    streams_submitted[f]++;
+    foreach (inflight[j]) host.wait_done(inflight[j], 1000000);
+    streams_done++;
+  endtask
+
+  // Setup, traffic and for some functions a reset in mid-traffic and a second round
+  task random_function(int f, bit faulty, bit do_reset);
+    int nq = int'(rng.range(1, 2));
+    int sq_entries = (rng.range(0, 3) == 0) ? 2 : int'(rng.range(4, 64));
+    int cq_entries = (rng.range(0, 3) == 0) ? 2 : int'(rng.range(4, 64));
+    int count = int'(rng.range(4, 8));
+    int qd = int'(rng.range(1, 8));
+    cycles(int'(rng.range(0, 2000)));
+    setup_fn(f, nq, sq_entries, cq_entries);
+    if (faulty) rm.allow_errors(f, 1);
+    fork
+      begin
+        for (int q = 1; q <= nq; q++)
+          fork
+            automatic int sq = q;
+            random_stream(f, sq, count, qd, faulty);
+          join_none
+        wait fork;
+      end
+      if (do_reset) begin
+        while (!streams_submitted.exists(f) || streams_submitted[f] < nq) cycles(1);
+        cycles(int'(rng.range(0, 200)));
+        halted[f] = 1;
+        if (rng.chance(50)) flr_reset(f);
+        else cc_reset(f);
+      end
+    join
+    if (!do_reset) return;
+    halted.delete(f);
+    streams_submitted.delete(f);
+    setup_fn(f, 1, sq_entries, cq_entries);
+    random_stream(f, 1, count, qd, 0);
+  endtask
+
+  // All functions with mixed commands, random latencies and backpressure, faults and resets
+  task t_random_err();
+    int resets = 0;
+    knobs.host_rt = int'(rng.range(100, 700));
+    knobs.host_rt_jitter = int'(rng.range(0, 80));
+    knobs.cpl_max_bytes = 64 << rng.range(0, 2);
+    knobs.be_latency = int'(rng.range(4, 120));
+    knobs.be_xfer_chunk = (rng.range(0, 2) == 0) ? 0 : 1024 << rng.range(0, 3);
+    knobs.axi_latency = int'(rng.range(2, 24));
+    knobs.ats_latency = int'(rng.range(20, 120));
+    knobs.tx_stall_pct = int'(rng.range(0, 30));
+    knobs.rx_gap_pct = int'(rng.range(0, 20));
+    knobs.be_cmd_stall_pct = int'(rng.range(0, 30));
+    knobs.be_rsp_gap_pct = int'(rng.range(0, 30));
+    knobs.axi_stall_pct = int'(rng.range(0, 30));
+    knobs.ats_req_stall_pct = int'(rng.range(0, 30));
+    knobs.ats_cpl_stall_pct = int'(rng.range(0, 30));
+    tb_info($sformatf(
+            "random_err: host_rt %0d cpl %0d B, be_latency %0d chunk %0d, stalls tx %0d rx %0d be %0d/%0d axi %0d",
+            knobs.host_rt, knobs.cpl_max_bytes, knobs.be_latency, knobs.be_xfer_chunk,
+            knobs.tx_stall_pct, knobs.rx_gap_pct, knobs.be_cmd_stall_pct, knobs.be_rsp_gap_pct,
+            knobs.axi_stall_pct));
+    // Reads of one SQ may leave in any order, which the reference model checks
+    host.strict_fetch = 0;
+    env.fw_setup();
+    env.be.apb_write('h0010, 32'd20000);
+    @(negedge vif.clk);
+    for (int f = 0; f < TB_NUM_FUNC; f++) begin
+      vif.fn_mps[f] = 3'(rng.range(0, 2));
+      vif.fn_mrrs[f] = 3'(rng.range(0, 3));
+      if (f % 8 == 7) begin
+        env.mmu.offset[f] = 64'h0000_0400_0000_0000 + (longint'(f) << 36);
+        vif.fn_ats_en[f] = 1'b1;
+      end
+    end
+    for (int f = 0; f < TB_NUM_FUNC; f++) begin
+      bit faulty = (f % 4 == 1);
+      bit do_reset = (f > 0) && (rng.chance(10) || f == TB_NUM_FUNC - 2);
+      if (do_reset) resets++;
+      fork
+        automatic int fn = f;
+        automatic bit fa = faulty;
+        automatic bit re = do_reset;
+        random_function(fn, fa, re);
+      join_none
+    end
+    wait fork;
+    env.drain(200000, "random_err");
+    tb_info($sformatf(
+            "random_err: %0d functions, %0d resets, %0d faulty commands, %0d faulty completions used",
+            TB_NUM_FUNC, resets, faults_injected, env.pcie.fault_reads));
+    tb_check(faults_injected > 0, "no fault injected");
+    env.report();
   endtask
 endclass
