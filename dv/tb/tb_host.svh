@@ -18,6 +18,11 @@ class host_cmd;
   bit [STATUS_W-1:0] exp_status;
   bit [STATUS_W-1:0] alt_status;
   bit check_dw0;
+  // Error injection: AXI response fault code and a back-end hold time in cycles
+  int axi_fault;
+  int be_hold;
+  // Set when the test gives the status itself, so a failed transfer does not change it
+  bit fixed_status;
   int owner;
   bit dispatched;
   bit done;
@@ -31,11 +36,6 @@ class host_cmd;
   longint done_cycle = -1;
   longint fetch_mrd_cycle = -1;
   longint fetch_cpl_cycle = -1;
-  // Error injection: AXI response fault code and a back-end hold time in cycles
-  int axi_fault;
-  int be_hold;
-  // Set when the test gives the status itself, so a failed transfer does not change it
-  bit fixed_status;
 endclass
 
 class host_sq;
@@ -75,8 +75,6 @@ class host_cq;
   bit paused;
   int pending_head_db;
   longint unsigned cqes;
-  // Slots past the tail that already hold a CQE, possible only with ATS
-  bit landed[int];
 endclass
 
 class host_fn;
@@ -687,10 +685,6 @@ class host_drv;
         int head_seen = (cq.db_cycle_cur < longint'(cyc)) ? cq.db_head_cur : cq.db_head_prev;
         if (bytes != 16)
           tb_fail($sformatf("f%0d CQ %0d write of %0d bytes, a CQE is 16", func, q, bytes));
-        if (iova != want && vif.fn_ats_en[func]) begin
-          ats_cqe_ahead(cq, int'((iova - cq.base) / 16), head_seen, dw3[16]);
-          continue;
-        end
         if (iova != want)
           tb_fail($sformatf(
                   "f%0d CQ %0d CQE at slot %0d, tail is %0d",
@@ -718,35 +712,11 @@ class host_drv;
                   ));
         cq.ctrl_tail = (cq.ctrl_tail + 1) % cq.entries;
         if (cq.ctrl_tail == 0) cq.ctrl_phase = !cq.ctrl_phase;
-        while (cq.landed.exists(cq.ctrl_tail)) begin
-          cq.landed.delete(cq.ctrl_tail);
-          cq.ctrl_tail = (cq.ctrl_tail + 1) % cq.entries;
-          if (cq.ctrl_tail == 0) cq.ctrl_phase = !cq.ctrl_phase;
-        end
         cq.cqes++;
         last_cqe_cycle = cyc;
         dirty.push_back(cq);
       end
     end
-  endfunction
-
-  // With ATS a CQE may land past the tail while an earlier slot waits for its translation
-  function void ats_cqe_ahead(host_cq cq, int slot, int head_seen, bit phase);
-    int distance = (slot - cq.ctrl_tail + cq.entries) % cq.entries;
-    int room = (head_seen - 1 - cq.ctrl_tail + 2 * cq.entries) % cq.entries;
-    bit want_phase = (slot > cq.ctrl_tail) ? cq.ctrl_phase : !cq.ctrl_phase;
-    if (distance >= room)
-      tb_fail($sformatf("f%0d CQ %0d CQE at slot %0d beyond the free room (tail %0d, head %0d)",
-                        cq.func, cq.qid, slot, cq.ctrl_tail, head_seen));
-    if (cq.landed.exists(slot))
-      tb_fail($sformatf("f%0d CQ %0d second CQE at slot %0d", cq.func, cq.qid, slot));
-    if (phase != want_phase)
-      tb_fail($sformatf("f%0d CQ %0d CQE at slot %0d has phase %0b, expected %0b", cq.func, cq.qid,
-                        slot, phase, want_phase));
-    cq.landed[slot] = 1;
-    cq.cqes++;
-    last_cqe_cycle = cyc;
-    dirty.push_back(cq);
   endfunction
 
   function host_cmd on_be_command(int func, int sqid, int cid, bit [511:0] sqe, int tag);
