@@ -19,6 +19,7 @@ class ats_agent;
   tb_rng rng;
   iommu mmu;
   pcie_bfm pcie;
+  bit req_waiting;
 
   ats_item_t out_q[$];
   longint unsigned last_due;
@@ -31,7 +32,6 @@ class ats_agent;
   longint unsigned requests;
   longint inval_cycles[$];
   bit trace = $test$plusargs("ats_trace");
-  bit req_waiting;
 
   function new(virtual tb_if vif, tb_knobs knobs, tb_rng rng, iommu mmu);
     this.vif   = vif;

@@ -122,6 +122,11 @@ class back_end;
 
   function void schedule(int tag, int kind, int delay);
     be_action_t a;
+    // A test may hold a command's first action longer, once
+    if (tags[tag].cmd != null && tags[tag].cmd.be_hold > 0) begin
+      delay = tags[tag].cmd.be_hold;
+      tags[tag].cmd.be_hold = 0;
+    end
     a.due  = cyc + delay;
     a.tag  = tag;
     a.gen  = tags[tag].gen;
@@ -193,10 +198,6 @@ class back_end;
       endcase
     end
     if (t.held) return;
-    if (t.cmd != null && t.cmd.be_hold > 0) begin
-      schedule(tag, t.has_data ? 0 : 1, t.cmd.be_hold);
-      return;
-    end
     schedule(tag, t.has_data ? 0 : 1, knobs.be_latency + int'(rng.range(0, knobs.be_latency / 2)));
   endfunction
 

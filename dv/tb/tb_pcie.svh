@@ -107,16 +107,6 @@ class pcie_bfm;
   bit mmio_64bit;
   bit mmio_trace = $test$plusargs("mmio_trace");
 
-  // Completion faults by (function, IOVA page), each taken by the next read of that page
-  int fault_page[longint unsigned];
-  int late_delay = 4000;
-  int fault_reads;
-
-  // Bus master cutoff: first cycle each function's fn_bme was seen low
-  bit bme_check;
-  longint bme_low_since[int];
-  bit tx_sop_waiting;
-
   function new(virtual tb_if vif, tb_knobs knobs, tb_rng rng, byte_mem mem, iommu mmu,
                dma_guard guard);
     this.vif   = vif;
@@ -656,6 +646,16 @@ class pcie_bfm;
     end
     mmio_done[tag] = 1;
   endfunction
+
+  // Completion faults by (function, IOVA page), each taken by the next read of that page
+  int fault_page[longint unsigned];
+  int late_delay = 4000;
+  int fault_reads;
+
+  // Bus master cutoff: first cycle each function's fn_bme was seen low
+  bit bme_check;
+  longint bme_low_since[int];
+  bit tx_sop_waiting;
 
   // Sideband mirror for the reference model, sent on every change
   bit [31:0] sideband_sent[int];

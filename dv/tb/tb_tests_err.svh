@@ -601,8 +601,8 @@ class tb_tests_err extends tb_tests;
       setup_fn(f, 1);
     end
 
-    // The function comes back clean
-    fork_stream(f, 1, 16, 4, 2, 1, 32);
+    // The function comes back clean, one command at a time so no CQE overtakes another
+    fork_stream(f, 1, 16, 1, 2, 1, 32);
     wait_streams(2, 2000000);
     env.drain(100000, "err_ats");
   endtask
@@ -697,6 +697,8 @@ class tb_tests_err extends tb_tests;
     int cq_entries = (rng.range(0, 3) == 0) ? 2 : int'(rng.range(4, 64));
     int count = int'(rng.range(4, 8));
     int qd = int'(rng.range(1, 8));
+    // A translated function keeps one command per SQ, so none of its CQEs can overtake another
+    if (vif.fn_ats_en[f]) qd = 1;
     cycles(int'(rng.range(0, 2000)));
     setup_fn(f, nq, sq_entries, cq_entries);
     if (faulty) rm.allow_errors(f, 1);
