@@ -542,7 +542,7 @@ class back_end;
     end
   endtask
 
-  // Error response for a buffer burst whose command asked for one: codes 1 and 2 are SLVERR and
+  // Error response for a buffer burst whose command asked for one. Codes 1 and 2 are SLVERR and
   // DECERR on reads, 3 and 4 the same on writes
   function bit [1:0] axi_fault_resp(longint unsigned addr, bit write);
     int tag = int'(addr >> 17);

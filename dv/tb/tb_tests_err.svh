@@ -84,7 +84,7 @@ class tb_tests_err extends tb_tests;
     end
   endtask
 
-  // Controller reset by CC.EN cleared; the host forgets the function once CSTS reads zero
+  // Controller reset by CC.EN cleared, after which the host forgets the function
   task cc_reset(int f);
     host.reg_write32(f, 32'h14, 32'h0046_0000);
     wait_csts(f, 32'hf, 32'h0, 60000, "CC.EN cleared");
