@@ -78,8 +78,5 @@ Weaknesses
 * A CQE already in the completion engine's output register when bus mastering drops is still
   sent.
 * Normal and abrupt shutdown have no top-level test yet.
-* The specification does not say whether the reads of one SQ leave on TX in order. With ATS on,
-  the fetch engine was seen to send the reads of slots 1 and 2 of an SQ before that of slot 0 in
-  ``random_err``. The reference model accepts any order as long as every entry is read once.
 * Review rows R14 (one sweep pass for many reset scopes, measured against the FLR budget) and
   R16 (128 KiB writes at a 128-byte read request size) have no test yet.
