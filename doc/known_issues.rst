@@ -77,6 +77,8 @@ Weaknesses
 * Interrupt coalescing counts per function, not per vector.
 * A CQE already in the completion engine's output register when bus mastering drops is still
   sent.
-* Normal and abrupt shutdown have no top-level test yet.
+* Top-level tests do not yet inject errors (AXI error responses, completion time-outs, failed
+  or denied translations, PRP offset violations, invalid doorbells, bus master cleared, normal
+  and abrupt shutdown). These are covered only by unit tests.
 * Review rows R14 (one sweep pass for many reset scopes, measured against the FLR budget) and
   R16 (128 KiB writes at a 128-byte read request size) have no test yet.
