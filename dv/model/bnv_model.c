@@ -251,7 +251,6 @@ typedef struct model_sq {
   uint32_t tail;
   uint64_t tail_abs;
   uint64_t fetch_abs;
-  uint8_t *fetched_ahead;
   uint64_t sqhd_abs;
   model_cmd *head;
   model_cmd *last;
@@ -586,7 +585,6 @@ static void sq_destroy(model_fn *fn, unsigned qid) {
     sq_unlink(sq, cmd);
     cmd_free(cmd);
   }
-  free(sq->fetched_ahead);
   free(sq);
   fn->sq[qid] = NULL;
 }
@@ -2248,55 +2246,33 @@ int bnv_model_tx_mwr(int func, unsigned long long addr, int at, int ndw, const u
   return errors + data_write_check(fn, func, host, bytes, nbytes);
 }
 
-/* Reads of one SQ may leave in any order, so a read may start past the fetch head as long as
-   every entry it covers is posted and not yet fetched. */
 static int fetch_check(model_fn *fn, int func, uint64_t addr, int nbytes) {
   unsigned q;
   unsigned count;
   for (q = 0; q < MAX_HQID; q++) {
     model_sq *sq = fn->sq[q];
     uint32_t head;
-    uint32_t slot;
-    uint32_t skip;
-    uint64_t posted;
-    unsigned i;
     int errors = 0;
     if (!sq) continue;
-    if (addr < sq->base || addr >= sq->base + (uint64_t)sq->entries * 64u) continue;
     head = (uint32_t)(sq->fetch_abs % sq->entries);
-    slot = (uint32_t)((addr - sq->base) / 64u);
-    skip = (slot + sq->entries - head) % sq->entries;
-    posted = sq->tail_abs - sq->fetch_abs;
-    if ((addr - sq->base) % 64u || nbytes % 64)
-      return fail("function %d: SQ %u fetch at slot offset 0x%llx of %d bytes, not whole entries",
-                  func, q, (unsigned long long)(addr - sq->base), nbytes);
+    if (addr != sq->base + (uint64_t)head * 64u) continue;
+    if (nbytes % 64)
+      return fail("function %d: SQ %u fetch of %d bytes, not whole entries", func, q, nbytes);
     count = (unsigned)nbytes / 64u;
     if (count < 1 || count > 8)
       errors += fail("function %d: SQ %u fetch of %u entries", func, q, count);
-    if (skip + count > posted)
-      return errors + fail("function %d: SQ %u fetch of %u entries from slot %u, only %llu posted "
-                           "from fetch head %u",
-                           func, q, count, slot, (unsigned long long)posted, head);
-    if (slot + count > sq->entries)
+    if (count > sq->tail_abs - sq->fetch_abs)
+      return errors + fail("function %d: SQ %u fetch of %u entries, only %llu posted", func, q,
+                           count, (unsigned long long)(sq->tail_abs - sq->fetch_abs));
+    if (head + count > sq->entries)
       errors += fail("function %d: SQ %u fetch wraps the ring", func, q);
     if ((unsigned)nbytes > mrrs_bytes(fn))
       errors += fail("function %d: SQ %u fetch of %d bytes exceeds MRRS", func, q, nbytes);
-    if (!sq->fetched_ahead) sq->fetched_ahead = (uint8_t *)calloc(sq->entries, 1);
-    for (i = 0; i < count; i++) {
-      if (sq->fetched_ahead[(slot + i) % sq->entries])
-        errors += fail("function %d: SQ %u slot %u fetched twice", func, q,
-                       (slot + i) % sq->entries);
-      sq->fetched_ahead[(slot + i) % sq->entries] = 1;
-    }
-    note(1, "function %d: SQ %u fetch of %u entries from slot %u (fetch head %u)", func, q, count,
-         slot, head);
-    while (sq->fetch_abs < sq->tail_abs && sq->fetched_ahead[sq->fetch_abs % sq->entries]) {
-      sq->fetched_ahead[sq->fetch_abs % sq->entries] = 0;
-      sq->fetch_abs++;
-    }
+    sq->fetch_abs += count;
+    note(1, "function %d: SQ %u fetch of %u entries from slot %u", func, q, count, head);
     return errors;
   }
-  return fail("function %d: MRd 0x%llx of %d bytes with a fetch tag is in no SQ", func,
+  return fail("function %d: MRd 0x%llx of %d bytes with a fetch tag is at no SQ fetch head", func,
               (unsigned long long)addr, nbytes);
 }
 
