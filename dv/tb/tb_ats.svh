@@ -18,6 +18,8 @@ class ats_agent;
   tb_knobs knobs;
   tb_rng rng;
   iommu mmu;
+  pcie_bfm pcie;
+  bit req_waiting;
 
   ats_item_t out_q[$];
   longint unsigned last_due;
@@ -167,6 +169,12 @@ class ats_agent;
         in_take  = vif.rst_n && vif.ats_in_valid && vif.ats_in_ready;
         in_held  = vif.ats_in_valid && !vif.ats_in_ready;
         cpl_take = vif.rst_n && vif.ats_cpl_valid && vif.ats_cpl_ready;
+        // A translation request starts when its valid rises
+        if (vif.rst_n && vif.ats_req_valid && !req_waiting && pcie != null &&
+            pcie.bme_late(int'(vif.ats_req.func)))
+          tb_fail($sformatf("ATS request from f%0d more than 8 cycles after fn_bme fell",
+                            vif.ats_req.func));
+        req_waiting = vif.rst_n && vif.ats_req_valid && !vif.ats_req_ready;
         if (req_take) on_request(vif.ats_req);
         if (in_take) begin
           on_stream_accept(out_q[0].msg);

@@ -18,6 +18,11 @@ class host_cmd;
   bit [STATUS_W-1:0] exp_status;
   bit [STATUS_W-1:0] alt_status;
   bit check_dw0;
+  // Error injection: AXI response fault code and a back-end hold time in cycles
+  int axi_fault;
+  int be_hold;
+  // Set when the test gives the status itself, so a failed transfer does not change it
+  bit fixed_status;
   int owner;
   bit dispatched;
   bit done;
@@ -744,7 +749,8 @@ class host_drv;
 
   function void on_xfer_error(int func, int sqid, int cid, bit [STATUS_W-1:0] status);
     longint unsigned k = cmd_key(func, sqid, cid);
-    if (outstanding.exists(k) && outstanding[k].exp_status == ST_SUCCESS)
+    if (outstanding.exists(k) && outstanding[k].exp_status == ST_SUCCESS &&
+        !outstanding[k].fixed_status)
       outstanding[k].exp_status = status;
   endfunction
 
