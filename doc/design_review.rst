@@ -61,14 +61,17 @@ First review
      - Create sends an initialise event to every owner of queue state and completes after all
        of them answer. A function reset clears the state of all its queues, the admin pair
        included.
-     - Queue context unit test ``recreate``, lifecycle unit test ``cc_clear``
+     - Queue context unit test ``recreate``, lifecycle unit test ``cc_clear``, top-level tests
+       ``cc_clear_reads`` and ``shutdown_abrupt`` (admin queues after CC.EN set again) and
+       ``delete_parked`` (SQ created again)
    * - R7
      - FLR while completions wait on a full CQ. Dropped doorbells leave the waiters unserved and
        the FLR hangs, and freeing their tags splices wait lists across functions.
      - serious
      - No CQE waits on a full CQ. CQEs held while bus mastering is off sit in a per-function list
        that the reset discards.
-     - Completion unit test ``fatal_hold``, top-level test ``flr_containment``
+     - Completion unit test ``fatal_hold``, top-level tests ``flr_containment``, ``flr_reads``
+       and ``vf_disable`` (a CQ left full by the host during the reset)
    * - R8
      - An SQ is deleted during a 64 KiB transfer. The back end acknowledges the abort at once,
        the tag and buffer go to another function, and the old transfer copies that function's
@@ -77,7 +80,8 @@ First review
      - Every XFER gets exactly one XFER_DONE and a buffer is reused only after it. Aborted
        transfers stop at the next TLP boundary. An entry is freed only after the acknowledgement
        and with no XFER outstanding.
-     - Tracker unit test ``track_sq_abort`` with its no-free-with-XFER assertion, DMA unit test ``dma_abort``
+     - Tracker unit test ``track_sq_abort`` with its no-free-with-XFER assertion, DMA unit test
+       ``dma_abort``, top-level test ``delete_sq_inflight`` (32 to 64 KiB transfers)
    * - R9
      - Two invalidations for one function arrive back to back with reads in flight. The second
        waits on the ordered stream and every other function's translations wait behind it.
@@ -132,7 +136,7 @@ First review
        request size.
      - minor
      - Space is reserved in 64-byte lines of a 1R1W buffer.
-     - not yet
+     - Top-level test ``write_128k_mrrs128``, which reports the bandwidth at both sizes
 
 Second review
 -------------
@@ -160,7 +164,8 @@ Second review
      - serious
      - A write's epoch count is released when the core takes its last beat, and the core orders
        invalidation completions behind the TX TLPs it took earlier.
-     - Message model ``ats_msg`` and its early-release variant, which finds the case; top-level test ``ats_inval``
+     - Message model ``ats_msg`` and its early-release variant, which finds the case; top-level
+       tests ``ats_inval`` and ``ats_inval_stall``
    * - S3
      - Three SQs are parked on a full CQ. The host deletes the middle one and creates it again on
        another CQ, its next link is overwritten, and the third SQ is never served again.
@@ -168,7 +173,7 @@ Second review
      - On an SQ deletion the CQ's whole parked list returns to the ready lists and the deleted
        SQ is dropped when popped. The deletion completes only when the SQ is on no list and has
        no fetch in flight.
-     - Arbiter unit test ``delete_parked``
+     - Arbiter unit test ``delete_parked``, top-level test ``delete_parked``
    * - S4
      - An Asynchronous Event Request holds the only usable slot of a 2-entry admin CQ, so the
        next admin command is parked forever although the CQ is empty.

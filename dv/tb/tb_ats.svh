@@ -31,6 +31,13 @@ class ats_agent;
   longint inval_cycles[$];
   bit trace = $test$plusargs("ats_trace");
 
+  // Requests per function, and their cycles while the PCIe model logs requests
+  longint unsigned requests_by_func[int];
+  longint last_req_cycle[int];
+  // Valid translations by (function, physical page), kept once a page has been moved
+  longint unsigned given_pa[longint unsigned];
+  ats_inval_t moved_cpl_q[$];
+
   function new(virtual tb_if vif, tb_knobs knobs, tb_rng rng, iommu mmu);
     this.vif   = vif;
     this.knobs = knobs;
@@ -40,6 +47,7 @@ class ats_agent;
 
   function bit translation_valid(int func, longint unsigned pa_page);
     longint unsigned iova_page = mmu.to_iova(func, pa_page << 12) >> 12;
+    if (mmu.moved.size() > 0 && !given_pa.exists(dma_guard::key(func, pa_page))) return 0;
     return given.exists(dma_guard::key(func, iova_page));
   endfunction
 
@@ -57,6 +65,9 @@ class ats_agent;
     longint unsigned iova = longint'(req.page) << 12;
     longint unsigned k = dma_guard::key(int'(req.func), longint'(req.page));
     requests++;
+    if (!requests_by_func.exists(int'(req.func))) requests_by_func[int'(req.func)] = 0;
+    requests_by_func[int'(req.func)]++;
+    last_req_cycle[int'(req.func)] = longint'(cyc);
     if (!vif.fn_ats_en[req.func])
       tb_fail($sformatf("ATS request from f%0d with ATS disabled", req.func));
     rsp.inval = 1'b0;
@@ -114,6 +125,7 @@ class ats_agent;
     end else if (msg.status == ATS_OK) begin
       longint unsigned iova_page = mmu.to_iova(int'(msg.func), longint'(msg.page) << 12) >> 12;
       given[dma_guard::key(int'(msg.func), iova_page)] = stream_seq;
+      given_pa[dma_guard::key(int'(msg.func), longint'(msg.page))] = stream_seq;
       rm.ats_map(int'(msg.func), iova_page, longint'(msg.page), msg.read_ok, msg.write_ok);
     end
   endfunction
@@ -144,6 +156,32 @@ class ats_agent;
     model_cpl_q.push_back(inv);
     inval_pending.delete(int'(c.id));
     inval_done++;
+    moved_cpl_q.push_back(inv);
+  endfunction
+
+  // Translations to physical pages and forwarding of moved pages end with their invalidation
+  function void drop_moved(ats_inval_t inv);
+    longint unsigned drop[$];
+    foreach (given_pa[k]) begin
+      longint unsigned iova_page = mmu.to_iova(
+          int'(k >> 52), (k & 64'h000f_ffff_ffff_ffff) << 12
+      ) >> 12;
+      bit in_range = (inv.range_log2 >= 52) ||
+          ((iova_page >> inv.range_log2) == (inv.page >> inv.range_log2));
+      if (int'(k >> 52) == inv.func && in_range && given_pa[k] < inv.seq) drop.push_back(k);
+    end
+    foreach (drop[i]) given_pa.delete(drop[i]);
+    drop.delete();
+    foreach (mmu.forward[p]) begin
+      longint unsigned iova_page = mmu.to_iova(mmu.forward_func[p], p << 12) >> 12;
+      bit in_range = (inv.range_log2 >= 52) ||
+          ((iova_page >> inv.range_log2) == (inv.page >> inv.range_log2));
+      if (mmu.forward_func[p] == inv.func && in_range) drop.push_back(p);
+    end
+    foreach (drop[i]) begin
+      mmu.forward.delete(drop[i]);
+      mmu.forward_func.delete(drop[i]);
+    end
   endfunction
 
   function void reset_state();
@@ -179,6 +217,7 @@ class ats_agent;
           ats_inval_t inv = model_cpl_q.pop_front();
           rm.ats_inval_done(inv.func, inv.page, inv.range_log2);
         end
+        while (moved_cpl_q.size() > 0) drop_moved(moved_cpl_q.pop_front());
         vif.ats_req_ready = vif.rst_n &&
             !(knobs.ats_req_stall_pct > 0 && rng.chance(knobs.ats_req_stall_pct));
         vif.ats_cpl_ready = vif.rst_n &&

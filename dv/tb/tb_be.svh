@@ -85,6 +85,10 @@ class back_end;
   longint unsigned completes;
   longint command_cycle[$];
   int cmd_func_log[$];
+  // I/O commands in dispatch order: host SQID and cycle beside cmd_func_log
+  int cmd_sq_log[$];
+  longint cmd_cycle_log[$];
+  longint unsigned xfer_bytes_by_func[int];
   bit xfer_active[int];
   longint unsigned next_due;
   // Latency probe: cycle of the last COMMAND seen for (func, sqid, cid)
@@ -165,7 +169,11 @@ class back_end;
     t.has_data = 0;
     t.gen++;
     cmd_seen_cycle[{16'(t.func), 16'(t.sqid), 16'(t.cid)}] = longint'(cyc);
-    if (t.sqid != 0) cmd_func_log.push_back(t.func);
+    if (t.sqid != 0) begin
+      cmd_func_log.push_back(t.func);
+      cmd_sq_log.push_back(t.sqid);
+      cmd_cycle_log.push_back(longint'(cyc));
+    end
     t.cmd = (host != null) ? host.on_be_command(t.func, t.sqid, t.cid, c.sqe, tag) : null;
 
     if (t.sqid == 0) begin
@@ -218,6 +226,8 @@ class back_end;
       end
       t.xfer_out = 1;
       xfer_active[a.tag] = 1;
+      if (!xfer_bytes_by_func.exists(t.func)) xfer_bytes_by_func[t.func] = 0;
+      xfer_bytes_by_func[t.func] += longint'(chunk);
       m.kind = BE_XFER;
       m.tag = TAG_W'(a.tag);
       m.to_ctrl = t.to_ctrl;

@@ -137,11 +137,35 @@ class iommu;
   bit failing[longint unsigned];
   bit read_only[longint unsigned];
 
+  // Pages the host moved: (function, IOVA page) to the new physical page and back
+  longint unsigned moved[longint unsigned];
+  longint unsigned moved_back[longint unsigned];
+  // Old physical page to new one, and its function, until the invalidation completes
+  longint unsigned forward[longint unsigned];
+  int forward_func[longint unsigned];
+  longint unsigned next_move_page = 64'h0000_0700_0000_0000 >> 12;
+
   function longint unsigned to_pa(int func, longint unsigned iova);
+    if (moved.size() > 0 && moved.exists(dma_guard::key(func, iova >> 12)))
+      return (moved[dma_guard::key(func, iova>>12)] << 12) | (iova & 12'hfff);
     return iova + (offset.exists(func) ? offset[func] : 0);
   endfunction
 
   function longint unsigned to_iova(int func, longint unsigned pa);
+    if (moved_back.size() > 0 && moved_back.exists(dma_guard::key(func, pa >> 12)))
+      return (moved_back[dma_guard::key(func, pa>>12)] << 12) | (pa & 12'hfff);
     return pa - (offset.exists(func) ? offset[func] : 0);
+  endfunction
+
+  // Move one page to a fresh physical page with its contents; writes to the old page are
+  // forwarded until the invalidation that covers it completes
+  function void move_page(int func, longint unsigned iova_page, byte_mem mem);
+    longint unsigned old_pa = to_pa(func, iova_page << 12) >> 12;
+    longint unsigned new_pa = next_move_page++;
+    for (int i = 0; i < 64; i++) mem.lines[(new_pa<<6)+i] = mem.rd_line((old_pa << 12) + 64 * i);
+    moved[dma_guard::key(func, iova_page)] = new_pa;
+    moved_back[dma_guard::key(func, new_pa)] = iova_page;
+    forward[old_pa] = new_pa;
+    forward_func[old_pa] = func;
   endfunction
 endclass

@@ -43,6 +43,14 @@ class host_read_t;
   bit [2:0] status;
 endclass
 
+typedef struct {
+  int func;
+  longint sop_cycle;
+  bit write;
+  bit at;
+  longint unsigned addr;
+} tx_req_t;
+
 class pcie_bfm;
   virtual tb_if vif;
   tb_knobs knobs;
@@ -95,6 +103,20 @@ class pcie_bfm;
 
   bit mmio_64bit;
   bit mmio_trace = $test$plusargs("mmio_trace");
+
+  // Register reads that go ahead of completions on RX, for accesses timed to one cycle
+  tlp_t rx_first[$];
+
+  // Requests seen on TX by function, and their sop cycles while logging is on
+  longint unsigned req_count_by_func[int];
+  longint last_req_sop[int];
+  bit log_requests;
+  tx_req_t req_log[$];
+
+  // TX held low by a test until this cycle, on top of the random stalls
+  longint unsigned tx_hold_until;
+  // Translated TLPs that used the old physical page of a moved page
+  longint unsigned old_translation_tlps;
 
   function new(virtual tb_if vif, tb_knobs knobs, tb_rng rng, byte_mem mem, iommu mmu,
                dma_guard guard);
@@ -204,6 +226,7 @@ class pcie_bfm;
 
   function void reset_state();
     rx_q.delete();
+    rx_first.delete();
     rx_cur = null;
     pending.delete();
     reads_by_id.delete();
@@ -320,8 +343,9 @@ class pcie_bfm;
       if (rx_cur == null) begin
         tlp_t cpl = null;
         bit   take_cpl = rng.chance(50) || rx_q.size() == 0;
-        if (take_cpl) cpl = next_completion();
-        if (cpl != null) rx_cur = cpl;
+        if (take_cpl && rx_first.size() == 0) cpl = next_completion();
+        if (rx_first.size() > 0) rx_cur = rx_first.pop_front();
+        else if (cpl != null) rx_cur = cpl;
         else if (rx_q.size() > 0) rx_cur = rx_q.pop_front();
         else rx_cur = next_completion();
         rx_beat = 0;
@@ -376,7 +400,7 @@ class pcie_bfm;
       if (tx_tokens > 8 * 512) tx_tokens = 8 * 512;
       @(negedge vif.clk);
       vif.pcie_tx_ready = vif.rst_n && !(knobs.tx_stall_pct > 0 && rng.chance(knobs.tx_stall_pct))
-          && (!knobs.link_limit || tx_tokens > 0);
+          && (!knobs.link_limit || tx_tokens > 0) && cyc >= tx_hold_until;
     end
   endtask
 
@@ -480,6 +504,19 @@ class pcie_bfm;
     if (write) rm.tx_mwr(func, addr, at == 2'b10, len_dw, tx_words, tx_hdr_dw);
     else rm.tx_mrd(func, addr, at == 2'b10, len_dw * 4, int'(tag));
 
+    if (!req_count_by_func.exists(func)) req_count_by_func[func] = 0;
+    req_count_by_func[func]++;
+    last_req_sop[func] = tx_sop_cycle;
+    if (log_requests) begin
+      tx_req_t r;
+      r.func = func;
+      r.sop_cycle = tx_sop_cycle;
+      r.write = write;
+      r.at = (at == 2'b10);
+      r.addr = addr;
+      req_log.push_back(r);
+    end
+
     // MSI-X messages use untranslated addresses in the interrupt window
     if (write && at == 2'b00 && addr[63:20] == 44'h0_0000_0fee) begin
       if (len_dw != 1 || fbe != 4'hf) tb_fail("TX: MSI-X write is not one full dword");
@@ -498,6 +535,7 @@ class pcie_bfm;
                 ));
       pa   = start;
       iova = mmu.to_iova(func, start);
+      if (mmu.forward.size() > 0 && mmu.forward.exists(pa >> 12)) old_translation_tlps++;
     end else if (at == 2'b00) begin
       iova = start;
       pa   = mmu.to_pa(func, start);
@@ -524,6 +562,12 @@ class pcie_bfm;
         bit [ 3:0] be = (i == 0) ? fbe : ((i == len_dw - 1) ? lbe : 4'hf);
         bit [31:0] w = tx_words[tx_hdr_dw+i];
         for (int b = 0; b < 4; b++) if (be[b]) mem.wr8(pa - lead + 4 * i + b, w[b*8+:8]);
+        // A write through a translation whose page is being moved reaches the new page too
+        if (mmu.forward.size() > 0 && mmu.forward.exists((pa - lead + 4 * i) >> 12))
+          for (int b = 0; b < 4; b++)
+          if (be[b])
+            mem.wr8((mmu.forward[(pa-lead+4*i)>>12] << 12) | ((pa - lead + 4 * i + b) & 12'hfff),
+                    w[b*8+:8]);
       end
       if (host != null)
         host.on_host_write(func, iova, bytes, (len_dw >= 4) ? tx_words[tx_hdr_dw+3] : 32'h0);
