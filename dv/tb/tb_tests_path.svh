@@ -21,18 +21,28 @@ class tb_tests_path extends tb_tests;
     endcase
   endtask
 
-  // Short host round trip and a fast back end, so the arbiter rather than the fetch limit
-  // decides which SQ is served
-  function void arbiter_bound();
+  // Short host round trip and a fast back end, each SQ on its own CQ, so that the function's
+  // tracker credits rather than the fetch limit or a CQ gate the grants
+  task arbiter_bound(int nsq, int ams);
     knobs.host_rt = 40;
     knobs.host_rt_jitter = 8;
     knobs.be_latency = 2;
+    host.enable(0, 32, 32, 0, ams);
+    for (int q = 1; q <= nsq; q++) host.create_cq(0, q, 256, 1, 0);
+  endtask
+
+  function void show_share(string what, int got, real share);
+    tb_info($sformatf(
+            "%s: %0d commands, share %0.1f, deviation %0.2f%%",
+            what,
+            got,
+            share,
+            100.0 * (real'(got) - share) / share
+            ));
   endfunction
 
   function void check_share(string what, int got, real share, real tolerance);
     real dev = (real'(got) - share) / share;
-    tb_info($sformatf(
-            "%s: %0d commands, share %0.1f, deviation %0.2f%%", what, got, share, 100.0 * dev));
     tb_check(dev <= tolerance && dev >= -tolerance, $sformatf(
              "%s: %0d commands against a share of %0.1f", what, got, share));
   endfunction
@@ -63,22 +73,19 @@ class tb_tests_path extends tb_tests;
   // command is fetched ahead of every other class
   task t_wrr_classes();
     int weight[4] = '{0, 32, 16, 8};
-    int skip = 1500;
-    int window = 6000;
+    int skip = 600;
+    int window = 3000;
     int counts[4] = '{0, 0, 0, 0};
     int weight_sum = 56;
     longint idle_latency = 0;
     int passed = 0;
     int bursts = 0;
-    arbiter_bound();
     env.be.apb_write(16'h1008, {8'h0, 8'(weight[3] - 1), 8'(weight[2] - 1), 8'(weight[1] - 1)});
     env.be.apb_write(16'h1004, {13'h0, 3'd3, 12'h0, 4'd1});
-    env.be.apb_write(16'h100c, 32'd1024);
-    host.enable(0, 32, 32, 0, 1);
-    host.create_cq(0, 1, 1024, 1, 0);
+    arbiter_bound(7, 1);
     // SQs 1 and 2 high, 3 and 4 medium, 5 and 6 low, 7 urgent
-    for (int q = 1; q <= 6; q++) host.create_sq(0, q, 256, 1, (q + 1) / 2);
-    host.create_sq(0, 7, 64, 1, 0);
+    for (int q = 1; q <= 6; q++) host.create_sq(0, q, 256, q, (q + 1) / 2);
+    host.create_sq(0, 7, 64, 7, 0);
 
     // Urgent fetch latency with the function idle
     for (int i = 0; i < 4; i++) begin
@@ -93,7 +100,7 @@ class tb_tests_path extends tb_tests;
     env.be.cmd_func_log.delete();
     env.be.cmd_sq_log.delete();
     env.pcie.log_requests = 1;
-    for (int q = 1; q <= 6; q++) fork_stream(0, q, 5000, 128, 3, 1, 1);
+    for (int q = 1; q <= 6; q++) fork_stream(0, q, 3000, 128, 3, 1, 1);
     wait_dispatched(skip, 400000);
 
     // Urgent bursts during the measured window
@@ -134,15 +141,18 @@ class tb_tests_path extends tb_tests;
       int q = env.be.cmd_sq_log[i];
       if (q >= 1 && q <= 6) counts[(q+1)/2]++;
     end
+    tb_info($sformatf(
+            "wrr_classes: %0d other-class fetches passed %0d urgent bursts", passed, bursts));
     begin
       int classes = counts[1] + counts[2] + counts[3];
       string names[4] = '{"urgent", "high", "medium", "low"};
       for (int k = 1; k <= 3; k++)
+      show_share($sformatf("wrr_classes: %s class, weight %0d", names[k], weight[k]), counts[k],
+                 real'(classes) * real'(weight[k]) / real'(weight_sum));
+      for (int k = 1; k <= 3; k++)
       check_share($sformatf("wrr_classes: %s class, weight %0d", names[k], weight[k]), counts[k],
                   real'(classes) * real'(weight[k]) / real'(weight_sum), 0.05);
     end
-    tb_info($sformatf(
-            "wrr_classes: %0d other-class fetches passed %0d urgent bursts", passed, bursts));
     tb_check(passed == 0, $sformatf(
              "%0d fetches of other classes were issued while an urgent SQ waited", passed));
     env.drain(100000, "wrr_classes");
@@ -150,23 +160,22 @@ class tb_tests_path extends tb_tests;
 
   // Round robin over four SQs of one function, whatever their priority class
   task t_rr_sqs();
-    int skip = 1000;
-    int window = 4000;
+    int skip = 600;
+    int window = 2400;
     int counts[int];
-    arbiter_bound();
-    env.be.apb_write(16'h100c, 32'd1024);
-    host.enable(0, 32, 32, 0, 0);
-    host.create_cq(0, 1, 1024, 1, 0);
-    for (int q = 1; q <= 4; q++) host.create_sq(0, q, 256, 1, q - 1);
+    arbiter_bound(4, 0);
+    for (int q = 1; q <= 4; q++) host.create_sq(0, q, 256, q, q - 1);
     env.be.cmd_func_log.delete();
     env.be.cmd_sq_log.delete();
-    for (int q = 1; q <= 4; q++) fork_stream(0, q, 3000, 128, 3, 1, 1);
+    for (int q = 1; q <= 4; q++) fork_stream(0, q, 1500, 128, 3, 1, 1);
     wait_dispatched(skip + window, 400000);
     halted[0] = 1;
     wait_streams(4, 2000000);
     halted.delete(0);
     for (int q = 1; q <= 4; q++) counts[q] = 0;
     for (int i = skip; i < skip + window; i++) counts[env.be.cmd_sq_log[i]]++;
+    for (int q = 1; q <= 4; q++)
+      show_share($sformatf("rr_sqs: SQ %0d", q), counts[q], real'(window) / 4.0);
     for (int q = 1; q <= 4; q++)
       check_share($sformatf("rr_sqs: SQ %0d", q), counts[q], real'(window) / 4.0, 0.05);
     env.drain(100000, "rr_sqs");
@@ -191,11 +200,11 @@ class tb_tests_path extends tb_tests;
     real beside;
     real iops;
     real bw;
-    // 256/256 command and 4,096/256 = 16 lines per refill, one refill every NUM_FUNC cycles
-    real iops_target = 1.0 / real'(TB_NUM_FUNC);
+    // 64/256 command and 4,096/256 = 16 lines per refill, one refill every NUM_FUNC cycles
+    real iops_target = 0.25 / real'(TB_NUM_FUNC);
     real bw_target = 16.0 * 64.0 / real'(TB_NUM_FUNC);
     for (int f = 0; f < 3; f++) setup_fn(f, 1);
-    env.be.apb_write(16'h1000 + 16'h40 * 1 + 16'h10, {16'd8, 16'd256});
+    env.be.apb_write(16'h1000 + 16'h40 * 1 + 16'h10, {16'd8, 16'd64});
     env.be.apb_write(16'h1000 + 16'h40 * 2 + 16'h14, {16'd128, 16'd4096});
     env.be.cmd_func_log.delete();
     env.be.cmd_cycle_log.delete();
@@ -254,18 +263,23 @@ class tb_tests_path extends tb_tests;
     return 1;
   endfunction
 
-  // Page of the translated MWr the block presents on TX, waiting up to limit cycles
-  task held_write_page(int f, int limit, output longint signed page);
+  // Hold TX from the first payload beat of a translated MWr of f, so the rest of that write
+  // stays in the block, and give its page; waits up to limit cycles for such a write
+  task hold_mid_write(int f, int limit, int hold, output longint signed page,
+                      output longint hold_end);
     page = -1;
     repeat (limit) begin
       @(posedge vif.clk);
-      if (vif.pcie_tx_valid && vif.pcie_tx_sop && vif.pcie_tx_data[30] &&
-          vif.pcie_tx_data[11:10] == 2'b10 && env.pcie.func_of_rid.exists(
+      if (vif.pcie_tx_valid && vif.pcie_tx_ready && vif.pcie_tx_sop && !vif.pcie_tx_eop &&
+          vif.pcie_tx_data[30] && vif.pcie_tx_data[11:10] == 2'b10 &&
+          env.pcie.func_of_rid.exists(
               int'(vif.pcie_tx_data[63:48])
           ) && env.pcie.func_of_rid[int'(vif.pcie_tx_data[63:48])] == f) begin
         longint unsigned addr = vif.pcie_tx_data[29] ?
             {vif.pcie_tx_data[95:64], vif.pcie_tx_data[127:98], 2'b00} :
             {32'h0, vif.pcie_tx_data[95:66], 2'b00};
+        hold_end = longint'(cyc) + hold;
+        env.pcie.tx_hold_until = longint'(hold_end);
         page = longint'(env.mmu.to_iova(f, addr) >> 12);
         return;
       end
@@ -300,17 +314,17 @@ class tb_tests_path extends tb_tests;
 
   // The host moves a page while DMA to it is in flight and invalidates it. Writes through the old
   // translation that reach TX before the invalidation completes are carried to the new page, and
-  // any later one fails the test. With stall set the core holds TX across the invalidation, and
-  // the page is the one of the write held at the TX port.
+  // any later one fails the test. With stall set the core stops TX in the middle of a write and
+  // holds it across the invalidation of that write's page.
   task t_ats_inval_dma(bit stall);
     int moved = 0;
     int held = 0;
     translated_traffic(0);
     setup_fn(1, 1);
     env.pcie.log_requests = 1;
-    fork_stream(0, 1, 60, 8, 0, 64, 128);
-    fork_stream(0, 2, 60, 8, 2, 8, 128);
-    fork_stream(1, 1, 60, 8, 2, 1, 64);
+    fork_stream(0, 1, 30, 8, 0, 64, 128);
+    fork_stream(0, 2, 30, 8, 2, 8, 128);
+    fork_stream(1, 1, 30, 8, 2, 1, 64);
     cycles(3000);
     for (int i = 0; i < 12; i++) begin
       longint signed page;
@@ -319,9 +333,7 @@ class tb_tests_path extends tb_tests;
       cycles(int'(rng.range(300, 1200)));
       env.pcie.req_log.delete();
       if (stall) begin
-        hold_end = longint'(cyc) + 2000;
-        env.pcie.tx_hold_until = longint'(hold_end);
-        held_write_page(0, 50, page);
+        hold_mid_write(0, 3000, 2000, page, hold_end);
       end else begin
         cycles(50);
         page = last_page(0, i % 2 == 0);
@@ -356,8 +368,8 @@ class tb_tests_path extends tb_tests;
     int moved = 0;
     translated_traffic(0);
     env.pcie.log_requests = 1;
-    fork_stream(0, 1, 40, 8, 0, 64, 128);
-    fork_stream(0, 2, 40, 8, 1, 64, 128);
+    fork_stream(0, 1, 24, 8, 0, 64, 128);
+    fork_stream(0, 2, 24, 8, 1, 64, 128);
     cycles(3000);
     for (int i = 0; i < 8; i++) begin
       longint signed page;

@@ -22,14 +22,37 @@ class tb_tests_reset extends tb_tests;
     endcase
   endtask
 
-  // Traffic on functions 0 and 2 that outlasts the reset under test
-  task start_bystanders(int count);
+  longint unsigned bystander_mark;
+
+  // Traffic on functions 0 and 2 that runs until the reset under test is over
+  task start_bystanders();
     setup_fn(0, 2);
     setup_fn(2, 1);
-    fork_stream(0, 1, count, 8, 2, 1, 64);
-    fork_stream(0, 2, count / 4, 4, 1, 64, 256);
-    fork_stream(2, 1, count, 8, 0, 1, 32);
+    fork_stream(0, 1, 100000, 8, 2, 1, 64);
+    fork_stream(0, 2, 100000, 4, 1, 16, 128);
+    fork_stream(2, 1, 100000, 8, 0, 1, 32);
   endtask
+
+  function longint unsigned bystander_cqes();
+    longint unsigned n = 0;
+    foreach (host.fns[0].cqs[q]) n += host.fns[0].cqs[q].cqes;
+    foreach (host.fns[2].cqs[q]) n += host.fns[2].cqs[q].cqes;
+    return n;
+  endfunction
+
+  function void mark_bystanders();
+    bystander_mark = bystander_cqes();
+  endfunction
+
+  // The other functions completed commands while the reset ran; then they wind down
+  function void stop_bystanders(string what);
+    tb_info($sformatf("%0d CQEs of the other functions %s", bystander_cqes() - bystander_mark, what
+            ));
+    tb_check(bystander_cqes() > bystander_mark, $sformatf(
+             "the other functions completed nothing %s", what));
+    halted[0] = 1;
+    halted[2] = 1;
+  endfunction
 
   // Register read placed ahead of every other RX TLP, completed through the PCIe model
   function tlp_t probe_read(int f, int off, output int tag);
@@ -45,16 +68,6 @@ class tb_tests_reset extends tb_tests;
     t = env.pcie.mk_mem(0, f, env.pcie.bar_base(f) + off, 1, 4'hf, 4'h0, 8'(tag));
     env.pcie.rx_first.push_back(t);
     return t;
-  endfunction
-
-  function bit bystanders_busy();
-    bit busy0 = 0;
-    bit busy2 = 0;
-    foreach (host.outstanding[k]) begin
-      if (host.outstanding[k].func == 0) busy0 = 1;
-      if (host.outstanding[k].func == 2) busy2 = 1;
-    end
-    return busy0 && busy2;
   endfunction
 
   // The function under test moves data both ways, with 128 KiB writes keeping its reads in
@@ -120,7 +133,7 @@ class tb_tests_reset extends tb_tests;
     halted.delete(f);
     setup_fn(f, 1);
     fork_stream(f, 1, 24, 4, 2, 1, 16);
-    wait_streams(streams_left + 1, 3000000);
+    wait_streams(streams_left + 1, 800000);
     env.drain(200000, what);
   endtask
 
@@ -134,7 +147,7 @@ class tb_tests_reset extends tb_tests;
     tlp_t probe;
     int tag;
     env.fw_setup();
-    start_bystanders(300);
+    start_bystanders();
     start_victim(VF);
     wait_reads_pending(VF, 8, 200000);
     cycles(int'(rng.range(0, 400)));
@@ -146,6 +159,7 @@ class tb_tests_reset extends tb_tests;
                 VF
             )
             ));
+    mark_bystanders();
     halted[VF] = 1;
     if (kind == 0) begin
       env.pcie.flr_pulse(VF);
@@ -180,7 +194,7 @@ class tb_tests_reset extends tb_tests;
       @(negedge vif.clk);
       vif.fn_vf_en[VF] = 1'b1;
     end
-    tb_check(bystanders_busy(), "the other functions finished before the reset ended");
+    stop_bystanders("during the reset");
 
     begin
       longint unsigned start = cyc;
@@ -235,16 +249,17 @@ class tb_tests_reset extends tb_tests;
     bit [31:0] v;
     bit [31:0] info;
     env.fw_setup();
-    start_bystanders(300);
+    start_bystanders();
     start_victim(VF);
     wait_reads_pending(VF, 8, 200000);
     host.reg_read32(VF, 32'h14, cc);
+    mark_bystanders();
     halted[VF] = 1;
     host.reg_write32(VF, 32'h14, cc & ~32'h1);
     tb_info($sformatf("f%0d: CC.EN cleared with %0d host reads outstanding", VF, reads_pending(VF)
             ));
     wait_csts(VF, 32'hf, 32'h0, 200000, "CC.EN reset", v);
-    tb_check(bystanders_busy(), "the other functions finished before the reset ended");
+    stop_bystanders("during the reset");
     wait_event(VF, EV_RESET_DONE, 4000, info);
     tb_check(info == 32'h1, $sformatf("f%0d EV_RESET_DONE info 0x%0h, expected 0x1", VF, info));
     host.reg_read32(VF, 32'h14, v);
@@ -259,14 +274,15 @@ class tb_tests_reset extends tb_tests;
     bit [31:0] v;
     bit [31:0] info;
     env.fw_setup();
-    start_bystanders(300);
+    start_bystanders();
     start_victim(VF);
     wait_reads_pending(VF, 8, 200000);
     host.reg_read32(VF, 32'h14, cc);
+    mark_bystanders();
     halted[VF] = 1;
     host.reg_write32(VF, 32'h14, cc | 32'h4000);
     wait_csts(VF, 32'hd, 32'h9, 400000, "normal shutdown", v);
-    tb_check(bystanders_busy(), "the other functions finished before the shutdown completed");
+    stop_bystanders("during the shutdown");
     wait_event(VF, EV_SHUTDOWN, 4000, info);
 
     // Every fetched command has completed, the rest were never fetched
@@ -291,15 +307,16 @@ class tb_tests_reset extends tb_tests;
     bit [31:0] v;
     bit [31:0] info;
     env.fw_setup();
-    start_bystanders(300);
+    start_bystanders();
     start_victim(VF);
     wait_reads_pending(VF, 8, 200000);
     host.reg_read32(VF, 32'h14, cc);
+    mark_bystanders();
     halted[VF] = 1;
     host.reg_write32(VF, 32'h14, cc | 32'h8000);
     wait_csts(VF, 32'hc, 32'h8, 200000, "abrupt shutdown", v);
     tb_check(v[0], $sformatf("f%0d CSTS 0x%08h at SHST 10b, RDY must stay set", VF, v));
-    tb_check(bystanders_busy(), "the other functions finished before the shutdown completed");
+    stop_bystanders("during the shutdown");
     wait_event(VF, EV_RESET_DONE, 4000, info);
     tb_check(info == 32'h8, $sformatf("f%0d EV_RESET_DONE info 0x%0h, expected 0x8", VF, info));
     host.forget_fn(VF);
@@ -323,11 +340,12 @@ class tb_tests_reset extends tb_tests;
     @(negedge vif.clk);
     vif.fn_ats_en[VF] = 1'b1;
     env.fw_setup();
-    start_bystanders(300);
+    start_bystanders();
     start_victim(VF);
     wait_reads_pending(VF, 8, 200000);
     env.pcie.log_requests = 1;
     env.pcie.req_log.delete();
+    mark_bystanders();
     halted[VF] = 1;
     @(negedge vif.clk);
     vif.fn_bme[VF] = 1'b0;
@@ -350,7 +368,7 @@ class tb_tests_reset extends tb_tests;
                bme_off
                ));
     env.pcie.log_requests = 0;
-    tb_check(bystanders_busy(), "the other functions finished before the fatal state was seen");
+    stop_bystanders("while bus mastering was off");
 
     host.reg_read32(VF, 32'h14, cc);
     host.reg_write32(VF, 32'h14, cc & ~32'h1);
@@ -370,7 +388,7 @@ class tb_tests_reset extends tb_tests;
     int aborted = 0;
     int fetched = 0;
     bit sq_abort = 0;
-    start_bystanders(200);
+    start_bystanders();
     setup_fn(VF, 2);
     knobs.be_latency = 1500;
     fork_stream(VF, 2, 60, 4, 2, 1, 32);
@@ -384,6 +402,7 @@ class tb_tests_reset extends tb_tests;
     cycles(1200);
     foreach (held[i]) if (held[i].fetch_mrd_cycle >= 0) fetched++;
     tb_info($sformatf("f%0d: deleting SQ 1 with %0d of 24 commands fetched", VF, fetched));
+    mark_bystanders();
     host.delete_sq(VF, 1);
     foreach (env.be.aborts[i]) if (env.be.aborts[i].func == VF && env.be.aborts[i].sq) sq_abort = 1;
     tb_check(sq_abort, "no SQ-scope ABORT reached the back end for the deletion");
@@ -402,7 +421,7 @@ class tb_tests_reset extends tb_tests;
     tb_info($sformatf(
             "f%0d: %0d commands completed with Command Aborted due to SQ Deletion", VF, aborted));
     tb_check(aborted > 0, "no command was in flight when SQ 1 was deleted");
-    tb_check(bystanders_busy(), "the other functions finished before the deletion completed");
+    stop_bystanders("during the deletion");
     knobs.be_latency = 20;
 
     // The queue number works again
@@ -416,7 +435,7 @@ class tb_tests_reset extends tb_tests;
   task t_delete_parked();
     host_cq cq1;
     longint unsigned start;
-    start_bystanders(200);
+    start_bystanders();
     host.enable(VF);
     host.create_cq(VF, 1, 4, 1, 0);
     host.create_cq(VF, 2, 64, 2, 0);
@@ -432,6 +451,7 @@ class tb_tests_reset extends tb_tests;
     cycles(2000);
     tb_check(cq1.cqes == 3, $sformatf("CQ 1 of 4 entries took %0d CQEs while full", cq1.cqes));
 
+    mark_bystanders();
     host.delete_sq(VF, 2);
     host.create_sq(VF, 2, 16, 2);
     begin
@@ -458,7 +478,7 @@ class tb_tests_reset extends tb_tests;
         tb_fail($sformatf("%0d commands of SQ 1 and SQ 3 left after CQ 1 was drained", left));
       cycles(16);
     end
-    tb_check(bystanders_busy(), "the other functions finished before the parked SQs ran");
+    stop_bystanders("while SQs were parked and deleted");
     wait_streams(3, 3000000);
     env.drain(200000, "delete_parked");
   endtask
