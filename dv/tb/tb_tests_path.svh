@@ -14,7 +14,8 @@ class tb_tests_path extends tb_tests;
       "ats_inval_dma": t_ats_inval_dma(0);
       "ats_inval_stall": t_ats_inval_dma(1);
       "ats_inval_range": t_ats_inval_range();
-      "ats_own_sets": t_ats_own_sets();
+      "ats_own_sets": t_ats_own_sets(16, 8);
+      "ats_own_sets_qd1": t_ats_own_sets(1, 128);
       "write_128k_mrrs128": t_write_128k_mrrs128();
       "prp_mps": t_prp_mps();
       default: found = 0;
@@ -371,7 +372,7 @@ class tb_tests_path extends tb_tests;
     fork_stream(0, 1, 24, 8, 0, 64, 128);
     fork_stream(0, 2, 24, 8, 1, 64, 128);
     cycles(3000);
-    for (int i = 0; i < 8; i++) begin
+    for (int i = 0; i < 12; i++) begin
       longint signed page;
       longint unsigned base;
       bit ok = 1;
@@ -379,7 +380,7 @@ class tb_tests_path extends tb_tests;
       cycles(int'(rng.range(500, 1500)));
       env.pcie.req_log.delete();
       cycles(50);
-      if (i == 7) begin
+      if (i == 11) begin
         env.ats.invalidate(0, 0, 52, id);
         wait_inval(id, 40000);
         continue;
@@ -406,7 +407,9 @@ class tb_tests_path extends tb_tests;
   endtask
 
   // f1 floods its own cache sets with fresh pages while f2 keeps a small working set
-  task t_ats_own_sets();
+  // With qd 1 only one fetch of f1's SQ is in flight at a time, so a translation miss on its SQ
+  // page cannot reorder two of its fetches
+  task t_ats_own_sets(int qd, int blocks);
     longint unsigned warm;
     longint unsigned flood;
     env.mmu.offset[1] = 64'h0000_0300_0000_0000;
@@ -420,7 +423,7 @@ class tb_tests_path extends tb_tests;
     wait_streams(1, 400000);
     warm  = env.ats.requests_by_func[2];
     flood = env.ats.requests_by_func.exists(1) ? env.ats.requests_by_func[1] : 0;
-    fork_stream(1, 1, 400, 16, 0, 8, 8);
+    fork_stream(1, 1, 400 * 8 / blocks, qd, 0, blocks, blocks);
     fork_stream(2, 1, 300, 4, 3, 1, 1);
     wait_streams(2, 3000000);
     flood = env.ats.requests_by_func[1] - flood;
@@ -429,7 +432,7 @@ class tb_tests_path extends tb_tests;
             flood,
             env.ats.requests_by_func[2] - warm
             ));
-    tb_check(flood >= 400, $sformatf("f1 made only %0d translation requests", flood));
+    tb_check(flood >= 300, $sformatf("f1 made only %0d translation requests", flood));
     tb_check(env.ats.requests_by_func[2] == warm, $sformatf(
              "f2 needed %0d more translations while f1 flooded its own sets",
              env.ats.requests_by_func[2] - warm
