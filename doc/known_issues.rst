@@ -22,6 +22,17 @@ Failing tests
   the arbiter's weights sets the rate. The likeliest is the limit of four fetches in flight per
   SQ, since the test gives each function one SQ. The cause is not confirmed. The arbiter's own share test holds
   every window within 0.5%.
+* ``top:top:wrr_classes``: with CC.AMS = 001b and WRR weights of 32, 16 and 8, the high, medium
+  and low classes each got a third of 3,000 commands (996, 993, 995) instead of 57%, 29% and 14%.
+  The same setup with round robin shares four SQs within 1% (``rr_sqs``), and urgent commands are
+  fetched first, so the class weights look unused.
+* ``top:top:rate_limit``: a bandwidth bucket of 16 lines per refill (16 bytes per cycle) leaves
+  the function at 36.7 bytes per cycle, its unlimited rate. The IOPS bucket holds within 1% and
+  the unlimited function keeps its rate.
+* ``top:top:ats_own_sets``: a function that keeps missing in its own cache sets issues the fetch
+  of SQ slot 43 before that of slots 41 and 42, which the reference model and the host model
+  reject. The specification does not say whether fetch reads of one SQ may leave out of order.
+  The isolation check itself passes at queue depth 1 (``ats_own_sets_qd1``).
 
 Targets
 -------
@@ -78,7 +89,9 @@ Weaknesses
 * A CQE already in the completion engine's output register when bus mastering drops is still
   sent.
 * Top-level tests do not yet inject errors (AXI error responses, completion time-outs, failed
-  or denied translations, PRP offset violations, invalid doorbells, bus master cleared, normal
-  and abrupt shutdown). These are covered only by unit tests.
-* Review rows R14 (one sweep pass for many reset scopes, measured against the FLR budget) and
-  R16 (128 KiB writes at a 128-byte read request size) have no test yet.
+  or denied translations, PRP offset violations, invalid doorbells). These are covered only by
+  unit tests.
+* Review row R14 (one sweep pass for many reset scopes, measured against the FLR budget) has no
+  test yet.
+* One function with 32 commands without data in flight completes only about one command per
+  112 cycles (``rate_limit``). The likeliest cause is the CQE wait for the tracker sweep above.
