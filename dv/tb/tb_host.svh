@@ -70,6 +70,8 @@ class host_cq;
   bit paused;
   int pending_head_db;
   longint unsigned cqes;
+  // Slots written ahead of the tail, which a function with ATS may do
+  bit landed[int];
 endclass
 
 class host_fn;
@@ -680,6 +682,33 @@ class host_drv;
         int head_seen = (cq.db_cycle_cur < longint'(cyc)) ? cq.db_head_cur : cq.db_head_prev;
         if (bytes != 16)
           tb_fail($sformatf("f%0d CQ %0d write of %0d bytes, a CQE is 16", func, q, bytes));
+        if (iova != want && vif.fn_ats_en[func] && (iova - cq.base) % 16 == 0) begin
+          int slot = int'((iova - cq.base) / 16);
+          int ahead = (slot - cq.ctrl_tail + cq.entries) % cq.entries;
+          int used = (cq.ctrl_tail - head_seen + cq.entries) % cq.entries;
+          bit phase = (slot > cq.ctrl_tail) ? cq.ctrl_phase : !cq.ctrl_phase;
+          if (cq.landed.exists(slot) || used + ahead + 1 >= cq.entries)
+            tb_fail($sformatf(
+                    "f%0d CQ %0d CQE at slot %0d ahead of tail %0d into a used or full slot",
+                    func,
+                    q,
+                    slot,
+                    cq.ctrl_tail
+                    ));
+          if (dw3[16] != phase)
+            tb_fail($sformatf(
+                    "f%0d CQ %0d CQE at slot %0d has phase %0b, expected %0b",
+                    func,
+                    q,
+                    slot,
+                    dw3[16],
+                    phase
+                    ));
+          cq.landed[slot] = 1;
+          cq.cqes++;
+          last_cqe_cycle = cyc;
+          continue;
+        end
         if (iova != want)
           tb_fail($sformatf(
                   "f%0d CQ %0d CQE at slot %0d, tail is %0d",
@@ -707,6 +736,13 @@ class host_drv;
                   ));
         cq.ctrl_tail = (cq.ctrl_tail + 1) % cq.entries;
         if (cq.ctrl_tail == 0) cq.ctrl_phase = !cq.ctrl_phase;
+        while (cq.landed.exists(
+            cq.ctrl_tail
+        )) begin
+          cq.landed.delete(cq.ctrl_tail);
+          cq.ctrl_tail = (cq.ctrl_tail + 1) % cq.entries;
+          if (cq.ctrl_tail == 0) cq.ctrl_phase = !cq.ctrl_phase;
+        end
         cq.cqes++;
         last_cqe_cycle = cyc;
         dirty.push_back(cq);
