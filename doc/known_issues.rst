@@ -22,6 +22,10 @@ Failing tests
   the arbiter's weights sets the rate. The likeliest is the limit of four fetches in flight per
   SQ, since the test gives each function one SQ. The cause is not confirmed. The arbiter's own share test holds
   every window within 0.5%.
+* ``top:top:vf_disable``: after fn_vf_en of a VF falls with its traffic in flight, EV_RESET_DONE
+  with the VF disable cause is raised about 6,400 cycles later, but fn_flr_done never pulses, so
+  the host cannot tell that the reset is over. The same sequence started by an FLR passes
+  (``flr_reads``).
 * ``top:top:wrr_classes``: with CC.AMS = 001b and WRR weights of 32, 16 and 8, the high, medium
   and low classes each got a third of 3,000 commands (996, 993, 995) instead of 57%, 29% and 14%.
   The same setup with round robin shares four SQs within 1% (``rr_sqs``), and urgent commands are
