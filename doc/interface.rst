@@ -944,7 +944,8 @@ fetch       SQE buffer         512 x 512       Reassembly, 8 lines per slot
 track       Entry state        4,096 x 104     Dynamic state per tag
 track       Entry info         4,096 x 214     Command fields and PRP pointers per tag
 track       Free list          4,096 x 12      Free tags
-track       Sweep              4,096 x 35      Function, SQ and time stamp per tag
+track       Sweep              4,096 x 34      Function, SQ and time stamp per tag
+track       Wait lists         4,096 x 12      Per-function list links by tag
 prp         Cursor             4,096 x 173     PRP walk position per tag
 prp         List prefetch      8 x 256 x 64    List entries per transfer context
 dma         Queued XFERs       4,096 x 275,    Per-function XFER lists

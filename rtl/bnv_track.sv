@@ -74,9 +74,11 @@ module bnv_track
   localparam int unsigned COUNT_W = TADDR_W + 1;
   localparam int unsigned QUEUE_DEPTH = 4;
   localparam int unsigned QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
+  // The arbiter keeps 16 event slot requests for all functions. A function has at most one of
+  // them outstanding, and its other event completions wait on its own list.
   localparam int unsigned GRANT_DEPTH = 16;
   localparam int unsigned GRANT_CNT_W = $clog2(GRANT_DEPTH + 1);
-  localparam int unsigned NUM_SRC = 7;
+  localparam int unsigned NUM_SRC = 8;
 
   typedef enum logic [2:0] {
     PH_ACTIVE = 3'd0,
@@ -88,15 +90,16 @@ module bnv_track
     PH_CPL_WAIT = 3'd6
   } entry_phase_e;
 
-  typedef enum logic [2:0] {
-    SRC_GRANT = 3'd0,
-    SRC_DONE  = 3'd1,
-    SRC_RSP   = 3'd2,
-    SRC_QRSP  = 3'd3,
-    SRC_ALLOC = 3'd4,
-    SRC_SWEEP = 3'd5,
-    SRC_ABORT = 3'd6,
-    SRC_FREE  = 3'd7
+  typedef enum logic [3:0] {
+    SRC_GRANT = 4'd0,
+    SRC_DONE  = 4'd1,
+    SRC_RSP   = 4'd2,
+    SRC_QRSP  = 4'd3,
+    SRC_ALLOC = 4'd4,
+    SRC_SWEEP = 4'd5,
+    SRC_ABORT = 4'd6,
+    SRC_LIST  = 4'd7,
+    SRC_FREE  = 4'd8
   } src_e;
 
   // Per-tag state written by every event
@@ -155,6 +158,14 @@ module bnv_track
   logic sweep_valid;
   logic [TAG_W-1:0] sweep_tag;
   logic sweep_lap_end;
+  logic list_valid;
+  logic list_aer;
+  logic [TAG_W-1:0] list_tag;
+  logic [NUM_FUNC-1:0] list_cqe_room;
+  logic [NUM_FUNC-1:0] list_aer_room;
+  logic [NUM_FUNC-1:0] cqe_waiting;
+  logic [NUM_FUNC-1:0] aer_waiting;
+  logic [NUM_FUNC-1:0] aer_out_q;
 
   // Output queue room
   logic [QUEUE_CNT_W-1:0] beq_count;
@@ -185,6 +196,7 @@ module bnv_track
   be_cmd_t e1_abort_q;
   logic e1_alloc_stale_q;
   logic e1_lap_end_q;
+  logic e1_list_aer_q;
   logic e1_fwd_dyn_q;
   logic e1_fwd_info_q;
   dyn_t dyn_fwd_q;
@@ -249,8 +261,12 @@ module bnv_track
   logic sq_unclean;
   logic aer_inc;
   logic aer_dec;
-  logic revisit_set;
-  logic revisit_clear;
+  logic aer_func_ok;
+  logic cqe_go;
+  logic list_append;
+  logic list_append_aer;
+  logic list_pop;
+  logic list_stop;
   logic sweep_wr_en;
 
   xfer_req_t dmaq_data;
@@ -356,16 +372,17 @@ module bnv_track
   // Source requests
   always_comb begin
     src_req = '0;
-    src_req[SRC_GRANT] = grant_pop_valid && cqe_ok;
-    src_req[SRC_DONE] = dma_track_done_valid && be_ok && cqe_ok;
-    src_req[SRC_RSP] = be_rsp_valid && rsp_ok;
-    src_req[SRC_QRSP] = qctx_track_rsp_valid && cqe_ok;
+    src_req[3'(SRC_GRANT)] = grant_pop_valid && cqe_ok;
+    src_req[3'(SRC_DONE)] = dma_track_done_valid && be_ok && cqe_ok;
+    src_req[3'(SRC_RSP)] = be_rsp_valid && rsp_ok;
+    src_req[3'(SRC_QRSP)] = qctx_track_rsp_valid && cqe_ok;
     // A stale SQE also waits for a free tag, which its reserved credit guarantees. Leaving the
     // generation compare out of the request keeps it off the path to the ready outputs.
-    src_req[SRC_ALLOC] = fetch_track_sqe_valid && free_head_valid &&
+    src_req[3'(SRC_ALLOC)] = fetch_track_sqe_valid && free_head_valid &&
         be_ok && qc_ok && slot_ok && cqe_ok;
-    src_req[SRC_SWEEP] = sweep_valid && cqe_ok && slot_ok && dma_idle;
-    src_req[SRC_ABORT] = abort_msg_valid && be_ok;
+    src_req[3'(SRC_SWEEP)] = sweep_valid && cqe_ok && slot_ok && dma_idle;
+    src_req[3'(SRC_ABORT)] = abort_msg_valid && be_ok;
+    src_req[3'(SRC_LIST)] = list_valid && cqe_ok && slot_ok;
     if (!init_done) begin
       src_req = '0;
     end
@@ -382,7 +399,7 @@ module bnv_track
         index = index - 4'(NUM_SRC);
       end
       if (src_req[index[2:0]]) begin
-        src_pick = src_e'(index[2:0]);
+        src_pick = src_e'({1'b0, index[2:0]});
         src_any  = 1'b1;
       end
     end
@@ -396,7 +413,7 @@ module bnv_track
     if (!rst_n) begin
       rr_last_q <= '0;
     end else if (!free_now && src_any) begin
-      rr_last_q <= src_pick;
+      rr_last_q <= src_pick[2:0];
     end
   end
 
@@ -417,6 +434,7 @@ module bnv_track
       SRC_QRSP:  e0_tag = qctx_track_rsp.tag;
       SRC_ALLOC: e0_tag = free_head_tag;
       SRC_SWEEP: e0_tag = sweep_tag;
+      SRC_LIST:  e0_tag = list_tag;
       SRC_FREE:  e0_tag = cpl_track_free_tag;
       default:   e0_tag = '0;
     endcase
@@ -479,6 +497,7 @@ module bnv_track
       e1_abort_q <= abort_msg;
       e1_alloc_stale_q <= alloc_stale;
       e1_lap_end_q <= sweep_lap_end;
+      e1_list_aer_q <= list_aer;
     end
   end
 
@@ -552,8 +571,10 @@ module bnv_track
     sq_unclean = 1'b0;
     aer_inc = 1'b0;
     aer_dec = 1'b0;
-    revisit_set = 1'b0;
-    revisit_clear = 1'b0;
+    list_append = 1'b0;
+    list_append_aer = 1'b0;
+    list_pop = 1'b0;
+    list_stop = 1'b0;
 
     if (e1_valid_q) begin
       unique case (e1_src_q)
@@ -604,18 +625,18 @@ module bnv_track
                   dyn_new.aborted = 1'b1;
                   want_free = e1_orphan && (dyn_cur.xfer_out == '0);
                 end else if (info_cur.is_aer) begin
-                  // With every grant slot in use the request waits for a sweep revisit
                   dyn_new.held_status = e1_rsp_q.status;
                   dyn_new.held_dw0 = e1_rsp_q.dw0;
                   dyn_new.held_dw1 = e1_rsp_q.dw1;
-                  if (aer_ok) begin
+                  if (aer_func_ok && !aer_waiting[info_cur.func]) begin
                     dyn_new.phase = PH_AER;
                     slotq_push = 1'b1;
                     slotq_reserve = 1'b1;
                     aer_inc = 1'b1;
                   end else begin
                     dyn_new.phase = PH_AER_REQ;
-                    revisit_set   = 1'b1;
+                    list_append = 1'b1;
+                    list_append_aer = 1'b1;
                   end
                 end else if (dyn_cur.xfer_out == '0) begin
                   want_cqe = 1'b1;
@@ -685,37 +706,39 @@ module bnv_track
           end
         end
 
-        SRC_SWEEP: begin
-          lap_end = e1_lap_end_q;
-          if (dyn_cur.live && (dyn_cur.phase == PH_CPL_WAIT)) begin
-            if (e1_stale || e1_fn_scope) begin
-              dyn_wr_en = 1'b1;
-              want_free = 1'b1;
-              revisit_clear = 1'b1;
-            end else if (cqe_room) begin
-              dyn_wr_en = 1'b1;
-              want_cqe = 1'b1;
-              want_status = dyn_cur.held_status;
-              want_dw0 = dyn_cur.held_dw0;
-              want_dw1 = dyn_cur.held_dw1;
-              revisit_clear = 1'b1;
-            end else begin
-              // The SQ deletion completes only after this CQE is posted
-              sq_unclean = e1_sq_scope && e1_scope_acked;
-            end
-          end
-          if (dyn_cur.live && (dyn_cur.phase == PH_AER_REQ)) begin
+        SRC_LIST: begin
+          if (e1_stale || e1_fn_scope) begin
             dyn_wr_en = 1'b1;
-            if (e1_stale || e1_fn_scope) begin
-              want_free = 1'b1;
-              revisit_clear = 1'b1;
-            end else if (aer_ok) begin
+            want_free = 1'b1;
+            list_pop  = 1'b1;
+          end else if (e1_list_aer_q) begin
+            if (aer_func_ok) begin
+              dyn_wr_en = 1'b1;
               dyn_new.phase = PH_AER;
               slotq_push = 1'b1;
               slotq_reserve = 1'b1;
               aer_inc = 1'b1;
-              revisit_clear = 1'b1;
+              list_pop = 1'b1;
+            end else begin
+              list_stop = 1'b1;
             end
+          end else if (cqe_room) begin
+            dyn_wr_en = 1'b1;
+            want_cqe = 1'b1;
+            want_status = dyn_cur.held_status;
+            want_dw0 = dyn_cur.held_dw0;
+            want_dw1 = dyn_cur.held_dw1;
+            list_pop = 1'b1;
+          end else begin
+            list_stop = 1'b1;
+          end
+        end
+
+        SRC_SWEEP: begin
+          lap_end = e1_lap_end_q;
+          // The SQ deletion completes only after a waiting CQE of the SQ is posted
+          if (dyn_cur.live && (dyn_cur.phase == PH_CPL_WAIT)) begin
+            sq_unclean = e1_sq_scope && e1_scope_acked;
           end
           if (dyn_cur.live && ((dyn_cur.phase == PH_ACTIVE) || (dyn_cur.phase == PH_HELD))) begin
             dyn_wr_en = 1'b1;
@@ -755,17 +778,18 @@ module bnv_track
       endcase
     end
 
-    // A CQE that the completion engine has no room for waits in its entry for a sweep revisit,
-    // so the shared CQE FIFO never holds one function's CQE in front of another's
+    // A CQE that the completion engine has no room for waits on its function's list, so the
+    // shared CQE FIFO never holds one function's CQE in front of another's. While the list is
+    // not empty, new CQEs of the function join its tail to keep their order.
     if (want_cqe) begin
-      if (cqe_room) begin
+      if (cqe_go) begin
         dyn_new.phase = PH_CPL;
       end else begin
         dyn_new.phase = PH_CPL_WAIT;
         dyn_new.held_status = want_status;
         dyn_new.held_dw0 = want_dw0;
         dyn_new.held_dw1 = want_dw1;
-        revisit_set = 1'b1;
+        list_append = 1'b1;
         sq_unclean = sq_unclean || ((e1_src_q == SRC_ALLOC) ? alloc_sq_scope : e1_sq_scope);
       end
     end
@@ -781,7 +805,8 @@ module bnv_track
   // the FIFO come off its room
   assign cqe_pop   = track_cpl_cqe_valid && track_cpl_cqe_ready;
   assign cqe_room  = 32'(cqe_queued_q[info_use.func]) < 32'(cpl_track_room[info_use.func]);
-  assign cqe_push  = want_cqe && cqe_room;
+  assign cqe_go    = cqe_room && ((e1_src_q == SRC_LIST) || !cqe_waiting[info_use.func]);
+  assign cqe_push  = want_cqe && cqe_go;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -967,6 +992,55 @@ module bnv_track
     end
   end
 
+  // One slot request per function at a time
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aer_out_q <= '0;
+    end else if (aer_inc || aer_dec) begin
+      aer_out_q[info_cur.func] <= aer_inc;
+    end
+  end
+
+  assign aer_func_ok = aer_ok && !aer_out_q[info_cur.func];
+
+  // Wait lists
+  always_comb begin
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      list_cqe_room[f] = 32'(cqe_queued_q[f]) < 32'(cpl_track_room[f]);
+      list_aer_room[f] = aer_ok && !aer_out_q[f];
+    end
+  end
+
+  bnv_track_list #(
+      .NUM_FUNC(NUM_FUNC),
+      .NUM_TAG (NUM_TAG)
+  ) u_list (
+      .clk(clk),
+      .rst_n(rst_n),
+      .list_append(list_append),
+      .list_append_aer(list_append_aer),
+      .list_append_func(info_use.func),
+      .list_append_tag(e1_tag_q),
+      .list_pop(list_pop),
+      .list_pop_aer(e1_list_aer_q),
+      .list_pop_func(info_cur.func),
+      .list_busy(e1_valid_q && (e1_src_q == SRC_LIST)),
+      .list_busy_aer(e1_list_aer_q),
+      .list_busy_func(info_cur.func),
+      .cqe_room(list_cqe_room),
+      .aer_room(list_aer_room),
+      .flush_valid(life_track_abort_valid),
+      .flush_func(life_track_abort_func),
+      .flush_stop(list_stop),
+      .flush_stop_func(info_cur.func),
+      .list_valid(list_valid),
+      .list_ready(!free_now && src_any && (src_pick == SRC_LIST)),
+      .list_aer(list_aer),
+      .list_tag(list_tag),
+      .cqe_waiting(cqe_waiting),
+      .aer_waiting(aer_waiting)
+  );
+
   bnv_track_abort #(
       .NUM_FUNC(NUM_FUNC)
   ) u_abort (
@@ -996,8 +1070,8 @@ module bnv_track
       .fw_fn_cfg(fw_fn_cfg)
   );
 
-  // The sweep copy is written at allocation and when a revisit is set or cleared
-  assign sweep_wr_en = !init_done || info_wr_en || revisit_set || revisit_clear;
+  // The sweep copy is written at allocation
+  assign sweep_wr_en = !init_done || info_wr_en;
 
   bnv_track_sweep #(
       .NUM_FUNC(NUM_FUNC),
@@ -1011,7 +1085,6 @@ module bnv_track
       .sweep_wr_func(init_done ? info_use.func : '0),
       .sweep_wr_sqid(init_done ? info_use.sqid : '0),
       .sweep_wr_stamp(init_done ? info_use.stamp : '0),
-      .sweep_wr_revisit(init_done && revisit_set),
       .sweep_run(init_done),
       .abort_fn_active(abort_fn_active),
       .abort_sq_active(abort_sq_active),

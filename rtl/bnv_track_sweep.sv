@@ -1,8 +1,7 @@
 // Tracker sweep. It walks every tag once per lap and passes an entry to the
-// entry pipeline only when its function or SQ is being aborted, its command
-// may have timed out or the pipeline asked for a revisit, plus the last tag
-// of each lap, which marks the lap boundary. The pipeline re-checks each
-// entry against its own copy.
+// entry pipeline only when its function or SQ is being aborted or its command
+// may have timed out, plus the last tag of each lap, which marks the lap
+// boundary. The pipeline re-checks each entry against its own copy.
 module bnv_track_sweep
   import bnv_pkg::*;
 #(
@@ -20,7 +19,6 @@ module bnv_track_sweep
     input logic [FUNC_W-1:0] sweep_wr_func,
     input logic [QID_W-1:0] sweep_wr_sqid,
     input logic [STAMP_W-1:0] sweep_wr_stamp,
-    input logic sweep_wr_revisit,
 
     // Filters
     input logic sweep_run,
@@ -41,7 +39,6 @@ module bnv_track_sweep
     logic [FUNC_W-1:0] func;
     logic [QID_W-1:0] sqid;
     logic [STAMP_W-1:0] stamp;
-    logic revisit;
   } sweep_entry_t;
 
   logic [TADDR_W-1:0] ptr_q;
@@ -66,7 +63,6 @@ module bnv_track_sweep
   assign wr_data.func = sweep_wr_func;
   assign wr_data.sqid = sweep_wr_sqid;
   assign wr_data.stamp = sweep_wr_stamp;
-  assign wr_data.revisit = sweep_wr_revisit;
 
   bnv_ram_1r1w #(
       .DEPTH(NUM_TAG),
@@ -89,7 +85,7 @@ module bnv_track_sweep
   assign s1_timeout_hit = (fn_cmd_timeout[s1_entry.func] != '0) &&
       (s1_elapsed > STAMP_W'(fn_cmd_timeout[s1_entry.func]));
   assign s1_lap_end = (s1_tag_q == TADDR_W'(NUM_TAG - 1));
-  assign s1_need = s1_valid_q && (s1_scope_hit || s1_timeout_hit || s1_entry.revisit || s1_lap_end);
+  assign s1_need = s1_valid_q && (s1_scope_hit || s1_timeout_hit || s1_lap_end);
 
   // A visit waits in a register, so the filter stays off the path to the pipeline's source pick
   assign s2_load = sweep_run && s1_need && (!s2_valid_q || sweep_ready);

@@ -1,9 +1,11 @@
 rtl/bnv_pkg.sv
 rtl/common/bnv_ram_1r1w.sv
 rtl/common/bnv_fifo.sv
+rtl/bnv_rr_pick.sv
 rtl/bnv_track_free.sv
 rtl/bnv_track_abort.sv
 rtl/bnv_track_sweep.sv
+rtl/bnv_track_list.sv
 rtl/bnv_track.sv
 rtl/sva/bnv_track_sva.sv
 dv/unit/track/tb_track.sv

@@ -137,6 +137,8 @@ module tb_track;
   int unsigned err_pct;
   int unsigned early_pct;
   int unsigned grant_delay;
+  int unsigned free_delay_max;
+  bit [NUM_FUNC-1:0] slot_hold;
   bit hold_func1;
   bit be_quiet;
   int unsigned batch_first;
@@ -197,8 +199,8 @@ module tb_track;
   int unsigned sqabort_done_seen;
   int unsigned sqdel_cqes;
   int unsigned dispatch_lat_max;
-  bit revisit_seen;
-  always @(posedge clk) if (rst_n && dut.revisit_set) revisit_seen <= 1'b1;
+  bit aer_wait_seen;
+  always @(posedge clk) if (rst_n && dut.list_append && dut.list_append_aer) aer_wait_seen <= 1'b1;
   int unsigned gen_change_cycle[NUM_FUNC];
   int unsigned last_cmd_cycle;
   int unsigned first_cmd_cycle;
@@ -523,6 +525,37 @@ module tb_track;
   int unsigned room_parked;
   always @(posedge clk) if (rst_n && dut.want_cqe && !dut.cqe_room) room_parked++;
 
+  // Function 0's CQEs in a burst: the longest time from COMPLETE to the CQE, and the most cycles
+  // in one stretch in which one of its CQEs was ready while the completion engine had room
+  bit burst_watch;
+  int unsigned burst_lat_max;
+  int unsigned burst_idle;
+  int unsigned burst_idle_max;
+  always @(posedge clk) begin
+    if (rst_n && burst_watch) begin
+      bit ready_cqe;
+      ready_cqe = 0;
+      for (int t = 0; t < NUM_TAG; t++) begin
+        if (tags[t].live && !tags[t].to_qctx && tags[t].msg.func == 0 && tags[t].complete_taken &&
+            !tags[t].cqe_seen && tags[t].dma_out == 0 && cycle > tags[t].trigger_cycle + 2) begin
+          ready_cqe = 1;
+        end
+      end
+      // Frees take the entry pipeline ahead of everything, so their cycles are not counted
+      if (ready_cqe && cpl_track_room[0] != 0 && !track_cpl_cqe_valid) begin
+        if (!cpl_track_free_valid) burst_idle++;
+      end else begin
+        burst_idle = 0;
+      end
+      if (burst_idle > burst_idle_max) burst_idle_max = burst_idle;
+    end
+  end
+
+  // Event completion of function 1 beside a function whose admin CQ is full
+  bit aer_watch;
+  bit aer_other_seen;
+  int unsigned aer_other_lat;
+
   always @(posedge clk) begin
     cpl_track_free_valid <= 1'b0;
     if (!rst_n) begin
@@ -539,6 +572,12 @@ module tb_track;
         if (room_used[track_cpl_cqe.func] >= room_cap)
           fail($sformatf("CQE of function %0d offered with no room", track_cpl_cqe.func));
         room_used[track_cpl_cqe.func]++;
+        if (burst_watch && track_cpl_cqe.func == 0 && cycle - tags[t].trigger_cycle > burst_lat_max)
+          burst_lat_max = cycle - tags[t].trigger_cycle;
+        if (aer_watch && tags[t].is_aer && track_cpl_cqe.func == 1) begin
+          aer_other_seen = 1;
+          aer_other_lat  = cycle - tags[t].trigger_cycle;
+        end
         if (room_watch && !room_hold[track_cpl_cqe.func]) begin
           room_other_cqes++;
           if (cycle - tags[t].trigger_cycle > room_lat_max)
@@ -588,7 +627,7 @@ module tb_track;
           if (tags[t].is_aer && !tags[t].slot_given) fail("event request completed without a slot");
         end
         j.tag = t;
-        j.due = cycle + 1 + $urandom_range(20);
+        j.due = cycle + 1 + $urandom_range(free_delay_max);
         if (room_hold[track_cpl_cqe.func]) held_frees.push_back(j);
         else free_jobs.push_back(j);
       end
@@ -685,12 +724,20 @@ module tb_track;
           grant_due.push_back(cycle + grant_delay);
         end
       end
-      if (grant_tag.size() != 0 && grant_due[0] <= cycle) begin
-        arb_track_slot_grant_valid <= 1'b1;
-        arb_track_slot_grant_tag   <= TAG_W'(grant_tag[0]);
-        tags[grant_tag[0]].slot_given = 1;
-        void'(grant_tag.pop_front());
-        void'(grant_due.pop_front());
+      // Grants of a function whose admin CQ is held full wait, and the others pass them
+      begin
+        int k;
+        k = -1;
+        foreach (grant_tag[i]) begin
+          if (k < 0 && grant_due[i] <= cycle && !slot_hold[tags[grant_tag[i]].msg.func]) k = i;
+        end
+        if (k >= 0) begin
+          arb_track_slot_grant_valid <= 1'b1;
+          arb_track_slot_grant_tag   <= TAG_W'(grant_tag[k]);
+          tags[grant_tag[k]].slot_given = 1;
+          grant_tag.delete(k);
+          grant_due.delete(k);
+        end
       end
     end
   end
@@ -813,6 +860,8 @@ module tb_track;
     err_pct = 10;
     early_pct = 50;
     grant_delay = 60;
+    free_delay_max = 20;
+    slot_hold = '0;
     hold_func1 = 0;
     hold_sqdel = 0;
     room_cap = 64;
@@ -918,7 +967,95 @@ module tb_track;
           while (sqe_pend.size() > 8) @(posedge clk);
         end
         drain(200000);
-        if (!revisit_seen) fail("the slot request limit was never reached");
+        if (!aer_wait_seen) fail("no event completion ever waited for its slot request");
+        for (int t = 0; t < NUM_TAG; t++) begin
+          if (tags[t].is_aer && !(tags[t].slot_returned && tags[t].slot_given)) begin
+            fail($sformatf("event request tag %0d slot flow", t));
+          end
+        end
+      end
+      "track_cqe_burst": begin
+        // Function 0's back end completes 64 commands back to back while the completion engine
+        // has room for 8 of its CQEs and frees each one slowly. Every CQE must be handed on
+        // within 448 cycles of its COMPLETE, which leaves the completion engine's own 64 cycles
+        // of the 512-cycle bound, and never sit ready while the engine has room.
+        int unsigned base;
+        ready_pct = 100;
+        xfer_max = 0;
+        early_pct = 0;
+        drain(2000);
+        room_cap = 8;
+        free_delay_max = 40;
+        base = cqes_seen;
+        be_quiet = 1;
+        for (int i = 0; i < 64; i++) sqe_pend.push_back(make_sqe(0, 1 + i % 4, 8'h02));
+        while (batch_count < 64 && cycle < WATCHDOG - 1000) @(posedge clk);
+        burst_watch = 1;
+        be_quiet = 0;
+        drain(20000);
+        burst_watch = 0;
+        $display("track: burst of 64, COMPLETE to CQE at most %0d cycles, ready with room at most %0d cycles, %0d waits for room",
+                 burst_lat_max, burst_idle_max, room_parked);
+        if (cqes_seen - base != 64) fail($sformatf("%0d CQEs for 64 commands", cqes_seen - base));
+        if (room_parked == 0) fail("no CQE ever waited for room");
+        if (burst_lat_max > 448) fail($sformatf("a CQE took %0d cycles", burst_lat_max));
+        if (burst_idle_max > 8) fail($sformatf("a ready CQE sat %0d cycles beside free room", burst_idle_max));
+      end
+      "track_list_flush": begin
+        // Function 1 resets while its CQEs wait for completion-engine room that never returns
+        // during the reset. The reset must still empty its wait list.
+        int unsigned start;
+        room_cap  = 8;
+        early_pct = 0;
+        push_io(100, 4'b1111);
+        room_hold[1] = 1'b1;
+        push_io(300, 4'b1111);
+        repeat (500) @(posedge clk);
+        if (!dut.cqe_waiting[1]) fail("no CQE of function 1 waited for room");
+        life_fn_gen[1] = life_fn_gen[1] + 1'b1;
+        gen_change_cycle[1] = cycle;
+        @(posedge clk);
+        life_track_abort_valid <= 1'b1;
+        life_track_abort_func  <= FUNC_W'(1);
+        @(posedge clk);
+        life_track_abort_valid <= 1'b0;
+        start = cycle;
+        while (dut.cqe_waiting[1] && cycle - start < 2000) @(posedge clk);
+        if (dut.cqe_waiting[1]) fail("the reset left CQEs on function 1's wait list");
+        $display("track: wait list of the reset function empty %0d cycles after the abort",
+                 cycle - start);
+        while (abort_done_seen[1] == 0 && cycle < WATCHDOG - 1000) @(posedge clk);
+        room_hold[1] = 1'b0;
+        drain(50000);
+      end
+      "track_aer_isolate": begin
+        // Function 0's admin CQ stays full with 16 event requests completed and waiting for
+        // slots, and function 1's event request still completes within 40 cycles of its grant
+        int unsigned done0;
+        drain(2000);
+        grant_delay = 20;
+        slot_hold[0] = 1'b1;
+        for (int i = 0; i < 16; i++) sqe_pend.push_back(make_sqe(0, 0, OPC_ASYNC_EVENT));
+        done0 = 0;
+        while (done0 < 16 && cycle < WATCHDOG - 1000) begin
+          @(posedge clk);
+          done0 = 0;
+          for (int t = 0; t < NUM_TAG; t++)
+            if (tags[t].live && tags[t].is_aer && tags[t].msg.func == 0 && tags[t].complete_taken) done0++;
+        end
+        aer_watch = 1;
+        sqe_pend.push_back(make_sqe(1, 0, OPC_ASYNC_EVENT));
+        repeat (2000) begin
+          @(posedge clk);
+          if (aer_other_seen) break;
+        end
+        aer_watch = 0;
+        if (!aer_other_seen) fail("function 1's event completion never came");
+        else if (aer_other_lat > grant_delay + 40)
+          fail($sformatf("function 1's event completion took %0d cycles", aer_other_lat));
+        $display("track: event completion beside a full admin CQ after %0d cycles", aer_other_lat);
+        slot_hold = '0;
+        drain(100000);
         for (int t = 0; t < NUM_TAG; t++) begin
           if (tags[t].is_aer && !(tags[t].slot_returned && tags[t].slot_given)) begin
             fail($sformatf("event request tag %0d slot flow", t));
