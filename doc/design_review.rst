@@ -119,7 +119,8 @@ First review
        resets and 16 SQ deletions ends after more than 20,000 cycles.
      - serious
      - One sweep pass retires every pending scope.
-     - not yet
+     - Tracker unit test ``track_multi_abort`` (three function resets and one SQ deletion retire
+       within three laps of the last acknowledgement)
    * - R15
      - A guest writes invalid doorbells every cycle, one event per write fills the firmware
        queue, and other functions' events are lost.

@@ -551,6 +551,20 @@ module tb_track;
     end
   end
 
+  // Sweep laps and the lap in which each abort scope was acknowledged and retired
+  int unsigned laps;
+  always @(posedge clk) if (rst_n && dut.lap_end) laps++;
+  int unsigned ack_lap[$];
+  always @(posedge clk) begin
+    if (rst_n && be_rsp_valid && be_rsp_ready && be_rsp.kind == BE_ABORT_ACK) ack_lap.push_back(laps);
+  end
+  int unsigned fn_done_lap[NUM_FUNC];
+  int unsigned sq_done_lap;
+  always @(posedge clk) begin
+    if (rst_n && track_life_abort_done_valid) fn_done_lap[track_life_abort_done_func] = laps;
+    if (rst_n && track_qctx_sqabort_done_valid) sq_done_lap = laps;
+  end
+
   // Event completion of function 1 beside a function whose admin CQ is full
   bit aer_watch;
   bit aer_other_seen;
@@ -1026,6 +1040,51 @@ module tb_track;
                  cycle - start);
         while (abort_done_seen[1] == 0 && cycle < WATCHDOG - 1000) @(posedge clk);
         room_hold[1] = 1'b0;
+        drain(50000);
+      end
+      "track_multi_abort": begin
+        // Three function resets and one SQ deletion start within 150 cycles with transfers in
+        // flight. One sweep pass serves every pending scope, so all four retire within three
+        // laps of the last acknowledgement (one lap to reach the lap boundary, one clean lap,
+        // and one more for transfers that were still stopping), however many scopes there are.
+        int unsigned last_ack;
+        dma_delay_max = 400;
+        xfer_max = 4;
+        push_io(200, 4'b1111);
+        repeat (100) @(posedge clk);
+        sqdel_sqid = global_sq(0, 2);
+        hold_sqdel = 1;
+        for (int t = 0; t < NUM_TAG; t++) begin
+          if (tags[t].live && tags[t].msg.sqid == QID_W'(sqdel_sqid)) tags[t].sq_deleted = 1;
+        end
+        for (int f = 1; f < NUM_FUNC; f++) begin
+          life_fn_gen[f] = life_fn_gen[f] + 1'b1;
+          gen_change_cycle[f] = cycle;
+          @(posedge clk);
+          life_track_abort_valid <= 1'b1;
+          life_track_abort_func  <= FUNC_W'(f);
+          @(posedge clk);
+          life_track_abort_valid <= 1'b0;
+          if (f == 1) begin
+            qctx_track_sqabort_valid <= 1'b1;
+            qctx_track_sqabort_sqid  <= QID_W'(sqdel_sqid);
+            @(posedge clk);
+            qctx_track_sqabort_valid <= 1'b0;
+          end
+          repeat (50) @(posedge clk);
+        end
+        while ((sqabort_done_seen == 0 || abort_done_seen[1] == 0 || abort_done_seen[2] == 0 ||
+                abort_done_seen[3] == 0) && cycle < WATCHDOG - 1000) @(posedge clk);
+        hold_sqdel = 0;
+        if (ack_lap.size() != 4) fail($sformatf("%0d ABORT_ACKs for 4 scopes", ack_lap.size()));
+        last_ack = 0;
+        foreach (ack_lap[i]) if (ack_lap[i] > last_ack) last_ack = ack_lap[i];
+        $display("track: last ABORT_ACK in lap %0d, SQ scope retired in lap %0d, function scopes in laps %0d %0d %0d",
+                 last_ack, sq_done_lap, fn_done_lap[1], fn_done_lap[2], fn_done_lap[3]);
+        for (int f = 1; f < NUM_FUNC; f++) begin
+          if (fn_done_lap[f] > last_ack + 3) fail($sformatf("function %0d scope took extra laps", f));
+        end
+        if (sq_done_lap > last_ack + 3) fail("SQ scope took extra laps");
         drain(50000);
       end
       "track_aer_isolate": begin
