@@ -23,7 +23,9 @@ high.
 While the logic is in reset every ready output (``pcie_rx_ready``, ``be_rsp_ready``,
 ``ats_in_ready``, ``apb_pready``, ``axi_bready``, ``axi_rready``) and every valid output is low,
 so no port accepts or offers a transfer. Ready outputs rise in the first cycle after the
-synchronized reset is released, and a transfer offered in that cycle is accepted. A reset clears
+synchronized reset is released, and a transfer offered in that cycle is accepted. The exception
+is ``ats_in_ready``, which comes from a flop that is set on the first edge out of reset, so it
+rises one cycle later and an ATS message offered in the first cycle waits one cycle. A reset clears
 all controller state, every function returns to the disabled state, and the firmware registers
 return to their reset values.
 
@@ -104,7 +106,7 @@ ats_req_valid out 1         Translation request valid                           
 ats_req_ready in  1         Request taken
 ats_req       out ats_req_t Function, untranslated page, write flag, request id
 ats_in_valid  in  1         Response or invalidation request valid
-ats_in_ready  out 1         High whenever the logic is out of reset                    0
+ats_in_ready  out 1         High from the second cycle out of reset                    0
 ats_in        in  ats_in_t  Response or invalidation request
 ats_cpl_valid out 1         Invalidation completion valid                              0
 ats_cpl_ready in  1         Completion taken

@@ -64,21 +64,23 @@ Weaknesses
 ----------
 
 
-* The command tracker allows 16 outstanding CQ slot requests for Asynchronous Event Requests in
-  all, so one function with 16 event requests waiting on a full admin CQ delays another
-  function's event completion.
+* The arbiter keeps 16 event slot requests for all functions. The tracker sends at most one per
+  function and holds the rest on the function's own list, so one function's full admin CQ no
+  longer delays another function's event completion, but 16 functions whose admin CQs are full
+  at once delay a 17th.
 * Each function may hold 8 of the completion engine's 16 CQE slots, so two functions whose CQ
   page translations miss at the same time can hold up a third.
 * The translation cache's 32 MSHRs are shared with a cap of 8 per function, so four functions
-  missing at once make a fifth function's misses wait (its hits are unaffected). Parked misses of
-  a function being reset are still sent to the ATS agent.
-* A CQE whose function has no completion-engine room waits for the tracker's next sweep pass,
-  up to 4,096 cycles.
+  missing at once make a fifth function's misses wait (its hits are unaffected).
 * Interrupt coalescing counts per function, not per vector.
 * A CQE already in the completion engine's output register when bus mastering drops is still
   sent.
 * Top-level tests do not yet inject errors (AXI error responses, completion time-outs, failed
   or denied translations, PRP offset violations, invalid doorbells, bus master cleared, normal
   and abrupt shutdown). These are covered only by unit tests.
-* Review rows R14 (one sweep pass for many reset scopes, measured against the FLR budget) and
-  R16 (128 KiB writes at a 128-byte read request size) have no test yet.
+* Review row R16 (128 KiB writes at a 128-byte read request size) has no test yet. Row R14 is
+  covered by a tracker unit test at 256 tags, but the FLR budget has not been measured with
+  several resets and SQ deletions pending at full size.
+* The sweep is one of eight sources of the tracker's entry pipeline and waits while an XFER is
+  queued toward the DMA engine, so under heavy load a lap takes longer than 4,096 cycles. The lap
+  time under saturation has not been measured.

@@ -54,6 +54,8 @@ module bnv_atc
     input logic [FUNC_W-1:0] life_atc_flush_func,
     output logic [NUM_FUNC-1:0] atc_fn_busy,
     input logic [NUM_FUNC-1:0] fn_ats_en,
+    input logic [NUM_FUNC-1:0] fn_bme,
+    input fn_state_e [NUM_FUNC-1:0] life_fn_state,
     // Clients check their own generations
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [NUM_FUNC-1:0][GEN_W-1:0] life_fn_gen,
@@ -152,6 +154,8 @@ module bnv_atc
   logic [NUM_FUNC-1:0] flush_now;
   logic [NUM_FUNC-1:0] flush_start;
   logic [NUM_FUNC-1:0] ats_en_q;
+  logic [NUM_FUNC-1:0] fn_blocked_q;
+  logic run_q;
 
   // Fill
   logic fill_en;
@@ -212,8 +216,9 @@ module bnv_atc
   };
   assign client_req = {cpl_atc_req, dma_atc_req, prp_atc_req, fetch_atc_req};
 
-  // A client whose ready waiter lost its port to p1 last cycle sits out one lookup
-  assign client_open = client_valid & ~wait_block_q;
+  // A client whose ready waiter lost its port to p1 last cycle sits out one lookup. No client
+  // is picked before the run flag is set, which keeps every request ready low until then.
+  assign client_open = client_valid & ~wait_block_q & {NUM_CLIENT{run_q}};
 
   always_comb begin
     client_pick_valid = 1'b0;
@@ -275,13 +280,22 @@ module bnv_atc
   end
 
   assign replay_take = (p0_op == OP_LOOKUP) && p0_replay;
-  assign fetch_atc_req_ready = rst_n && (p0_op == OP_LOOKUP) && !p0_replay && (client_pick == 2'd0);
-  assign prp_atc_req_ready = rst_n && (p0_op == OP_LOOKUP) && !p0_replay && (client_pick == 2'd1);
-  assign dma_atc_req_ready = rst_n && (p0_op == OP_LOOKUP) && !p0_replay && (client_pick == 2'd2);
-  assign cpl_atc_req_ready = rst_n && (p0_op == OP_LOOKUP) && !p0_replay && (client_pick == 2'd3);
+  assign fetch_atc_req_ready = (p0_op == OP_LOOKUP) && !p0_replay && (client_pick == 2'd0);
+  assign prp_atc_req_ready = (p0_op == OP_LOOKUP) && !p0_replay && (client_pick == 2'd1);
+  assign dma_atc_req_ready = (p0_op == OP_LOOKUP) && !p0_replay && (client_pick == 2'd2);
+  assign cpl_atc_req_ready = (p0_op == OP_LOOKUP) && !p0_replay && (client_pick == 2'd3);
   assign client_ready = {
     cpl_atc_req_ready, dma_atc_req_ready, prp_atc_req_ready, fetch_atc_req_ready
   };
+
+  // Run flag, low in reset and set on the first edge after it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -416,7 +430,19 @@ module bnv_atc
   end
 
   // Misses
-  assign ats_in_ready = rst_n;
+  assign ats_in_ready = run_q;
+
+  // Functions in reset or with bus mastering off send no translation request. The sample is
+  // one flop deep, so a request starts at most one cycle after fn_bme falls.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fn_blocked_q <= '1;
+    end else begin
+      for (int f = 0; f < NUM_FUNC; f++) begin
+        fn_blocked_q[f] <= !fn_bme[f] || (life_fn_state[f] == FN_RESET);
+      end
+    end
+  end
 
   bnv_atc_miss #(
       .NUM_FUNC(NUM_FUNC),
@@ -449,6 +475,7 @@ module bnv_atc
       .close_valid(p1_inval),
       .close_func(p1_req_q.func),
       .flush_fn(flush_start),
+      .fn_blocked(fn_blocked_q),
       .epoch_cur(epoch_cur),
       .fill_valid(fill_valid),
       .fill_func(fill_func),

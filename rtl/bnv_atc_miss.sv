@@ -5,6 +5,8 @@
 // the function has room again, when it is replayed through the lookup pipeline. ATS responses are
 // taken in stream order, one per cycle: each fills the cache, counts its good translations in the
 // current epoch and marks its waiters, which leave one per cycle on their client's response port.
+// A function in reset or with bus mastering off sends nothing. Its misses fail at once, its
+// parked misses replay to fail, and its unsent MSHRs are answered as failed in a free cycle.
 module bnv_atc_miss
   import bnv_pkg::*;
 #(
@@ -51,6 +53,7 @@ module bnv_atc_miss
     input logic close_valid,
     input logic [FUNC_W-1:0] close_func,
     input logic [NUM_FUNC-1:0] flush_fn,
+    input logic [NUM_FUNC-1:0] fn_blocked,
     input logic [NUM_FUNC-1:0][EPOCH_W-1:0] epoch_cur,
 
     // Fill and epoch count from a response
@@ -182,6 +185,13 @@ module bnv_atc_miss
   logic areq_load;
   logic areq_pick_valid;
   logic [MSHR_W-1:0] areq_pick;
+  logic drop_pick_valid;
+  logic [MSHR_W-1:0] drop_pick;
+  logic drop_valid;
+  logic ans_valid;
+  logic [MSHR_W-1:0] ans_idx;
+  logic look_blocked;
+  logic blocked_answer;
 
   // ATS responses
   logic rsp_valid;
@@ -233,8 +243,10 @@ module bnv_atc_miss
   assign rsp_hit = look_miss && rsp_match;
   assign mshr_hit = look_miss && !rsp_match && (|mshr_match);
   assign mshr_done_hit = mshr_hit && (mshr_state_q[mshr_match_idx] == MSHR_DONE);
-  assign miss_answer = rsp_hit || mshr_done_hit;
-  assign need_wait = look_miss && !rsp_hit && !mshr_done_hit;
+  assign look_blocked = fn_blocked[look_func];
+  assign blocked_answer = look_miss && look_blocked && !rsp_hit && !mshr_done_hit;
+  assign miss_answer = rsp_hit || mshr_done_hit || blocked_answer;
+  assign need_wait = look_miss && !rsp_hit && !mshr_done_hit && !look_blocked;
   // A new miss queues behind its function's parked ones
   assign look_room = fn_room[look_func] && (look_replay || (fn_park_q[look_func] == '0));
   assign mshr_add = need_wait && !mshr_hit && look_room;
@@ -247,6 +259,8 @@ module bnv_atc_miss
     if (rsp_hit) begin
       miss_answer_xpage = rsp_head.page;
       miss_answer_ok = look_write ? rsp_ok_write : rsp_ok_read;
+    end else if (blocked_answer) begin
+      miss_answer_ok = 1'b0;
     end
   end
 
@@ -355,7 +369,8 @@ module bnv_atc_miss
   // a function's oldest misses are not passed over for ever
   always_comb begin
     for (int i = 0; i < NUM_WAITER; i++) begin
-      replay_cand[i] = (waiter_state_q[i] == W_PARK) && fn_room[waiter_q[i].func];
+      replay_cand[i] = (waiter_state_q[i] == W_PARK) &&
+          (fn_room[waiter_q[i].func] || fn_blocked[waiter_q[i].func]);
       replay_cand_high[i] = replay_cand[i] && (WAITER_W'(i) >= replay_ptr_q);
     end
     replay_pick_valid = 1'b0;
@@ -435,11 +450,11 @@ module bnv_atc_miss
       fn_park_q <= '0;
       waiter_state_q <= {NUM_WAITER{W_FREE}};
     end else begin
-      // Response marks the waiters of its MSHR
-      if (rsp_valid) begin
-        mshr_state_q[rsp_idx] <= MSHR_DONE;
+      // Response or drop marks the waiters of its MSHR
+      if (ans_valid) begin
+        mshr_state_q[ans_idx] <= MSHR_DONE;
         for (int i = 0; i < NUM_WAITER; i++) begin
-          if ((waiter_state_q[i] == W_WAIT) && (waiter_q[i].mshr == rsp_idx)) begin
+          if ((waiter_state_q[i] == W_WAIT) && (waiter_q[i].mshr == ans_idx)) begin
             waiter_state_q[i] <= W_READY;
           end
         end
@@ -533,6 +548,10 @@ module bnv_atc_miss
       mshr_q[rsp_idx].ok_write <= rsp_ok_write;
       mshr_q[rsp_idx].xpage <= rsp_head.page;
       mshr_q[rsp_idx].epoch <= epoch_cur[mshr_q[rsp_idx].func];
+    end else if (drop_valid) begin
+      mshr_q[drop_pick].closed <= 1'b1;
+      mshr_q[drop_pick].ok_read <= 1'b0;
+      mshr_q[drop_pick].ok_write <= 1'b0;
     end
     // Invalidations and flushes close the function's MSHRs: no more merges and no fill
     for (int m = 0; m < NUM_MSHR; m++) begin
@@ -542,17 +561,29 @@ module bnv_atc_miss
     end
   end
 
-  // ATS request register
+  // ATS request register, and unsent MSHRs of blocked functions
   always_comb begin
     areq_pick_valid = 1'b0;
     areq_pick = '0;
+    drop_pick_valid = 1'b0;
+    drop_pick = '0;
     for (int m = NUM_MSHR - 1; m >= 0; m--) begin
       if (mshr_state_q[m] == MSHR_ALLOC) begin
-        areq_pick_valid = 1'b1;
-        areq_pick = MSHR_W'(m);
+        if (fn_blocked[mshr_func[m]]) begin
+          drop_pick_valid = 1'b1;
+          drop_pick = MSHR_W'(m);
+        end else begin
+          areq_pick_valid = 1'b1;
+          areq_pick = MSHR_W'(m);
+        end
       end
     end
   end
+
+  // A drop answers its waiters like a failed response, in a cycle without a response
+  assign drop_valid = drop_pick_valid && !rsp_valid;
+  assign ans_valid = rsp_valid || drop_valid;
+  assign ans_idx = rsp_valid ? rsp_idx : drop_pick;
 
   assign areq_load = (!areq_valid_q || ats_req_ready) && areq_pick_valid;
 

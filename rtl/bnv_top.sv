@@ -770,6 +770,8 @@ module bnv_top
       .life_atc_flush_func(life_atc_flush_func),
       .atc_fn_busy(atc_fn_busy),
       .fn_ats_en(fn_ats_en),
+      .fn_bme(fn_bme),
+      .life_fn_state(life_fn_state),
       .life_fn_gen(life_fn_gen),
       .fw_fn_cfg(fw_fn_cfg)
   );

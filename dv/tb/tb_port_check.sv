@@ -6,11 +6,11 @@ module tb_port_check
     tb_if tb
 );
   // The logic leaves reset on the second rising edge after rst_n goes high
-  logic [1:0] rst_seen;
+  logic [2:0] rst_seen;
   logic in_reset;
   always @(posedge tb.clk or negedge tb.rst_n)
-    if (!tb.rst_n) rst_seen <= 2'b00;
-    else rst_seen <= {rst_seen[0], 1'b1};
+    if (!tb.rst_n) rst_seen <= 3'b000;
+    else rst_seen <= {rst_seen[1:0], 1'b1};
   assign in_reset = !tb.rst_n || !rst_seen[1];
 
   // Held valid and stable payload on every output stream
@@ -89,8 +89,10 @@ module tb_port_check
             tb.axi_arvalid
             ));
 
-  // RX and the ATS stream are never stalled outside reset, from the first cycle after release
-  assert property (@(posedge tb.clk) !in_reset |-> tb.pcie_rx_ready === 1'b1 && tb.ats_in_ready === 1'b1)
+  // RX is never stalled outside reset, from the first cycle after release, and the ATS stream
+  // from the second
+  assert property (@(posedge tb.clk) !in_reset |-> tb.pcie_rx_ready === 1'b1 &&
+                   (tb.ats_in_ready === 1'b1 || !rst_seen[2]))
   else
     tb_fail($sformatf(
             "outside reset: pcie_rx_ready %b ats_in_ready %b, both must be high",

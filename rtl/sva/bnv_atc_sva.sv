@@ -68,8 +68,18 @@ module bnv_atc_sva
   ))
   else $error("invalidation completion changed before it was taken");
 
-  // The ATS stream is never stalled
-  assert property (@(posedge clk) rst_n |-> ats_in_ready)
+  // The ATS stream is never stalled from the second cycle out of reset
+  logic out_of_reset_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) out_of_reset_q |-> ats_in_ready)
   else $error("ATS stream not ready outside reset");
 
   assert property (@(posedge clk) !rst_n |-> !ats_in_ready)

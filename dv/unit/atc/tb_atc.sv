@@ -30,6 +30,8 @@ module tb_atc;
   logic [FUNC_W-1:0] life_atc_flush_func;
   logic [NUM_FUNC-1:0] atc_fn_busy;
   logic [NUM_FUNC-1:0] fn_ats_en;
+  logic [NUM_FUNC-1:0] fn_bme;
+  fn_state_e [NUM_FUNC-1:0] life_fn_state;
   logic [NUM_FUNC-1:0][GEN_W-1:0] life_fn_gen;
   fn_cfg_t [NUM_FUNC-1:0] fw_fn_cfg;
 
@@ -81,6 +83,8 @@ module tb_atc;
       .life_atc_flush_func(life_atc_flush_func),
       .atc_fn_busy(atc_fn_busy),
       .fn_ats_en(fn_ats_en),
+      .fn_bme(fn_bme),
+      .life_fn_state(life_fn_state),
       .life_fn_gen(life_fn_gen),
       .fw_fn_cfg(fw_fn_cfg)
   );
@@ -186,6 +190,21 @@ module tb_atc;
   always @(negedge clk) begin
     ats_req_ready <= rst_n && (($urandom % 100) < ats_ready_pct);
     ats_cpl_ready <= ($urandom % 100) < cpl_ready_pct;
+  end
+
+  // No translation request of a function starts more than 8 cycles after its bus mastering
+  // went off or its reset started
+  int blocked_cycles[NUM_FUNC];
+  bit ats_req_held;
+  always @(posedge clk) begin
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      if (!fn_bme[f] || life_fn_state[f] == FN_RESET) blocked_cycles[f]++;
+      else blocked_cycles[f] = 0;
+    end
+    if (rst_n && ats_req_valid && !ats_req_held && blocked_cycles[ats_req.func] > 8)
+      fail($sformatf("translation request of function %0d started %0d cycles after it was blocked",
+                     ats_req.func, blocked_cycles[ats_req.func]));
+    ats_req_held <= rst_n && ats_req_valid && !ats_req_ready;
   end
 
   always @(posedge clk) begin
@@ -315,6 +334,8 @@ module tb_atc;
   int requests;
   int worst_wait;
   int fails_seen;
+  bit [NUM_FUNC-1:0] blocked_ok;
+  int blocked_fails;
 
   task automatic request(input int c, input int f, input longint unsigned page, input bit write,
                          input bit hold);
@@ -423,10 +444,12 @@ module tb_atc;
             fail("pass-through response");
         end else begin
           exp_ok = !page_fails(o.page) && !(o.write && page_read_only(o.page));
-          if (rsp[c].ok != exp_ok)
+          // A blocked function's misses may fail whatever the page
+          if (blocked_ok[o.func] && exp_ok && !rsp[c].ok) blocked_fails++;
+          else if (rsp[c].ok != exp_ok)
             fail($sformatf(
                  "page %0h write %0d ok %0d, expected %0d", o.page, o.write, rsp[c].ok, exp_ok));
-          if (exp_ok && (!rsp[c].at || rsp[c].page[35:0] != 36'(o.page)))
+          if (exp_ok && rsp[c].ok && (!rsp[c].at || rsp[c].page[35:0] != 36'(o.page)))
             fail($sformatf("page %0h translated to %0h", o.page, rsp[c].page));
         end
         if (!rsp[c].ok) fails_seen++;
@@ -494,7 +517,9 @@ module tb_atc;
     life_atc_flush_func = '0;
     life_fn_gen = '0;
     fn_ats_en = '1;
+    fn_bme = '1;
     for (int f = 0; f < NUM_FUNC; f++) begin
+      life_fn_state[f] = FN_RUN;
       fw_fn_cfg[f] = '0;
       fw_fn_cfg[f].cache_set_base = 7'(2 * f);
       fw_fn_cfg[f].cache_set_log2 = 3'd1;
@@ -631,6 +656,54 @@ module tb_atc;
       if (i % 2 == 0) @(negedge clk);
     end
     wait_quiet(20000);
+  endtask
+
+  // Function 1 has 8 misses waiting for the ATS port and 12 parked behind its MSHR cap when its
+  // bus mastering goes off (first round) or its reset starts (second round). Nothing of it may
+  // start on the port later than 8 cycles after that, every one of its misses is answered, and
+  // function 2 keeps translating. Afterwards function 1 translates again.
+  task automatic test_blocked();
+    for (int round = 0; round < 2; round++) begin
+      int sent_before;
+      int fails_before;
+      int good;
+      ats_ready_pct = 0;
+      repeat (5) @(negedge clk);
+      good = 0;
+      for (int i = 0; i < 20; i++) begin
+        longint unsigned page;
+        page = 'ha00 + 'h40 * round + i;
+        request(i % 4, 1, page, i % 2, 0);
+        if (!page_fails(page) && !((i % 2 == 1) && page_read_only(page))) good++;
+      end
+      repeat (100) @(negedge clk);
+      if (ats_requests[1] != 0 && round == 0) fail("request taken while the port was stalled");
+      blocked_ok[1] = 1'b1;
+      fails_before = blocked_fails;
+      if (round == 0) fn_bme[1] = 1'b0;
+      else life_fn_state[1] = FN_RESET;
+      sent_before = ats_requests[1];
+      repeat (20) @(negedge clk);
+      ats_ready_pct = 100;
+      for (int i = 0; i < 40; i++) request(i % 4, 2, 'hb00 + (i % 10), i % 2, 0);
+      wait_responses(5000);
+      $display("atc: round %0d, %0d requests of the blocked function sent after the cut, %0d of its misses failed",
+               round, ats_requests[1] - sent_before, blocked_fails - fails_before);
+      // Only the request already offered on the port may still go
+      if (ats_requests[1] - sent_before > 1) fail("misses of a blocked function were sent");
+      // The pages differ, so only the request already on the port can answer a miss with success
+      if (blocked_fails - fails_before < good - 1)
+        fail($sformatf("%0d of %0d good misses of a blocked function failed",
+                       blocked_fails - fails_before, good));
+      fn_bme[1] = 1'b1;
+      life_fn_state[1] = FN_RUN;
+      repeat (3) @(negedge clk);
+      blocked_ok[1] = 1'b0;
+      sent_before = ats_requests[1];
+      for (int i = 0; i < 20; i++) request(i % 4, 1, 'hc00 + 'h40 * round + i, i % 2, 0);
+      wait_responses(5000);
+      if (ats_requests[1] - sent_before != 20) fail("function 1 did not translate again");
+    end
   endtask
 
   // A lookup that reads a set in the cycle a fill writes it must see the fill, not the old
@@ -856,7 +929,9 @@ module tb_atc;
     req[1] = '{func: 2, gen: 0, page: 'h91, write: 0, id: 0};
     requests++;
     #1;
-    if (!req_ready[1]) fail("request not taken in the first cycle after reset");
+    if (req_ready[1] || ats_in_ready) fail("ready in the first cycle after reset");
+    @(negedge clk);
+    if (!req_ready[1] || !ats_in_ready) fail("not ready in the second cycle after reset");
     @(negedge clk);
     req_valid[1] = 1'b0;
     req_taken[1] = 1'b0;
@@ -902,6 +977,8 @@ module tb_atc;
     requests = 0;
     worst_wait = 0;
     fails_seen = 0;
+    blocked_ok = '0;
+    blocked_fails = 0;
     ats_id_busy = '0;
     for (int f = 0; f < NUM_FUNC; f++) begin
       fver[f] = 0;
@@ -932,6 +1009,7 @@ module tb_atc;
       "fill_race": test_fill_race();
       "random": test_random();
       "reset_mid": test_reset_mid();
+      "blocked": test_blocked();
       "isolate": test_isolate();
       "random_slow": test_random_slow();
       default: fail("unknown test");
