@@ -40,7 +40,11 @@ Targets
   unit-level synthesis and placement probe found three failing paths in ``bnv_fetch`` after
   placement (worst -538 ps, translation response to the issue queue; -214 ps, release finish
   to the slot table; -88 ps, SQ page add to the translation request). The arbiter, PRP, DMA,
-  translation cache and completion engine have not been timed.
+  translation cache and completion engine have not been timed. A unit-level synthesis of ``bnv_track`` at full
+  size, timed after floorplan and before placement and buffering, reports a worst slack of
+  -2,962 ps on the path from ``be_rsp`` through the source pick to the forward compare of the
+  entry pipeline. Most of it is the unbuffered fanout of the picked tag (194 pins), so the
+  tracker's slack after placement is not known yet.
 
 Checks not yet in CI
 --------------------
