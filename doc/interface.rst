@@ -23,7 +23,9 @@ high.
 While the logic is in reset every ready output (``pcie_rx_ready``, ``be_rsp_ready``,
 ``ats_in_ready``, ``apb_pready``, ``axi_bready``, ``axi_rready``) and every valid output is low,
 so no port accepts or offers a transfer. Ready outputs rise in the first cycle after the
-synchronized reset is released, and a transfer offered in that cycle is accepted. A reset clears
+synchronized reset is released, and a transfer offered in that cycle is accepted. The exception
+is ``ats_in_ready``, which comes from a flop that is set on the first edge out of reset, so it
+rises one cycle later and an ATS message offered in the first cycle waits one cycle. A reset clears
 all controller state, every function returns to the disabled state, and the firmware registers
 return to their reset values.
 
@@ -104,7 +106,7 @@ ats_req_valid out 1         Translation request valid                           
 ats_req_ready in  1         Request taken
 ats_req       out ats_req_t Function, untranslated page, write flag, request id
 ats_in_valid  in  1         Response or invalidation request valid
-ats_in_ready  out 1         High whenever the logic is out of reset                    0
+ats_in_ready  out 1         High from the second cycle out of reset                    0
 ats_in        in  ats_in_t  Response or invalidation request
 ats_cpl_valid out 1         Invalidation completion valid                              0
 ats_cpl_ready in  1         Completion taken
@@ -592,6 +594,16 @@ Responses and invalidation requests are one ordered stream, so a response that a
 invalidation reflects the new mapping. ``ats_in_ready`` stays high, so the stream never waits for
 one function's invalidation.
 
+Translation requests are sent only for a function that is out of reset and has ``fn_bme`` set. A
+request of function f never starts (``ats_req_valid`` rising for it) later than 8 cycles after
+the first cycle in which ``fn_bme[f]`` is low, or after the function's reset has started. A
+request already offered on the port stays valid until it is taken, as the handshake rule
+requires, and its response is handled as usual. Misses of a function in reset or with bus
+mastering off that have no request on the port yet are dropped, and every DMA that waited on
+them gets a failed translation. The DMA still carries the generation it was issued under, so
+after a reset its owner discards the answer, and with bus mastering off the transfer ends with
+Data Transfer Error.
+
 Invalidation rule
 ~~~~~~~~~~~~~~~~~
 
@@ -675,6 +687,19 @@ between CQEs of one SQ.
 CQ slots are reserved when SQEs are fetched, so a CQE is never written into a full CQ. An SQ
 whose CQ has no free slot is not fetched until the host frees slots with the CQ head doorbell,
 and this stops only the SQs bound to that CQ.
+
+A completion whose function has no room left in the completion engine waits inside the block on
+a queue of its own function and is passed on as soon as the engine frees room for that function,
+in the order the completions became ready. It never waits for the tracker's sweep. When one
+function's back end sends 64 COMPLETEs back to back, to a CQ with room and with its page
+translation resident, every CQE starts on the TX stream within 512 cycles of the cycle in which
+its COMPLETE was accepted.
+
+The CQ slot of an Asynchronous Event Request is returned when the command is dispatched and
+reserved again when the back end completes it. The completion then waits for a free slot of its
+function's own admin CQ, and the wait is kept per function, so a function whose admin CQ is full
+never delays another function's event completion, however many event requests it has
+outstanding.
 
 MSI-X
 ~~~~~
@@ -978,7 +1003,8 @@ fetch       SQE buffer         512 x 512       Reassembly, 8 lines per slot
 track       Entry state        4,096 x 104     Dynamic state per tag
 track       Entry info         4,096 x 214     Command fields and PRP pointers per tag
 track       Free list          4,096 x 12      Free tags
-track       Sweep              4,096 x 35      Function, SQ and time stamp per tag
+track       Sweep              4,096 x 34      Function, SQ and time stamp per tag
+track       Wait lists         4,096 x 12      Per-function list links by tag
 prp         Cursor             4,096 x 173     PRP walk position per tag
 prp         List prefetch      8 x 256 x 64    List entries per transfer context
 dma         Queued XFERs       4,096 x 275,    Per-function XFER lists

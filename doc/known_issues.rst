@@ -63,6 +63,11 @@ Targets
   A unit synthesis of ``bnv_cpl`` did not get past technology mapping of ``bnv_cpl_msix``, so the
   completion engine's pop stage (a round-robin pick over 64 functions feeding the CQE ring RAM
   address) and its 52-bit CQ page compare are still unmeasured.
+  translation cache and completion engine have not been timed. A unit-level synthesis of ``bnv_track`` at full
+  size, timed after floorplan and before placement and buffering, reports a worst slack of
+  -2,962 ps on the path from ``be_rsp`` through the source pick to the forward compare of the
+  entry pipeline. Most of it is the unbuffered fanout of the picked tag (194 pins), so the
+  tracker's slack after placement is not known yet.
 
 Checks not yet in CI
 --------------------
@@ -126,3 +131,23 @@ Weaknesses
   test yet.
 * One function with 32 commands without data in flight completes only about one command per
   112 cycles (``rate_limit``). The likeliest cause is the CQE wait for the tracker sweep above.
+* The arbiter keeps 16 event slot requests for all functions. The tracker sends at most one per
+  function and holds the rest on the function's own list, so one function's full admin CQ no
+  longer delays another function's event completion, but 16 functions whose admin CQs are full
+  at once delay a 17th.
+* Each function may hold 8 of the completion engine's 16 CQE slots, so two functions whose CQ
+  page translations miss at the same time can hold up a third.
+* The translation cache's 32 MSHRs are shared with a cap of 8 per function, so four functions
+  missing at once make a fifth function's misses wait (its hits are unaffected).
+* Interrupt coalescing counts per function, not per vector.
+* A CQE already in the completion engine's output register when bus mastering drops is still
+  sent.
+* Top-level tests do not yet inject errors (AXI error responses, completion time-outs, failed
+  or denied translations, PRP offset violations, invalid doorbells, bus master cleared, normal
+  and abrupt shutdown). These are covered only by unit tests.
+* Review row R16 (128 KiB writes at a 128-byte read request size) has no test yet. Row R14 is
+  covered by a tracker unit test at 256 tags, but the FLR budget has not been measured with
+  several resets and SQ deletions pending at full size.
+* The sweep is one of eight sources of the tracker's entry pipeline and waits while an XFER is
+  queued toward the DMA engine, so under heavy load a lap takes longer than 4,096 cycles. The lap
+  time under saturation has not been measured.
