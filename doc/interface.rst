@@ -246,6 +246,21 @@ Function sideband
 has been reset. A falling edge of ``fn_vf_en`` for a VF runs the same reset. Clearing ``fn_bme``
 while the function is enabled is a fatal error of that function (see `Controller fatal status`_).
 
+Bus master cutoff
+~~~~~~~~~~~~~~~~~
+
+No request of function f starts later than 8 cycles after the first cycle in which ``fn_bme[f]``
+is low. A request is a memory write of data, a CQE or an MSI-X message, a memory read, or a
+translation request on the ATS port. A TLP starts in the first cycle its sop beat is offered on
+TX (``pcie_tx_valid`` and ``pcie_tx_sop`` high), and a translation request starts when
+``ats_req_valid`` rises for it. A TLP whose sop beat was offered earlier is sent to its end.
+
+Requests that are cut off are accounted for as follows. A data MWr or MRd that is not sent ends
+its transfer with Data Transfer Error, its translation is released as if it had been sent, and
+the transfer is answered with XFER_DONE as usual. A CQE that is not sent is held until the
+function is reset, and an MSI-X message that is not sent is dropped. Translation requests of a
+function in reset or with ``fn_bme`` low are not sent.
+
 Register map (BAR0)
 -------------------
 
@@ -670,11 +685,46 @@ entry's message data to its message address, after the CQE on the TX stream. If 
 mask bit or ``fn_msix_mask`` is set, the PBA bit is set instead, and the message is sent and the
 PBA bit cleared when both masks are clear again. Nothing is sent while ``fn_msix_en`` is clear.
 
-Interrupt coalescing per function is set by the firmware register ``COAL``. A count of zero and
-a time of zero turn it off, and then every CQE is followed by its message. Otherwise the
-messages of the function's CQEs are deferred, and all of its deferred vectors are sent when
-``COUNT`` of them have gathered or ``TIME`` ticks of 400 cycles after the first was deferred.
-Masks are checked when the messages are sent.
+Interrupt coalescing
+~~~~~~~~~~~~~~~~~~~~
+
+Coalescing is kept per vector, 2,048 vectors in all. The firmware register ``COAL`` gives each
+function a count threshold (``COUNT``) and an aggregation time (``TIME``, in ticks of 400 cycles)
+for all of its vectors, and bit v of ``COAL_DISABLE`` turns coalescing off for vector v, as the
+Coalescing Disable bit of the Interrupt Vector Configuration feature does. Coalescing is also off
+for every vector of a function whose ``COUNT`` and ``TIME`` are both zero, and it never applies
+to a CQE of an admin CQ. Without coalescing every CQE is followed by its message.
+
+With coalescing on, a vector counts its CQEs and sends one message for all of them. The message
+is released when the vector has counted ``COUNT`` CQEs since its last message, or when ``TIME``
+has expired, whichever comes first. A ``COUNT`` of zero sets no count limit and a ``TIME`` of zero
+sets no time limit. The time starts at the first CQE counted on the vector since its last
+message, and expires on the ``TIME``-th tick of a free-running 400-cycle tick counter after it,
+which is between (TIME - 1) x 400 + 1 and TIME x 400 cycles after that CQE. A scan visits one
+vector per cycle and releases an expired vector when it reaches it, so the message starts on TX
+at most 2,112 cycles after the time expires, when TX is not stalled and no other message waits.
+Vectors count independently. For example, with ``COUNT`` = 4 and ``TIME`` = 0, six CQEs on
+vector 1 and three on vector 2 of one function send one message for vector 1, after its fourth
+CQE, and none for vector 2.
+
+``COUNT`` is compared when a CQE is counted and ``TIME`` when the scan visits the vector, each
+with the register's value at that moment. A vector that holds counted CQEs when its coalescing
+is turned off is released by the scan. A released message meets the masks like any other, so a
+masked vector sets its PBA bit and its message is sent when both masks are clear. A function
+reset discards the counts of its vectors.
+
+CQE latency
+~~~~~~~~~~~
+
+The bounds below hold when the CQ page translation is in the cache (or ``fn_ats_en`` is clear for
+the function) and the core takes every TX beat. A COMPLETE counts from the cycle it is taken on
+``be_rsp``, and a CQE from the first cycle its sop beat is offered on TX.
+
+* A CQE of a command with no XFER outstanding starts at most 64 cycles after its COMPLETE. The
+  same bound holds while other functions have CQ page translations outstanding, have full CQs or
+  have bus mastering off.
+* When one function's back end sends 64 COMPLETEs back to back, every one of their CQEs starts
+  within 512 cycles of its COMPLETE.
 
 Arbitration
 -----------
@@ -823,6 +873,7 @@ Offset Name         Access Fields                                               
                            doorbell
 2Ch    BADDB_STATUS RW     [8] overflow (write 1 to clear), [3:2] reason, [1] CQ     0
                            head, [0] sticky (write 1 to clear)
+30h    COAL_DISABLE RW     [31:0] bit v turns interrupt coalescing off for vector v  0
 ====== ============ ====== ========================================================= =============
 
 The reset values of POOL, SHARED_CAP and CACHE are shown for the default sizes. In general POOL
@@ -934,6 +985,8 @@ cpl         CQ context         1,088 x 81      Base, size, vector, function
 cpl         CQ pointers        1,088 x 17      Tail and phase
 cpl         Held CQEs          4,096 x 12      Per-function list links by tag
 cpl         MSI-X table        2,048 x 128     32 vectors per function
+cpl         Coalescing count   2,048 x 8       CQEs counted per vector
+cpl         Coalescing start   2,048 x 17      Tick of the first counted CQE per vector
 fw_regs     Event queue        128 x 42        Firmware events
 life        Admin parameters   64 x 152        AQA, ASQ, ACQ held for a pending enable
 =========== ================== =============== =============================================

@@ -174,6 +174,7 @@
 #define BNV_FW_FN_COAL UINT32_C(0x24)
 #define BNV_FW_FN_BADDB_VALUE UINT32_C(0x28)
 #define BNV_FW_FN_BADDB_STATUS UINT32_C(0x2c)
+#define BNV_FW_FN_COAL_DISABLE UINT32_C(0x30)
 
 /* POOL is written only while the function is disabled */
 #define BNV_FW_POOL_BASE_SHIFT 0
@@ -220,6 +221,8 @@
 #define BNV_FW_BADDB_STATUS_REASON_WIDTH 2
 #define BNV_FW_BADDB_STATUS_OVERFLOW_SHIFT 8
 #define BNV_FW_BADDB_STATUS_OVERFLOW_WIDTH 1
+/* COAL_DISABLE: bit v turns coalescing off for vector v */
+#define BNV_FW_COAL_DISABLE_VECTOR(v) (UINT32_C(1) << (v))
 
 /* Invalid doorbell reasons */
 #define BNV_BADDB_NO_QUEUE 0u
