@@ -587,6 +587,16 @@ Responses and invalidation requests are one ordered stream, so a response that a
 invalidation reflects the new mapping. ``ats_in_ready`` stays high, so the stream never waits for
 one function's invalidation.
 
+Translation requests are sent only for a function that is out of reset and has ``fn_bme`` set. A
+request of function f never starts (``ats_req_valid`` rising for it) later than 8 cycles after
+the first cycle in which ``fn_bme[f]`` is low, or after the function's reset has started. A
+request already offered on the port stays valid until it is taken, as the handshake rule
+requires, and its response is handled as usual. Misses of a function in reset or with bus
+mastering off that have no request on the port yet are dropped, and every DMA that waited on
+them gets a failed translation. The DMA still carries the generation it was issued under, so
+after a reset its owner discards the answer, and with bus mastering off the transfer ends with
+Data Transfer Error.
+
 Invalidation rule
 ~~~~~~~~~~~~~~~~~
 
@@ -670,6 +680,19 @@ between CQEs of one SQ.
 CQ slots are reserved when SQEs are fetched, so a CQE is never written into a full CQ. An SQ
 whose CQ has no free slot is not fetched until the host frees slots with the CQ head doorbell,
 and this stops only the SQs bound to that CQ.
+
+A completion whose function has no room left in the completion engine waits inside the block on
+a queue of its own function and is passed on as soon as the engine frees room for that function,
+in the order the completions became ready. It never waits for the tracker's sweep. When one
+function's back end sends 64 COMPLETEs back to back, to a CQ with room and with its page
+translation resident, every CQE starts on the TX stream within 512 cycles of the cycle in which
+its COMPLETE was accepted.
+
+The CQ slot of an Asynchronous Event Request is returned when the command is dispatched and
+reserved again when the back end completes it. The completion then waits for a free slot of its
+function's own admin CQ, and the wait is kept per function, so a function whose admin CQ is full
+never delays another function's event completion, however many event requests it has
+outstanding.
 
 MSI-X
 ~~~~~
