@@ -307,6 +307,7 @@ typedef struct model_fn {
   uint32_t pool_count;
   uint32_t coal_count;
   uint32_t coal_time;
+  uint32_t coal_disable;
 
   uint32_t msix[NUM_VECTORS][4];
   int pba[NUM_VECTORS];
@@ -671,6 +672,11 @@ static void msix_unmasked(model_fn *fn, unsigned vector) {
 }
 
 static int coalescing(const model_fn *fn) { return fn->coal_count != 0 || fn->coal_time != 0; }
+
+/* Coalescing is kept per vector and never applies to the admin CQ */
+static int vector_coalesced(const model_fn *fn, unsigned vector) {
+  return coalescing(fn) && !((fn->coal_disable >> vector) & 1u);
+}
 
 /* Function reset */
 
@@ -1369,7 +1375,7 @@ static int cqe_check(model_fn *fn, int func, model_cq *cq, uint64_t addr, const 
   /* interrupt */
   if (cq->ien && fn->msix_en) {
     unsigned vector = cq->vector;
-    if (coalescing(fn))
+    if (cq->qid != 0 && vector_coalesced(fn, vector))
       fn->uncovered[vector]++;
     else if (vector_masked(fn, vector))
       fn->pba[vector] = 1;
@@ -1393,6 +1399,10 @@ static int msix_check(model_fn *fn, int func, uint64_t addr, uint32_t value, int
     } else if (fn->soft[v]) {
       fn->soft[v]--;
     } else if (fn->uncovered[v] && !vector_masked(fn, v)) {
+      if (vector_coalesced(fn, v) && fn->coal_count && !fn->coal_time &&
+          fn->uncovered[v] < fn->coal_count)
+        return fail("function %d: MSI-X message on vector %u after %u CQEs, below the count %u", func,
+                    v, fn->uncovered[v], fn->coal_count);
       fn->uncovered[v] = 0;
     } else {
       continue;
@@ -1559,6 +1569,8 @@ void bnv_model_apb_write(int addr, unsigned int data) {
     } else if (reg == 0x24) {
       fn->coal_count = data & 0xffu;
       fn->coal_time = data >> 16;
+    } else if (reg == 0x30) {
+      fn->coal_disable = data;
     }
   }
 }
@@ -2437,18 +2449,14 @@ int bnv_model_final_check(void) {
              what);
       }
     }
-    {
-      uint32_t deferred = 0;
-      for (v = 0; v < NUM_VECTORS; v++)
-        if (!vector_masked(fn, v)) deferred += fn->uncovered[v];
-      if (deferred < fn->coal_count && !fn->coal_time) deferred = 0;
-      for (v = 0; v < NUM_VECTORS && !relaxed; v++) {
-        if (fn->owed[v])
-          fail("function %d: %u MSI-X messages on vector %u never sent", func, fn->owed[v], v);
-        if (fn->uncovered[v] && deferred && !vector_masked(fn, v))
-          fail("function %d: %u coalesced CQEs on vector %u never signalled", func,
-               fn->uncovered[v], v);
-      }
+    for (v = 0; v < NUM_VECTORS && !relaxed; v++) {
+      /* A vector still below the count may keep its CQEs when no time limit is set */
+      int may_wait = vector_coalesced(fn, v) && !fn->coal_time && fn->uncovered[v] < fn->coal_count;
+      if (fn->owed[v])
+        fail("function %d: %u MSI-X messages on vector %u never sent", func, fn->owed[v], v);
+      if (fn->uncovered[v] && !may_wait && !vector_masked(fn, v))
+        fail("function %d: %u coalesced CQEs on vector %u never signalled", func, fn->uncovered[v],
+             v);
     }
   }
   {

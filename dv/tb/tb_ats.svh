@@ -30,6 +30,10 @@ class ats_agent;
   longint unsigned requests;
   longint inval_cycles[$];
   bit trace = $test$plusargs("ats_trace");
+  // Responses of these functions wait this many cycles off the stream, so others overtake them
+  int hold_of[int];
+  ats_item_t held_q[$];
+  longint unsigned requests_of[int];
 
   function new(virtual tb_if vif, tb_knobs knobs, tb_rng rng, iommu mmu);
     this.vif   = vif;
@@ -57,6 +61,8 @@ class ats_agent;
     longint unsigned iova = longint'(req.page) << 12;
     longint unsigned k = dma_guard::key(int'(req.func), longint'(req.page));
     requests++;
+    if (!requests_of.exists(int'(req.func))) requests_of[int'(req.func)] = 0;
+    requests_of[int'(req.func)]++;
     if (!vif.fn_ats_en[req.func])
       tb_fail($sformatf("ATS request from f%0d with ATS disabled", req.func));
     rsp.inval = 1'b0;
@@ -72,6 +78,13 @@ class ats_agent;
       rsp.status   = ATS_OK;
       rsp.read_ok  = 1'b1;
       rsp.write_ok = !mmu.read_only.exists(k);
+    end
+    if (hold_of.exists(int'(req.func))) begin
+      ats_item_t item;
+      item.msg = rsp;
+      item.due = cyc + hold_of[int'(req.func)];
+      held_q.push_back(item);
+      return;
     end
     push(rsp, knobs.ats_latency + int'(rng.range(0, knobs.ats_latency / 4)));
   endfunction
@@ -148,6 +161,7 @@ class ats_agent;
 
   function void reset_state();
     out_q.delete();
+    held_q.delete();
     given.delete();
     inval_pending.delete();
     last_due = 0;
@@ -173,6 +187,10 @@ class ats_agent;
         if (trace && vif.ats_cpl_valid)
           tb_info($sformatf("ats_cpl valid ready %b id %0d", vif.ats_cpl_ready, vif.ats_cpl.id));
         if (cpl_take) on_cpl(vif.ats_cpl);
+        while (held_q.size() > 0 && held_q[0].due <= cyc) begin
+          ats_item_t item = held_q.pop_front();
+          push(item.msg, 1);
+        end
         @(negedge vif.clk);
         // The model hears of a completed invalidation after that cycle's TX TLPs
         while (model_cpl_q.size() > 0) begin

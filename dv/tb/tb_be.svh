@@ -89,6 +89,13 @@ class back_end;
   longint unsigned next_due;
   // Latency probe: cycle of the last COMMAND seen for (func, sqid, cid)
   longint cmd_seen_cycle[longint unsigned];
+  // Cycle of each I/O COMMAND, beside cmd_func_log
+  longint io_cycle_log[$];
+  // Per-function latency in place of knobs.be_latency
+  int latency_of[int];
+  // COMPLETEs of a function kept back until release_completes
+  bit hold_completes[int];
+  int held_completes[int][$];
 
   // AXI state
   axi_burst_t ar_q[$];
@@ -165,7 +172,10 @@ class back_end;
     t.has_data = 0;
     t.gen++;
     cmd_seen_cycle[{16'(t.func), 16'(t.sqid), 16'(t.cid)}] = longint'(cyc);
-    if (t.sqid != 0) cmd_func_log.push_back(t.func);
+    if (t.sqid != 0) begin
+      cmd_func_log.push_back(t.func);
+      io_cycle_log.push_back(longint'(cyc));
+    end
     t.cmd = (host != null) ? host.on_be_command(t.func, t.sqid, t.cid, c.sqe, tag) : null;
 
     if (t.sqid == 0) begin
@@ -193,7 +203,40 @@ class back_end;
       endcase
     end
     if (t.held) return;
-    schedule(tag, t.has_data ? 0 : 1, knobs.be_latency + int'(rng.range(0, knobs.be_latency / 2)));
+    if (latency_of.exists(t.func)) schedule(tag, t.has_data ? 0 : 1, latency_of[t.func]);
+    else
+      schedule(tag, t.has_data ? 0 : 1, knobs.be_latency + int'(rng.range(0, knobs.be_latency / 2)));
+  endfunction
+
+  // Send the kept COMPLETEs of a function back to back
+  function void release_completes(int func);
+    if (!held_completes.exists(func)) return;
+    foreach (held_completes[func][i]) begin
+      be_tag_t t = tags[held_completes[func][i]];
+      be_rsp_t m = '0;
+      if (!t.busy || t.aborted) continue;
+      m.kind = BE_COMPLETE;
+      m.tag = TAG_W'(held_completes[func][i]);
+      m.status = ST_SUCCESS;
+      m.dw0 = 32'ha5a5_0000 ^ 32'(t.cid);
+      m.dw1 = 32'h5a5a_0000 | 32'(t.func);
+      send(m);
+    end
+    held_completes.delete(func);
+  endfunction
+
+  // Complete up to count held Asynchronous Event Requests of a function
+  function int complete_events(int func, int count);
+    int done = 0;
+    foreach (tags[i]) begin
+      if (done < count && tags[i].busy && tags[i].held && !tags[i].aborted &&
+          tags[i].func == func && tags[i].opc == OPC_ASYNC_EVENT) begin
+        tags[i].held = 0;
+        schedule(i, 1, 0);
+        done++;
+      end
+    end
+    return done;
   endfunction
 
   function void do_action(be_action_t a);
@@ -227,6 +270,10 @@ class back_end;
       m.buf_addr = AXI_ADDR_W'(t.xfer_buf);
       send(m);
     end else begin
+      if (hold_completes.exists(t.func)) begin
+        held_completes[t.func].push_back(a.tag);
+        return;
+      end
       m.kind = BE_COMPLETE;
       m.tag = TAG_W'(a.tag);
       m.status = ST_SUCCESS;
@@ -308,6 +355,7 @@ class back_end;
       default: rm.be_abort_ack(int'(o.msg.seq));
     endcase
     if (o.msg.kind == BE_COMPLETE) begin
+      if (tags[int'(o.msg.tag)].cmd != null) tags[int'(o.msg.tag)].cmd.complete_cycle = longint'(cyc);
       tags[int'(o.msg.tag)].busy = 0;
       completes++;
     end

@@ -31,6 +31,8 @@ class host_cmd;
   longint done_cycle = -1;
   longint fetch_mrd_cycle = -1;
   longint fetch_cpl_cycle = -1;
+  longint complete_cycle = -1;
+  longint cqe_sop_cycle = -1;
 endclass
 
 class host_sq;
@@ -49,6 +51,9 @@ class host_sq;
   int next_cid;
   bit created;
   host_cmd by_slot[int];
+  // Fetches that left nothing doorbelled behind them
+  int empty_count;
+  longint empty_cycle = -1;
 endclass
 
 class host_cq;
@@ -110,6 +115,7 @@ class host_drv;
   longint unsigned last_cqe_cycle;
   bit strict_fetch = 1;
   int mqes = 16'hffff;
+  bit fill_reads = 1;
 
   function new(virtual tb_if vif, tb_knobs knobs, tb_rng rng, byte_mem mem, iommu mmu,
                dma_guard guard, pcie_bfm pcie);
@@ -471,7 +477,8 @@ class host_drv;
     c.media_addr = slba * knobs.lba_size;
     build_prp(c, off1, list_off, prp1, prp2, low32);
     if (to_host) begin
-      for (int i = 0; i < c.total; i += 4) wr32(func, data_iova(c, i), 32'heeee_eeee);
+      if (fill_reads)
+        for (int i = 0; i < c.total; i += 4) wr32(func, data_iova(c, i), 32'heeee_eeee);
     end else begin
       c.wdata = new[c.total];
       for (int i = 0; i < c.total; i += 4) begin
@@ -651,6 +658,10 @@ class host_drv;
           if (sq.by_slot.exists(s)) sq.by_slot[s].fetch_mrd_cycle = r.mrd_cycle;
         end
         sq.fetch_ptr = (slot + count) % sq.entries;
+        if (sq.fetch_ptr == sq.doorbelled) begin
+          sq.empty_count++;
+          sq.empty_cycle = longint'(cyc);
+        end
       end
     end
   endfunction
@@ -705,6 +716,11 @@ class host_drv;
                   dw3[16],
                   cq.ctrl_phase
                   ));
+        begin
+          bit [31:0] dw2 = rd32(func, iova + 8);
+          longint unsigned k = cmd_key(func, int'(dw2[31:16]), int'(dw3[15:0]));
+          if (outstanding.exists(k)) outstanding[k].cqe_sop_cycle = pcie.tx_sop_cycle;
+        end
         cq.ctrl_tail = (cq.ctrl_tail + 1) % cq.entries;
         if (cq.ctrl_tail == 0) cq.ctrl_phase = !cq.ctrl_phase;
         cq.cqes++;

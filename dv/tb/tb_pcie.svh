@@ -87,6 +87,7 @@ class pcie_bfm;
   bit [15:0] rid_of[int];
   int func_of_rid[int];
   int flr_done_count[int];
+  longint flr_done_at[int];
 
   // Function-level statistics
   longint unsigned mrd_count;
@@ -126,6 +127,10 @@ class pcie_bfm;
       vif.fn_flr_req[f] = 1'b0;
       set_rid(f, 16'h0100 + 16'(f));
     end
+  endfunction
+
+  function longint last_flr_done_cycle(int func);
+    return flr_done_at.exists(func) ? flr_done_at[func] : -1;
   endfunction
 
   task flr_pulse(int func);
@@ -626,6 +631,7 @@ class pcie_bfm;
         if (vif.rst_n && vif.fn_flr_done[f]) begin
           if (!flr_done_count.exists(f)) flr_done_count[f] = 0;
           flr_done_count[f]++;
+          flr_done_at[f] = longint'(cyc);
           rm.flr_done(f);
         end
       end

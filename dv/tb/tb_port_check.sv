@@ -127,6 +127,79 @@ module tb_port_check
   ))
   else tb_fail("be_cmd kind is X on a valid message");
 
+  // Bus master cutoff
+  localparam int unsigned BME_CUTOFF = 8;
+  localparam int unsigned NF = $bits(tb.fn_bme);
+  localparam longint unsigned NEVER = '1;
+  longint unsigned bme_off_since[NF] = '{default: NEVER};
+  longint unsigned reset_since[NF] = '{default: NEVER};
+  logic [NF-1:0] vf_en_prev;
+  logic tx_sop_held;
+  logic ats_req_held;
+
+  // A request starts in the first cycle its sop beat (or ATS request) is valid. The first cycle
+  // with fn_bme low records its own cycle number, so a start is late past that plus the cutoff.
+  function automatic bit late(int f);
+    return !tb.fn_bme[f] && bme_off_since[f] != NEVER && cyc > bme_off_since[f] + BME_CUTOFF;
+  endfunction
+
+  // FLR and VF disable are the resets seen at the ports; CC.EN and shutdown are not
+  function automatic bit late_in_reset(int f);
+    return reset_since[f] != NEVER && cyc > reset_since[f] + BME_CUTOFF;
+  endfunction
+
+  always @(posedge tb.clk) begin
+    logic [7:0] fmt_type;
+    logic [15:0] rid;
+    if (!in_reset) begin
+      fmt_type = tb.pcie_tx_data[31:24];
+      rid = tb.pcie_tx_data[63:48];
+      if (tb.pcie_tx_valid && tb.pcie_tx_sop && !tx_sop_held &&
+          (fmt_type == TLP_MRD32 || fmt_type == TLP_MRD64 || fmt_type == TLP_MWR32 ||
+           fmt_type == TLP_MWR64))
+        for (int f = 0; f < NF; f++)
+          a_tx_bme_cutoff :
+          assert (!(tb.fn_rid[f] == rid && late(f)))
+          else
+            tb_fail($sformatf(
+                    "TX request of f%0d starts %0d cycles after fn_bme fell, limit %0d",
+                    f,
+                    cyc - bme_off_since[f],
+                    BME_CUTOFF
+                    ));
+      if (tb.ats_req_valid && !ats_req_held && int'(tb.ats_req.func) < NF)
+        a_ats_bme_cutoff :
+        assert (!late(int'(tb.ats_req.func)))
+        else
+          tb_fail($sformatf(
+                  "ATS request of f%0d starts %0d cycles after fn_bme fell, limit %0d",
+                  tb.ats_req.func,
+                  cyc - bme_off_since[tb.ats_req.func],
+                  BME_CUTOFF
+                  ));
+      if (tb.ats_req_valid && !ats_req_held && int'(tb.ats_req.func) < NF)
+        a_ats_reset_cutoff :
+        assert (!late_in_reset(int'(tb.ats_req.func)))
+        else
+          tb_fail($sformatf(
+                  "ATS request of f%0d starts %0d cycles after its reset started, limit %0d",
+                  tb.ats_req.func,
+                  cyc - reset_since[tb.ats_req.func],
+                  BME_CUTOFF
+                  ));
+    end
+    for (int f = 0; f < NF; f++)
+      if (tb.fn_bme[f]) bme_off_since[f] <= NEVER;
+      else if (bme_off_since[f] == NEVER) bme_off_since[f] <= cyc;
+    for (int f = 0; f < NF; f++)
+      if (in_reset || tb.fn_flr_done[f]) reset_since[f] <= NEVER;
+      else if (reset_since[f] == NEVER && (tb.fn_flr_req[f] || (f > 0 && vf_en_prev[f] && !tb.fn_vf_en[f])))
+        reset_since[f] <= cyc;
+    vf_en_prev   <= tb.fn_vf_en;
+    tx_sop_held  <= tb.pcie_tx_valid && tb.pcie_tx_sop && !tb.pcie_tx_ready;
+    ats_req_held <= tb.ats_req_valid && !tb.ats_req_ready;
+  end
+
   // Every XFER is answered by exactly one XFER_DONE; the model counts, here only the framing
   assert property (@(posedge tb.clk) disable iff (in_reset)
                    tb.be_cmd_valid |-> tb.be_cmd.kind != 2'd3)

@@ -35,10 +35,7 @@ class tb_tests;
       "backpressure": t_backpressure();
       "random_init": t_random_init();
       "reset_mid_traffic": t_reset_mid_traffic();
-      "latency_idle": t_latency_idle();
       "ats_inval": t_ats_inval();
-      "flr_containment": t_flr_containment();
-      "fairness": t_fairness();
       default: found = 0;
     endcase
   endtask
@@ -625,43 +622,6 @@ class tb_tests;
     env.drain(10000, "after reset");
   endtask
 
-  // Doorbell to COMMAND at queue depth 1, less the host model's SQE read time
-  task t_latency_idle();
-    longint worst = 0;
-    longint sum = 0;
-    int n = 16;
-    setup_fn(0, 1);
-    // Warm the path, then measure one command at a time
-    for (int i = 0; i < 4 + n; i++) begin
-      host_cmd c = host.flush_cmd(0, 1);
-      longint  raw;
-      longint  sqe_read;
-      longint  net;
-      cycles(200);
-      host.submit(c);
-      host.wait_done(c, 20000);
-      if (i < 4) continue;
-      tb_check(
-          c.db_cycle >= 0 && c.dispatch_cycle >= 0 && c.fetch_mrd_cycle >= 0 && c.fetch_cpl_cycle >= 0,
-          "latency probe points missing");
-      raw = c.dispatch_cycle - c.db_cycle;
-      sqe_read = c.fetch_cpl_cycle - c.fetch_mrd_cycle;
-      net = raw - sqe_read;
-      tb_info($sformatf("latency: raw %0d cycles, SQE read %0d, controller %0d", raw, sqe_read, net
-              ));
-      sum += net;
-      if (net > worst) worst = net;
-    end
-    tb_info($sformatf(
-            "latency_idle: controller cycles worst %0d mean %0d over %0d commands (target 80)",
-            worst,
-            sum / n,
-            n
-            ));
-    tb_check(worst <= 80, $sformatf(
-             "doorbell to COMMAND %0d cycles after the SQE read, target 80", worst));
-  endtask
-
   // ATS-translated traffic with invalidations while reads are in flight
   task t_ats_inval();
     int id;
@@ -688,95 +648,5 @@ class tb_tests;
     end
     tb_check(env.ats.inval_done == 10, $sformatf(
              "%0d of 10 invalidations completed", env.ats.inval_done));
-  endtask
-
-  // FLR of one VF with commands in flight while another function runs
-  task t_flr_containment();
-    longint unsigned flr_start;
-    longint ack = -1;
-    int vf = (TB_NUM_FUNC > 3) ? 3 : 1;
-    knobs.be_latency = 2000;
-    env.fw_setup();
-    setup_fn(0, 1);
-    setup_fn(vf, 2);
-    fork
-      stream(vf, 1, 64, 32, 2, 8, 8);
-      stream(vf, 2, 64, 32, 0, 8, 8);
-    join_none
-    fork_stream(0, 1, 200, 16, 2, 8, 8);
-    cycles(3000);
-    flr_start  = cyc;
-    halted[vf] = 1;
-    env.pcie.flr_pulse(vf);
-    begin
-      longint unsigned start = cyc;
-      while (!env.pcie.flr_done_count.exists(
-          vf
-      )) begin
-        cycles(1);
-        if (cyc - start > 200000) tb_fail($sformatf("f%0d FLR not done in 200000 cycles", vf));
-      end
-    end
-    foreach (env.be.aborts[i])
-      if (env.be.aborts[i].func == vf && !env.be.aborts[i].sq) ack = env.be.aborts[i].ack_cycle;
-    tb_check(ack >= 0, "no function-scope ABORT/ABORT_ACK for the FLR");
-    tb_info($sformatf(
-            "FLR: %0d cycles from ABORT_ACK to FLR done (target 20000)", longint'(cyc) - ack));
-    tb_check(longint'(cyc) - ack <= 20000, $sformatf(
-             "FLR took %0d cycles after ABORT_ACK", longint'(cyc) - ack));
-    expect_event(vf, EV_RESET_DONE, 32'h2, 2000);
-    host.forget_fn(vf);
-    wait_streams(1, 2000000);
-    env.drain(100000, "flr_containment");
-  endtask
-
-  // Weighted shares over a 16,384-command window with every function backlogged, commands without
-  // data and a fast back end (the arbiter-bound regime)
-  task t_fairness();
-    int nf = (TB_NUM_FUNC < 8) ? TB_NUM_FUNC : 8;
-    int per_fn = 5000;
-    int skip = 2000;
-    int window = 16384;
-    int counts[int];
-    int weight_sum = 0;
-    knobs.be_latency = 2;
-    env.fw_setup();
-    for (int f = 0; f < nf; f++) begin
-      env.be.apb_write(16'h1000 + 16'h40 * f + 16'h04, {13'h0, 3'd7, 12'h0, 4'(f + 1)});
-      weight_sum += f + 1;
-    end
-    for (int f = 0; f < nf; f++) setup_fn(f, 1, 1024, 1024);
-    env.be.cmd_func_log.delete();
-    for (int f = 0; f < nf; f++) fork_stream(f, 1, per_fn, 256, 3, 1, 1);
-    wait_streams(nf, 8000000);
-    env.drain(100000, "fairness");
-    tb_check(env.be.cmd_func_log.size() >= skip + window, "fewer commands than one window");
-    for (int f = 0; f < nf; f++) counts[f] = 0;
-    for (int i = skip; i < skip + window; i++) counts[env.be.cmd_func_log[i]]++;
-    for (int f = 0; f < nf; f++) begin
-      real share = real'(window) * real'(f + 1) / real'(weight_sum);
-      real dev = (real'(counts[f]) - share) / share;
-      tb_info($sformatf(
-              "fairness: f%0d weight %0d dispatched %0d, share %0.1f, deviation %0.2f%%",
-              f,
-              f + 1,
-              counts[f],
-              share,
-              100.0 * dev
-              ));
-    end
-    // Every share is printed before the first check stops the run
-    for (int f = 0; f < nf; f++) begin
-      real share = real'(window) * real'(f + 1) / real'(weight_sum);
-      real dev = (real'(counts[f]) - share) / share;
-      tb_check(dev <= 0.05 && dev >= -0.05, $sformatf(
-               "f%0d weight %0d got %0d commands of %0d, share %0.1f (over 5%%)",
-               f,
-               f + 1,
-               counts[f],
-               window,
-               share
-               ));
-    end
   endtask
 endclass

@@ -1,6 +1,22 @@
 // Throughput, latency, fair-share and FLR containment tests
 
 class tb_tests_perf extends tb_tests;
+  bit feeding;
+  int sent[int];
+  int setups_left;
+  // Commands the feeders made while recording is on
+  bit recording;
+  host_cmd made[$];
+
+  // Port activity over a measured window
+  bit monitoring;
+  longint unsigned tx_beats;
+  longint unsigned tx_stalls;
+  longint unsigned tx_idle;
+  longint unsigned samples;
+  longint unsigned host_reads_sum;
+  longint unsigned be_inflight_sum;
+
   function new(tb_env env);
     super.new(env);
   endfunction
@@ -8,7 +24,623 @@ class tb_tests_perf extends tb_tests;
   virtual task run_named(string name, output bit found);
     found = 1;
     case (name)
+      "fairness": t_fairness(0);
+      "fairness_link": t_fairness(1);
+      "throughput_read_4k": t_throughput(1, 8, 64, 1024, 2048);
+      "throughput_read_128k": t_throughput(1, 256, 64, 24, 96);
+      "throughput_write_4k": t_throughput(0, 8, 64, 1024, 2048);
+      "throughput_write_128k": t_throughput(0, 256, 4, 24, 96);
+      "latency_idle": t_latency_idle();
+      "latency_loaded": t_latency_loaded();
+      "flr_containment": t_flr_containment();
+      "flr_crowd": t_flr_crowd();
       default: found = 0;
     endcase
+  endtask
+
+  // Set up functions first to last in parallel, nq pairs each
+  task setup_range(int first, int last, int nq, int sq_entries, int cq_entries);
+    setups_left = last - first + 1;
+    for (int f = first; f <= last; f++) begin
+      automatic int fn = f;
+      fork
+        begin
+          setup_fn(fn, nq, sq_entries, cq_entries);
+          setups_left--;
+        end
+      join_none
+    end
+    while (setups_left > 0) cycles(16);
+  endtask
+
+  task set_weight(int f, int weight);
+    env.be.apb_write(16'h1000 + 16'h40 * f + 16'h04, {13'h0, 3'd7, 12'h0, 4'(weight)});
+  endtask
+
+  function host_cmd make_cmd(int f, int sqid, int kind, int blocks);
+    host_cmd c;
+    case (kind)
+      0: c = host.flush_cmd(f, sqid);
+      1: c = host.io_cmd(f, sqid, 1, rng.range(0, 1 << 20), blocks);
+      default: c = host.io_cmd(f, sqid, 0, rng.range(0, 1 << 20), blocks);
+    endcase
+    if (recording) made.push_back(c);
+    return c;
+  endfunction
+
+  // Keep an SQ topped up: SQEs are written ahead and the doorbell is rung once per batch
+  task feed_full(int f, int sqid, int kind, int blocks, int batch);
+    host_sq sq = host.fns[f].sqs[sqid];
+    while (feeding) begin
+      int room = (sq.head - sq.tail - 1 + sq.entries) % sq.entries;
+      if (room >= batch) begin
+        for (int i = 0; i < batch; i++) host.submit(make_cmd(f, sqid, kind, blocks), 0);
+        sent[f] += batch;
+        host.ring_sq(f, sqid);
+      end else begin
+        cycles(8);
+      end
+    end
+  endtask
+
+  // Keep qd commands of one SQ outstanding, counted from the CQEs that landed on its CQ
+  task feed_depth(int f, int sqid, int kind, int blocks, int qd);
+    host_sq sq = host.fns[f].sqs[sqid];
+    host_cq cq = host.fns[f].cqs[sq.cqid];
+    longint unsigned base = cq.cqes;
+    int count = 0;
+    while (feeding && !halted.exists(f)) begin
+      int inflight = count - int'(cq.cqes - base);
+      if (inflight < qd) begin
+        for (int i = inflight; i < qd; i++) host.submit(make_cmd(f, sqid, kind, blocks), 0);
+        count += qd - inflight;
+        host.ring_sq(f, sqid);
+      end
+      cycles(4);
+    end
+  endtask
+
+  // Queue depth qd, or with keep_full set the whole SQ written ahead in batches of qd
+  function void start_feeders(int first, int last, int kind, int blocks, int qd,
+                              bit keep_full = 0);
+    feeding = 1;
+    for (int f = first; f <= last; f++) begin
+      automatic int fn = f;
+      sent[fn] = 0;
+      fork
+        if (keep_full) feed_full(fn, 1, kind, blocks, qd);
+        else feed_depth(fn, 1, kind, blocks, qd);
+      join_none
+    end
+  endfunction
+
+  task port_monitor();
+    forever begin
+      @(posedge vif.clk);
+      if (!monitoring) continue;
+      if (vif.pcie_tx_valid && vif.pcie_tx_ready) tx_beats++;
+      else if (vif.pcie_tx_valid) tx_stalls++;
+      else tx_idle++;
+      if (cyc % 64 == 0) begin
+        samples++;
+        host_reads_sum += env.pcie.reads_by_id.size();
+        be_inflight_sum += env.be.commands - env.be.completes;
+      end
+    end
+  endtask
+
+  // Reset every function at once, so a test need not drain thousands of long commands
+  task flr_all(int first, int last, int limit);
+    longint unsigned start;
+    int done_before[int];
+    for (int f = first; f <= last; f++) begin
+      halted[f] = 1;
+      done_before[f] = env.pcie.flr_done_count.exists(f) ? env.pcie.flr_done_count[f] : 0;
+    end
+    @(negedge vif.clk);
+    for (int f = first; f <= last; f++) vif.fn_flr_req[f] = 1'b1;
+    @(negedge vif.clk);
+    for (int f = first; f <= last; f++) vif.fn_flr_req[f] = 1'b0;
+    start = cyc;
+    for (int f = first; f <= last; f++) begin
+      while (!env.pcie.flr_done_count.exists(f) || env.pcie.flr_done_count[f] == done_before[f]) begin
+        cycles(16);
+        if (cyc - start > limit) tb_fail($sformatf("f%0d FLR not done in %0d cycles", f, limit));
+      end
+    end
+    for (int f = first; f <= last; f++) host.forget_fn(f);
+  endtask
+
+  function real percentile(longint values[$], real p);
+    longint sorted[$] = values;
+    int idx;
+    sorted.sort();
+    idx = int'($ceil(p * real'(sorted.size()))) - 1;
+    if (idx < 0) idx = 0;
+    return real'(sorted[idx]);
+  endfunction
+
+  // Weighted shares over every window of 16,384 commands at the back-end command port, sliding by
+  // 1,024. Regime 0 is arbiter-bound (no data, immediate back end), regime 1 link-bound (4 KiB
+  // reads, tracker full, shared tracker caps in proportion to the weights).
+  task t_fairness(bit link_bound);
+    int nf = TB_NUM_FUNC;
+    int window = 16384;
+    int step = 1024;
+    int slides = 4;
+    int warm = link_bound ? 4096 : 2048;
+    int weight[int];
+    int weight_sum = 0;
+    int first;
+    int stop;
+    int empty_before[int];
+    longint t_first;
+    longint t_last;
+    int counts[int];
+    real worst = 0.0;
+    int worst_fn = -1;
+    int worst_win = -1;
+    string regime = link_bound ? "link-bound" : "arbiter-bound";
+
+    knobs.be_latency = 0;
+    knobs.lba_size = 512;
+    host.fill_reads = 0;
+    for (int f = 0; f < nf; f++) begin
+      weight[f] = (f % 8) + 1;
+      weight_sum += weight[f];
+    end
+    for (int f = 0; f < nf; f++) begin
+      set_weight(f, weight[f]);
+      // Shared slots in proportion to the weights, out of NUM_TAG - 32 per function
+      if (link_bound)
+        env.be.apb_write(16'h1000 + 16'h40 * f + 16'h0c,
+                         32'((TB_NUM_TAG - TAG_RSV_PER_FUNC * nf) * weight[f] / weight_sum));
+    end
+    if (link_bound) setup_range(0, nf - 1, 1, 128, 128);
+    else setup_range(0, nf - 1, 1, 1024, 1024);
+
+    start_feeders(0, nf - 1, link_bound ? 1 : 0, 8, link_bound ? 16 : 64, 1);
+    while (env.be.cmd_func_log.size() < warm) cycles(64);
+    first = env.be.cmd_func_log.size();
+    foreach (host.fns[f]) empty_before[f] = host.fns[f].sqs[1].empty_count;
+    stop = first + window + slides * step;
+    tb_info($sformatf("fairness %s: measuring from command %0d", regime, first));
+    while (env.be.cmd_func_log.size() < stop) cycles(64);
+    t_first = env.be.io_cycle_log[first];
+    t_last  = env.be.io_cycle_log[stop-1];
+
+    // Every function must have been backlogged the whole time
+    foreach (host.fns[f]) begin
+      host_sq sq = host.fns[f].sqs[1];
+      tb_check(sq.empty_count == empty_before[f], $sformatf(
+               "fairness %s: f%0d SQ ran empty at cycle %0d inside the window (%0d to %0d)",
+               regime,
+               f,
+               sq.empty_cycle,
+               t_first,
+               t_last
+               ));
+    end
+    tb_info($sformatf(
+            "fairness %s: %0d commands in %0d cycles, %0.3f per cycle",
+            regime,
+            stop - first,
+            t_last - t_first,
+            real'(stop - first) / real'(t_last - t_first)
+            ));
+
+    for (int f = 0; f < nf; f++) counts[f] = 0;
+    for (int i = first; i < first + window; i++) counts[env.be.cmd_func_log[i]]++;
+    for (int s = 0; s <= slides; s++) begin
+      real win_worst = 0.0;
+      int win_fn = 0;
+      if (s > 0)
+        for (int i = 0; i < step; i++) begin
+          counts[env.be.cmd_func_log[first+(s-1)*step+i]]--;
+          counts[env.be.cmd_func_log[first+window+(s-1)*step+i]]++;
+        end
+      for (int f = 0; f < nf; f++) begin
+        real share = real'(window) * real'(weight[f]) / real'(weight_sum);
+        real dev = (real'(counts[f]) - share) / share;
+        if (dev < 0) dev = -dev;
+        if (dev > win_worst) begin
+          win_worst = dev;
+          win_fn = f;
+        end
+        if (s == 0 && f < 8)
+          tb_info($sformatf(
+                  "fairness %s: f%0d weight %0d dispatched %0d, share %0.1f",
+                  regime,
+                  f,
+                  weight[f],
+                  counts[f],
+                  share
+                  ));
+      end
+      tb_info($sformatf(
+              "fairness %s: window %0d worst f%0d weight %0d, %0d commands, deviation %0.2f%%",
+              regime,
+              s,
+              win_fn,
+              weight[win_fn],
+              counts[win_fn],
+              100.0 * win_worst
+              ));
+      if (win_worst > worst) begin
+        worst = win_worst;
+        worst_fn = win_fn;
+        worst_win = s;
+      end
+    end
+    feeding = 0;
+    tb_info($sformatf(
+            "fairness %s: worst deviation %0.2f%% (f%0d, window %0d), target 5%%",
+            regime,
+            100.0 * worst,
+            worst_fn,
+            worst_win
+            ));
+    tb_check(worst <= 0.05, $sformatf(
+             "fairness %s: f%0d off its weighted share by %0.2f%% in window %0d",
+             regime,
+             worst_fn,
+             100.0 * worst,
+             worst_win
+             ));
+    flr_all(0, nf - 1, 200000);
+  endtask
+
+  // 64 functions at queue depth 64 with a 1.0 us host round trip and a back end that answers at
+  // once; the figure is taken over a steady window after skip completions
+  task t_throughput(bit to_host, int blocks, int qd, int skip, int measured);
+    int nf = TB_NUM_FUNC;
+    longint unsigned c_start;
+    int bytes = blocks * 512;
+    longint unsigned c0;
+    longint unsigned t0;
+    longint unsigned p0;
+    longint unsigned c1;
+    longint unsigned t1;
+    real per_cmd;
+    real mcps;
+    real link;
+    real data_rate;
+    string what = $sformatf("%s %0d KiB", to_host ? "read" : "write", bytes / 1024);
+
+    knobs.host_rt = 400;
+    knobs.host_rt_jitter = 0;
+    knobs.be_latency = 0;
+    knobs.lba_size = 512;
+    host.fill_reads = (blocks <= 8);
+    // The back end hands out 128 KiB in 4 KiB XFERs, so it builds buffer data as the DMA goes
+    knobs.be_xfer_chunk = (blocks > 8) ? 4096 : 0;
+    link = real'(knobs.link_rate_x8) / 8.0;
+    setup_range(0, nf - 1, 1, 128, 128);
+    fork
+      port_monitor();
+    join_none
+    c_start = host.completed;
+    start_feeders(0, nf - 1, to_host ? 1 : 2, blocks, qd);
+    tb_info($sformatf(
+            "throughput %s: %0d functions at queue depth %0d, host round trip %0d cycles, link %0.3f B/cycle",
+            what,
+            nf,
+            qd,
+            knobs.host_rt,
+            link
+            ));
+
+    while (host.completed < c_start + longint'(skip)) cycles(64);
+    c0 = host.completed;
+    t0 = cyc;
+    p0 = to_host ? env.pcie.tx_payload_bytes : env.pcie.cpl_bytes_sent;
+    monitoring = 1;
+    while (host.completed < c0 + longint'(measured)) cycles(16);
+    c1 = host.completed;
+    t1 = cyc;
+    monitoring = 0;
+    feeding = 0;
+
+    per_cmd = real'(t1 - t0) / real'(c1 - c0);
+    mcps = 400.0 / per_cmd;
+    data_rate = real'(c1 - c0) * real'(bytes) / real'(t1 - t0);
+    tb_info($sformatf(
+            "throughput %s: %0d commands in %0d cycles, %0.1f cycles each, %0.2f M/s at 400 MHz",
+            what,
+            c1 - c0,
+            t1 - t0,
+            per_cmd,
+            mcps
+            ));
+    tb_info($sformatf(
+            "throughput %s: data %0.2f B/cycle, %0.1f%% of the link payload rate %0.2f B/cycle (link carried %0.2f)",
+            what,
+            data_rate,
+            100.0 * data_rate / link,
+            link,
+            real'((to_host ? env.pcie.tx_payload_bytes : env.pcie.cpl_bytes_sent) - p0) / real'(t1 - t0)
+            ));
+    tb_info($sformatf(
+            "throughput %s: TX beats %0.1f per command, TX valid %0.1f%% (stalled %0.1f%%), idle %0.1f%%, host reads in flight %0.1f, back-end commands in flight %0.1f",
+            what,
+            real'(tx_beats) / real'(c1 - c0),
+            100.0 * real'(tx_beats) / real'(t1 - t0),
+            100.0 * real'(tx_stalls) / real'(t1 - t0),
+            100.0 * real'(tx_idle) / real'(t1 - t0),
+            real'(host_reads_sum) / real'(samples),
+            real'(be_inflight_sum) / real'(samples)
+            ));
+    if (to_host && blocks == 8)
+      tb_check(per_cmd <= 133.34, $sformatf(
+               "throughput %s: %0.2f M commands/s, target 3.0", what, mcps));
+    if (to_host && blocks == 256)
+      tb_check(data_rate >= 0.9 * link, $sformatf(
+               "throughput %s: %0.1f%% of the link payload rate, target 90%%",
+               what,
+               100.0 * data_rate / link
+               ));
+    flr_all(0, nf - 1, 400000);
+  endtask
+
+  // Doorbell to COMMAND at queue depth 1, less the host model's SQE read time
+  task t_latency_idle();
+    longint worst = 0;
+    longint sum = 0;
+    int n = 16;
+    setup_fn(0, 1);
+    // Warm the path, then measure one command at a time
+    for (int i = 0; i < 4 + n; i++) begin
+      host_cmd c = host.flush_cmd(0, 1);
+      longint  raw;
+      longint  sqe_read;
+      longint  net;
+      cycles(200);
+      host.submit(c);
+      host.wait_done(c, 20000);
+      if (i < 4) continue;
+      tb_check(
+          c.db_cycle >= 0 && c.dispatch_cycle >= 0 && c.fetch_mrd_cycle >= 0 && c.fetch_cpl_cycle >= 0,
+          "latency probe points missing");
+      raw = c.dispatch_cycle - c.db_cycle;
+      sqe_read = c.fetch_cpl_cycle - c.fetch_mrd_cycle;
+      net = raw - sqe_read;
+      tb_info($sformatf("latency: raw %0d cycles, SQE read %0d, controller %0d", raw, sqe_read, net
+              ));
+      sum += net;
+      if (net > worst) worst = net;
+    end
+    tb_info($sformatf(
+            "latency_idle: controller cycles worst %0d mean %0d over %0d commands (target 80)",
+            worst,
+            sum / n,
+            n
+            ));
+    tb_check(worst <= 80, $sformatf(
+             "doorbell to COMMAND %0d cycles after the SQE read, target 80", worst));
+  endtask
+
+  // One function at queue depth 1 beside 63 functions running 4 KiB reads at queue depth 64
+  task t_latency_loaded();
+    int nf = TB_NUM_FUNC;
+    int n = 1000;
+    longint net[$];
+    longint raw[$];
+    real p99;
+    real raw_p99;
+    longint worst = 0;
+    knobs.host_rt = 400;
+    knobs.host_rt_jitter = 0;
+    knobs.be_latency = 0;
+    knobs.lba_size = 512;
+    host.fill_reads = 0;
+    setup_range(0, nf - 1, 1, 128, 128);
+    start_feeders(1, nf - 1, 1, 8, 64);
+    while (host.completed < 1024) cycles(64);
+    tb_info($sformatf("latency_loaded: load running, %0d commands completed", host.completed));
+
+    for (int i = 0; i < n; i++) begin
+      host_cmd c = host.flush_cmd(0, 1);
+      host.submit(c);
+      host.wait_done(c, 100000);
+      tb_check(
+          c.db_cycle >= 0 && c.dispatch_cycle >= 0 && c.fetch_mrd_cycle >= 0 && c.fetch_cpl_cycle >= 0,
+          "latency probe points missing");
+      raw.push_back(c.dispatch_cycle - c.db_cycle);
+      net.push_back(c.dispatch_cycle - c.db_cycle - (c.fetch_cpl_cycle - c.fetch_mrd_cycle));
+      if (net[$] > worst) worst = net[$];
+    end
+    feeding = 0;
+    p99 = percentile(net, 0.99);
+    raw_p99 = percentile(raw, 0.99);
+    tb_info($sformatf(
+            "latency_loaded: controller cycles p99 %0.0f, worst %0d, p50 %0.0f over %0d commands (target 400 at p99); raw p99 %0.0f, p50 %0.0f",
+            p99,
+            worst,
+            percentile(net, 0.5),
+            n,
+            raw_p99,
+            percentile(raw, 0.5)
+            ));
+    tb_check(p99 <= 400.0, $sformatf("latency_loaded: p99 %0.0f controller cycles, target 400", p99));
+    flr_all(0, nf - 1, 400000);
+  endtask
+
+  // Completions per function over a span of cycles
+  task count_window(int first, int last, int span, output longint unsigned counts[int]);
+    longint unsigned prior[int];
+    for (int f = first; f <= last; f++) prior[f] = host.fns[f].cqs[1].cqes;
+    cycles(span);
+    for (int f = first; f <= last; f++) counts[f] = host.fns[f].cqs[1].cqes - prior[f];
+  endtask
+
+  // FLR of a VF with 64 commands held in the back end while eight functions run 4 KiB reads. Each
+  // of the eight must keep its throughput over the FLR window within 5% of an equal window before.
+  task t_flr_containment();
+    int vf = 9;
+    int span = 100000;
+    longint unsigned base[int];
+    longint unsigned during[int];
+    longint ack = -1;
+    longint unsigned flr_start;
+    real worst = 0.0;
+    int worst_fn = -1;
+    knobs.host_rt = 400;
+    knobs.host_rt_jitter = 0;
+    knobs.be_latency = 0;
+    knobs.lba_size = 512;
+    host.fill_reads = 0;
+    env.fw_setup();
+    setup_range(1, vf, 1, 128, 128);
+    env.be.latency_of[vf] = 50_000_000;
+    for (int i = 0; i < 64; i++) host.submit(make_cmd(vf, 1, 1, 8), 0);
+    host.ring_sq(vf, 1);
+    start_feeders(1, 8, 1, 8, 64);
+    while (host.completed < 1024) cycles(64);
+    tb_check(env.be.tags.size() > 0, "back end holds no commands");
+    begin
+      int held = 0;
+      foreach (env.be.tags[t]) if (env.be.tags[t].busy && env.be.tags[t].func == vf) held++;
+      tb_check(held == 64, $sformatf("f%0d has %0d commands in the back end, expected 64", vf, held));
+    end
+
+    count_window(1, 8, span, base);
+    flr_start  = cyc;
+    halted[vf] = 1;
+    env.pcie.flr_pulse(vf);
+    count_window(1, 8, span, during);
+    tb_check(env.pcie.flr_done_count.exists(vf), $sformatf(
+             "f%0d FLR not done within the %0d-cycle window", vf, span));
+    foreach (env.be.aborts[i])
+    if (env.be.aborts[i].func == vf && !env.be.aborts[i].sq) ack = env.be.aborts[i].ack_cycle;
+    tb_check(ack >= 0, "no function-scope ABORT and ABORT_ACK for the FLR");
+    feeding = 0;
+
+    for (int f = 1; f <= 8; f++) begin
+      real dev = (real'(during[f]) - real'(base[f])) / real'(base[f]);
+      tb_info($sformatf(
+              "flr_containment: f%0d completed %0d before and %0d during the FLR window, %0.2f%%",
+              f,
+              base[f],
+              during[f],
+              100.0 * dev
+              ));
+      if (dev < 0) dev = -dev;
+      if (dev > worst) begin
+        worst = dev;
+        worst_fn = f;
+      end
+    end
+    tb_info($sformatf(
+            "flr_containment: FLR done %0d cycles after ABORT_ACK (target 20000), worst throughput change %0.2f%% (target 5%%)",
+            env.pcie.last_flr_done_cycle(vf) - ack,
+            100.0 * worst
+            ));
+    tb_check(env.pcie.last_flr_done_cycle(vf) - ack <= 20000, $sformatf(
+             "FLR took %0d cycles after ABORT_ACK", env.pcie.last_flr_done_cycle(vf) - ack));
+    tb_check(worst <= 0.05, $sformatf(
+             "f%0d throughput moved %0.2f%% during the FLR", worst_fn, 100.0 * worst));
+    expect_event(vf, EV_RESET_DONE, 32'h2, 2000);
+    host.forget_fn(vf);
+    flr_all(1, 8, 400000);
+  endtask
+
+  // FLR of a VF while four other functions reset and one deletes 16 SQs, each with commands held
+  // in the back end; the FLR must still finish within 20,000 cycles of its ABORT_ACK
+  task t_flr_crowd();
+    int vf = 9;
+    int del_fn = 8;
+    int deletes_left;
+    longint ack = -1;
+    bit [31:0] csts;
+    knobs.be_latency = 20;
+    env.fw_setup();
+    setup_range(4, vf, 1, 64, 64);
+    for (int q = 2; q <= 16; q++) host.create_cq(del_fn, q, 16, 0, 0);
+    for (int q = 2; q <= 16; q++) host.create_sq(del_fn, q, 16, q);
+    for (int f = 4; f <= vf; f++) env.be.latency_of[f] = 50_000_000;
+
+    // Commands held in the back end everywhere
+    for (int i = 0; i < 64; i++) host.submit(make_cmd(vf, 1, 1, 8), 0);
+    host.ring_sq(vf, 1);
+    for (int f = 4; f <= 7; f++) begin
+      for (int i = 0; i < 16; i++) host.submit(make_cmd(f, 1, 0, 0), 0);
+      host.ring_sq(f, 1);
+    end
+    for (int q = 1; q <= 16; q++) begin
+      for (int i = 0; i < 4; i++) host.submit(make_cmd(del_fn, q, 0, 0), 0);
+      host.ring_sq(del_fn, q);
+    end
+    begin
+      longint unsigned start = cyc;
+      while (env.be.commands < 64 + 64 + 64) begin
+        cycles(16);
+        if (cyc - start > 100000) tb_fail("held commands were not all dispatched");
+      end
+    end
+
+    // Everything at once
+    for (int f = 4; f <= 7; f++) halted[f] = 1;
+    halted[vf] = 1;
+    @(negedge vif.clk);
+    vif.fn_flr_req[vf] = 1'b1;
+    vif.fn_flr_req[4] = 1'b1;
+    vif.fn_flr_req[5] = 1'b1;
+    vif.fn_vf_en[6] = 1'b0;
+    @(negedge vif.clk);
+    vif.fn_flr_req[vf] = 1'b0;
+    vif.fn_flr_req[4] = 1'b0;
+    vif.fn_flr_req[5] = 1'b0;
+    host.reg_write32(7, 32'h14, 32'h0046_0000);
+    deletes_left = 16;
+    for (int q = 1; q <= 16; q++) begin
+      automatic int qid = q;
+      fork
+        begin
+          host.delete_sq(del_fn, qid);
+          deletes_left--;
+        end
+      join_none
+    end
+
+    begin
+      longint unsigned start = cyc;
+      foreach (halted[f])
+      if (f != 7)
+        while (!env.pcie.flr_done_count.exists(f)) begin
+          cycles(16);
+          if (cyc - start > 400000) tb_fail($sformatf("f%0d reset not done in 400000 cycles", f));
+        end
+      while (deletes_left > 0) begin
+        cycles(16);
+        if (cyc - start > 400000) tb_fail($sformatf("%0d SQ deletions still open", deletes_left));
+      end
+    end
+    foreach (env.be.aborts[i])
+    if (env.be.aborts[i].func == vf && !env.be.aborts[i].sq) ack = env.be.aborts[i].ack_cycle;
+    tb_check(ack >= 0, "no function-scope ABORT and ABORT_ACK for the FLR");
+    tb_info($sformatf(
+            "flr_crowd: FLR of f%0d done %0d cycles after its ABORT_ACK (target 20000)",
+            vf,
+            env.pcie.last_flr_done_cycle(vf) - ack
+            ));
+    tb_check(env.pcie.last_flr_done_cycle(vf) - ack <= 20000, $sformatf(
+             "FLR beside four resets and 16 SQ deletions took %0d cycles after ABORT_ACK",
+             env.pcie.last_flr_done_cycle(vf) - ack
+             ));
+
+    // CC.EN reset of f7 ends when CSTS reads zero
+    begin
+      longint unsigned start = cyc;
+      forever begin
+        host.reg_read32(7, 32'h1c, csts);
+        if (!csts[0]) break;
+        if (cyc - start > 100000) tb_fail("f7 CSTS.RDY still set 100000 cycles after CC.EN cleared");
+        cycles(64);
+      end
+    end
+    foreach (halted[f]) host.forget_fn(f);
+    @(negedge vif.clk);
+    vif.fn_vf_en[6] = 1'b1;
+    for (int q = 1; q <= 16; q++) host.delete_cq(del_fn, q);
   endtask
 endclass
