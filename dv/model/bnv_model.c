@@ -1400,9 +1400,11 @@ static int msix_check(model_fn *fn, int func, uint64_t addr, uint32_t value, int
       fn->soft[v]--;
     } else if (fn->uncovered[v] && !vector_masked(fn, v)) {
       if (vector_coalesced(fn, v) && fn->coal_count && !fn->coal_time &&
-          fn->uncovered[v] < fn->coal_count)
+          fn->uncovered[v] < fn->coal_count) {
+        *matched = 1;
         return fail("function %d: MSI-X message on vector %u after %u CQEs, below the count %u", func,
                     v, fn->uncovered[v], fn->coal_count);
+      }
       fn->uncovered[v] = 0;
     } else {
       continue;

@@ -1023,6 +1023,58 @@ static void scenario_random(unsigned long long seed, unsigned mps_field, unsigne
   ats_offset = 0;
 }
 
+/* Coalescing per vector: a count on an I/O vector, none on the admin CQ, a disabled vector */
+static void flush_cqe(int func, host_queue *sq, host_queue *cq, unsigned cid, int tag) {
+  uint32_t sqe[16];
+  make_sqe(sqe, 0x00, cid, 0, 0, 0, 0);
+  sq_post(func, sq, sqe);
+  sq_ring(func, 1, sq);
+  expect_ok(sq_fetch(func, sq, 1, tag), "fetch flush");
+  expect_ok(bnv_model_be_command(tag, func, 1, sqe), "COMMAND flush");
+  expect_ok(bnv_model_be_complete(tag, 0, 0, 0), "COMPLETE flush");
+  expect_ok(cq_put(func, cq, 0, 1, sq->fetched, 0, cid), "flush CQE");
+}
+
+static void scenario_coalescing(void) {
+  host_queue asq, acq, sq, cq;
+  uint32_t sqe[16];
+  int errors_before;
+
+  bnv_model_reset(4, 16);
+  errors_before = bnv_model_error_count();
+  injected = 0;
+  enable_function(2, &asq, &acq);
+  create_pair(2, &asq, &acq, &sq, &cq, 1);
+  bnv_model_apb_write(0x1000 + 0x40 * 2 + 0x24, 2);
+
+  flush_cqe(2, &sq, &cq, 0x60, 50);
+  expect_reject(msi(2, MSI_ADDR1, msi_data(2, 1)), "message below the count");
+  flush_cqe(2, &sq, &cq, 0x61, 51);
+  expect_ok(msi(2, MSI_ADDR1, msi_data(2, 1)), "message at the count");
+  cq_release(2, 1, &cq);
+
+  make_sqe(sqe, 0x09, 0x62, 0, 0, 7, 0);
+  sq_post(2, &asq, sqe);
+  sq_ring(2, 0, &asq);
+  expect_ok(sq_fetch(2, &asq, 1, 52), "admin fetch");
+  expect_ok(bnv_model_be_command(52, 2, 0, sqe), "admin COMMAND");
+  expect_ok(bnv_model_be_complete(52, 0, 0, 0), "admin COMPLETE");
+  expect_ok(cq_put(2, &acq, 0, 0, asq.fetched, 0, 0x62), "admin CQE");
+  expect_ok(msi(2, MSI_ADDR0, msi_data(2, 0)), "admin message not coalesced");
+  cq_release(2, 0, &acq);
+
+  bnv_model_apb_write(0x1000 + 0x40 * 2 + 0x30, 1u << 1);
+  flush_cqe(2, &sq, &cq, 0x63, 53);
+  expect_ok(msi(2, MSI_ADDR1, msi_data(2, 1)), "message of a vector with coalescing off");
+  cq_release(2, 1, &cq);
+
+  if (bnv_model_error_count() - errors_before != injected) {
+    printf("test_model: FAIL: coalescing counted %d errors for %d injected\n",
+           bnv_model_error_count() - errors_before, injected);
+    failures++;
+  }
+}
+
 int main(void) {
   scenario_basic();
   scenario_resets();
@@ -1031,6 +1083,7 @@ int main(void) {
            injected);
     failures++;
   }
+  scenario_coalescing();
   scenario_random(0x5eed0001ull, 0, 300, 0);
   scenario_random(0x5eed0002ull, 1, 200, 0);
   scenario_random(0x5eed0003ull, 0, 300, 1);
