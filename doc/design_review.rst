@@ -99,7 +99,8 @@ First review
      - serious
      - Weights apply at the arbiter, at the DMA's choice of transfer, and through shared caps
        set in proportion to the weights. An SQ may have four fetches in flight.
-     - Arbiter unit test ``share`` and formal harness ``share``, top-level test ``fairness``
+     - Arbiter unit test ``share`` and formal harness ``share``, top-level tests ``fairness``
+       (no data) and ``fairness_link`` (4 KiB reads, tracker full), 64 functions, every window
    * - R12
      - One guest writes its CQ head doorbell every cycle, and with head arrays in one-port memory
        the completion engine's reads for every other function starve.
@@ -113,13 +114,13 @@ First review
      - serious
      - The latency figure counts the controller's own cycles, with the host model's time for the
        SQE read subtracted per read, and the raw figure is reported beside it.
-     - Top-level test ``latency_idle``, which reports both figures
+     - Top-level tests ``latency_idle`` and ``latency_loaded``, which report both figures
    * - R14
      - The abort sweep took one 4,096-cycle pass per scope, so an FLR queued behind four other
        resets and 16 SQ deletions ends after more than 20,000 cycles.
      - serious
      - One sweep pass retires every pending scope.
-     - not yet
+     - Top-level test ``flr_crowd`` (FLR beside four resets and 16 SQ deletions)
    * - R15
      - A guest writes invalid doorbells every cycle, one event per write fills the firmware
        queue, and other functions' events are lost.
@@ -176,7 +177,8 @@ Second review
      - The slot of an Asynchronous Event Request is returned when it is dispatched and reserved
        again when it completes, and the completion waits in a per-function structure until a
        slot is free.
-     - Arbiter unit test ``aer_slot``, tracker unit tests ``track_aer`` and ``track_aer_flood``
+     - Arbiter unit test ``aer_slot``, tracker unit tests ``track_aer`` and ``track_aer_flood``,
+       top-level test ``aer_isolation``
    * - S5
      - A guest cycling through nine pages of one set evicts, on every miss, the SQ page
        translation of a queue-depth-1 guest on the same set, whose fetches then take a
@@ -191,4 +193,4 @@ Second review
      - serious
      - A function that becomes active after being idle may take one grant ahead of the round, at
        most once per round, charged to its deficit.
-     - Arbiter unit test ``qd1_load``
+     - Arbiter unit test ``qd1_load``, top-level test ``latency_loaded``

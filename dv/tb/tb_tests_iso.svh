@@ -59,18 +59,32 @@ class tb_tests_iso extends tb_tests_perf;
     for (int f = 1; f <= 8; f++) vif.fn_ats_en[f] = 1'b1;
     setup_range(1, nf - 1, 1, 64, 64);
 
-    // The I/O queue pages of functions 1 to 8 are not translated yet
+    // The I/O queue pages of functions 1 to 8 are not translated yet. One command each brings in
+    // the SQ page, and the rest follow once it is dispatched, so they all wait on the CQ page.
     for (int f = 1; f <= 8; f++) env.ats.hold_of[f] = hold;
+    recording = 1;
+    start_feeders(9, nf - 1, 1, 8, 4);
     for (int f = 1; f <= 8; f++) begin
-      for (int i = 0; i < 16; i++) begin
+      host_cmd c = host.flush_cmd(f, 1);
+      host.submit(c);
+      held_cmds.push_back(c);
+    end
+    begin
+      longint unsigned start = cyc;
+      foreach (held_cmds[i])
+      while (!held_cmds[i].dispatched) begin
+        cycles(16);
+        if (cyc - start > 2 * hold) tb_fail("ats_hold: first commands of functions 1 to 8 not dispatched");
+      end
+    end
+    for (int f = 1; f <= 8; f++) begin
+      for (int i = 0; i < 15; i++) begin
         host_cmd c = host.flush_cmd(f, 1);
         host.submit(c, 0);
         held_cmds.push_back(c);
       end
       host.ring_sq(f, 1);
     end
-    recording = 1;
-    start_feeders(9, nf - 1, 1, 8, 4);
     wait_all(held_cmds, 10 * hold, "ats_hold held functions");
     recording = 0;
     feeding = 0;
