@@ -75,6 +75,8 @@ class host_cq;
   bit paused;
   int pending_head_db;
   longint unsigned cqes;
+  // Slots written ahead of the tail (ATS only)
+  bit early[int];
 endclass
 
 class host_fn;
@@ -689,9 +691,14 @@ class host_drv;
       if (iova >= cq.base && iova < cq.base + longint'(cq.entries) * 16) begin
         longint unsigned want = cq.base + longint'(cq.ctrl_tail) * 16;
         int head_seen = (cq.db_cycle_cur < longint'(cyc)) ? cq.db_head_cur : cq.db_head_prev;
+        int slot = int'((iova - cq.base) / 16);
+        int ahead = (slot - cq.ctrl_tail + cq.entries) % cq.entries;
+        int room = (head_seen - cq.ctrl_tail - 1 + 2 * cq.entries) % cq.entries;
+        // With ATS a CQE may overtake one whose CQ page translation took longer
+        bit early = (iova != want) && vif.fn_ats_en[func];
         if (bytes != 16)
           tb_fail($sformatf("f%0d CQ %0d write of %0d bytes, a CQE is 16", func, q, bytes));
-        if (iova != want)
+        if (iova != want && !early)
           tb_fail($sformatf(
                   "f%0d CQ %0d CQE at slot %0d, tail is %0d",
                   func,
@@ -699,7 +706,17 @@ class host_drv;
                   (iova - cq.base) / 16,
                   cq.ctrl_tail
                   ));
-        if ((cq.ctrl_tail + 1) % cq.entries == head_seen)
+        if (early && (ahead >= room || cq.early.exists(slot)))
+          tb_fail($sformatf(
+                  "f%0d CQ %0d CQE at slot %0d, %0d ahead of tail %0d with %0d free",
+                  func,
+                  q,
+                  slot,
+                  ahead,
+                  cq.ctrl_tail,
+                  room
+                  ));
+        if (!early && (cq.ctrl_tail + 1) % cq.entries == head_seen)
           tb_fail($sformatf(
                   "f%0d CQ %0d CQE written into a full CQ (tail %0d, head %0d)",
                   func,
@@ -707,22 +724,29 @@ class host_drv;
                   cq.ctrl_tail,
                   head_seen
                   ));
-        if (dw3[16] != cq.ctrl_phase)
+        if (dw3[16] != (cq.ctrl_phase ^ (slot < cq.ctrl_tail)))
           tb_fail($sformatf(
                   "f%0d CQ %0d CQE at slot %0d has phase %0b, expected %0b",
                   func,
                   q,
-                  cq.ctrl_tail,
+                  slot,
                   dw3[16],
-                  cq.ctrl_phase
+                  cq.ctrl_phase ^ (slot < cq.ctrl_tail)
                   ));
         begin
           bit [31:0] dw2 = rd32(func, iova + 8);
           longint unsigned k = cmd_key(func, int'(dw2[31:16]), int'(dw3[15:0]));
           if (outstanding.exists(k)) outstanding[k].cqe_sop_cycle = pcie.tx_sop_cycle;
         end
-        cq.ctrl_tail = (cq.ctrl_tail + 1) % cq.entries;
-        if (cq.ctrl_tail == 0) cq.ctrl_phase = !cq.ctrl_phase;
+        if (early) begin
+          cq.early[slot] = 1;
+        end else begin
+          do begin
+            cq.early.delete(cq.ctrl_tail);
+            cq.ctrl_tail = (cq.ctrl_tail + 1) % cq.entries;
+            if (cq.ctrl_tail == 0) cq.ctrl_phase = !cq.ctrl_phase;
+          end while (cq.early.exists(cq.ctrl_tail));
+        end
         cq.cqes++;
         last_cqe_cycle = cyc;
         dirty.push_back(cq);
