@@ -554,7 +554,7 @@ class tb_tests_perf extends tb_tests;
     bit [31:0] csts;
     knobs.be_latency = 20;
     env.fw_setup();
-    setup_range(4, vf, 1, 64, 64);
+    setup_range(4, vf, 1, 128, 128);
     for (int q = 2; q <= 16; q++) host.create_cq(del_fn, q, 16, 0, 0);
     for (int q = 2; q <= 16; q++) host.create_sq(del_fn, q, 16, q);
     for (int f = 4; f <= vf; f++) env.be.latency_of[f] = 50_000_000;
