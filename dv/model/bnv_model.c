@@ -239,6 +239,8 @@ struct model_cmd {
   int aborted_fn;
 };
 
+#define SQ_EARLY_MAX 3
+
 typedef struct model_sq {
   unsigned qid;
   uint64_t base;
@@ -252,6 +254,10 @@ typedef struct model_sq {
   uint64_t tail_abs;
   uint64_t fetch_abs;
   uint64_t sqhd_abs;
+  /* fetches that left ahead of the fetch head, at most three besides the one at the head */
+  uint64_t early_abs[SQ_EARLY_MAX];
+  uint32_t early_count[SQ_EARLY_MAX];
+  int early_n;
   model_cmd *head;
   model_cmd *last;
 } model_sq;
@@ -2245,33 +2251,64 @@ int bnv_model_tx_mwr(int func, unsigned long long addr, int at, int ndw, const u
   return errors + data_write_check(fn, func, host, bytes, nbytes);
 }
 
+/* Fetches of one SQ may leave in any order; one ahead of the head is kept until the head
+   reaches it */
 static int fetch_check(model_fn *fn, int func, uint64_t addr, int nbytes) {
   unsigned q;
   unsigned count;
   for (q = 0; q < MAX_HQID; q++) {
     model_sq *sq = fn->sq[q];
     uint32_t head;
+    uint32_t slot;
+    uint64_t start;
     int errors = 0;
+    int i;
     if (!sq) continue;
+    if (addr < sq->base || addr >= sq->base + (uint64_t)sq->entries * 64u) continue;
+    if ((addr - sq->base) % 64u || nbytes % 64)
+      return fail("function %d: SQ %u fetch of %d bytes at 0x%llx, not whole entries", func, q,
+                  nbytes, (unsigned long long)addr);
     head = (uint32_t)(sq->fetch_abs % sq->entries);
-    if (addr != sq->base + (uint64_t)head * 64u) continue;
-    if (nbytes % 64)
-      return fail("function %d: SQ %u fetch of %d bytes, not whole entries", func, q, nbytes);
+    slot = (uint32_t)((addr - sq->base) / 64u);
+    start = sq->fetch_abs + (slot + sq->entries - head) % sq->entries;
     count = (unsigned)nbytes / 64u;
     if (count < 1 || count > 8)
       errors += fail("function %d: SQ %u fetch of %u entries", func, q, count);
-    if (count > sq->tail_abs - sq->fetch_abs)
-      return errors + fail("function %d: SQ %u fetch of %u entries, only %llu posted", func, q,
-                           count, (unsigned long long)(sq->tail_abs - sq->fetch_abs));
-    if (head + count > sq->entries)
+    if (start + count > sq->tail_abs)
+      return errors + fail("function %d: SQ %u fetch of %u entries at slot %u, only %llu posted "
+                           "from the fetch head at slot %u",
+                           func, q, count, slot, (unsigned long long)(sq->tail_abs - sq->fetch_abs),
+                           head);
+    if (slot + count > sq->entries)
       errors += fail("function %d: SQ %u fetch wraps the ring", func, q);
     if ((unsigned)nbytes > mrrs_bytes(fn))
       errors += fail("function %d: SQ %u fetch of %d bytes exceeds MRRS", func, q, nbytes);
+    for (i = 0; i < sq->early_n; i++)
+      if (start < sq->early_abs[i] + sq->early_count[i] && sq->early_abs[i] < start + count)
+        return errors + fail("function %d: SQ %u fetch at slot %u read twice", func, q, slot);
+    if (start != sq->fetch_abs) {
+      if (sq->early_n >= SQ_EARLY_MAX)
+        return errors + fail("function %d: SQ %u has more than four fetches outstanding", func, q);
+      sq->early_abs[sq->early_n] = start;
+      sq->early_count[sq->early_n] = count;
+      sq->early_n++;
+      note(1, "function %d: SQ %u fetch of %u entries from slot %u, ahead of slot %u", func, q,
+           count, slot, head);
+      return errors;
+    }
     sq->fetch_abs += count;
+    for (i = 0; i < sq->early_n; i++)
+      if (sq->early_abs[i] == sq->fetch_abs) {
+        sq->fetch_abs += sq->early_count[i];
+        sq->early_abs[i] = sq->early_abs[sq->early_n - 1];
+        sq->early_count[i] = sq->early_count[sq->early_n - 1];
+        sq->early_n--;
+        i = -1;
+      }
     note(1, "function %d: SQ %u fetch of %u entries from slot %u", func, q, count, head);
     return errors;
   }
-  return fail("function %d: MRd 0x%llx of %d bytes with a fetch tag is at no SQ fetch head", func,
+  return fail("function %d: MRd 0x%llx of %d bytes with a fetch tag is in no SQ", func,
               (unsigned long long)addr, nbytes);
 }
 

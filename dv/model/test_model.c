@@ -1075,6 +1075,36 @@ static void scenario_coalescing(void) {
   }
 }
 
+/* Fetch reads of one SQ in any order */
+static void scenario_fetch_order(void) {
+  host_queue asq, acq, sq, cq;
+  uint32_t sqe[16];
+  unsigned i;
+  int errors_before;
+
+  bnv_model_reset(4, 16);
+  errors_before = bnv_model_error_count();
+  injected = 0;
+  enable_function(3, &asq, &acq);
+  create_pair(3, &asq, &acq, &sq, &cq, 1);
+  for (i = 0; i < 12; i++) {
+    make_sqe(sqe, 0x00, 0x70 + i, 0, 0, 0, 0);
+    sq_post(3, &sq, sqe);
+  }
+  sq_ring(3, 1, &sq);
+  expect_ok(bnv_model_tx_mrd(3, sq.base + 8 * 64, 0, 4 * 64, 20), "fetch of slots 8 to 11 first");
+  expect_reject(bnv_model_tx_mrd(3, sq.base + 10 * 64, 0, 2 * 64, 21), "slots 10 and 11 again");
+  expect_reject(bnv_model_tx_mrd(3, sq.base + 12 * 64, 0, 64, 22), "slot 12, never posted");
+  expect_ok(bnv_model_tx_mrd(3, sq.base, 0, 8 * 64, 23), "fetch of slots 0 to 7");
+  expect_reject(bnv_model_tx_mrd(3, sq.base, 0, 64, 24), "slot 0 again");
+
+  if (bnv_model_error_count() - errors_before != injected) {
+    printf("test_model: FAIL: fetch order counted %d errors for %d injected\n",
+           bnv_model_error_count() - errors_before, injected);
+    failures++;
+  }
+}
+
 int main(void) {
   scenario_basic();
   scenario_resets();
@@ -1084,6 +1114,7 @@ int main(void) {
     failures++;
   }
   scenario_coalescing();
+  scenario_fetch_order();
   scenario_random(0x5eed0001ull, 0, 300, 0);
   scenario_random(0x5eed0002ull, 1, 200, 0);
   scenario_random(0x5eed0003ull, 0, 300, 1);

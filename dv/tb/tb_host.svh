@@ -54,6 +54,8 @@ class host_sq;
   // Fetches that left nothing doorbelled behind them
   int empty_count;
   longint empty_cycle = -1;
+  // Fetches that left ahead of the fetch head, by first slot
+  int early_fetch[int];
 endclass
 
 class host_cq;
@@ -644,22 +646,36 @@ class host_drv;
         int slot = int'((iova - sq.base) / 64);
         int count = bytes / 64;
         int avail = (sq.doorbelled - sq.fetch_ptr + sq.entries) % sq.entries;
+        // Fetches of one SQ may leave in any order, so a read may start ahead of the fetch head
+        int ahead = (slot - sq.fetch_ptr + sq.entries) % sq.entries;
         if (iova[5:0] != 0 || bytes % 64 != 0)
           tb_fail($sformatf(
                   "f%0d SQ %0d fetch at 0x%0h of %0d bytes is not whole SQEs", func, q, iova, bytes
                   ));
-        if (strict_fetch && slot != sq.fetch_ptr)
+        if (strict_fetch && (ahead + count > avail || sq.early_fetch.exists(slot)))
           tb_fail($sformatf(
-                  "f%0d SQ %0d fetch starts at slot %0d, expected %0d", func, q, slot, sq.fetch_ptr
+                  "f%0d SQ %0d fetch of %0d SQEs at slot %0d, %0d doorbelled from slot %0d",
+                  func,
+                  q,
+                  count,
+                  slot,
+                  avail,
+                  sq.fetch_ptr
                   ));
-        if (strict_fetch && count > avail)
-          tb_fail($sformatf(
-                  "f%0d SQ %0d fetch of %0d SQEs with %0d doorbelled", func, q, count, avail));
         for (int i = 0; i < count; i++) begin
           int s = (slot + i) % sq.entries;
           if (sq.by_slot.exists(s)) sq.by_slot[s].fetch_mrd_cycle = r.mrd_cycle;
         end
+        if (ahead != 0) begin
+          sq.early_fetch[slot] = count;
+          continue;
+        end
         sq.fetch_ptr = (slot + count) % sq.entries;
+        while (sq.early_fetch.exists(sq.fetch_ptr)) begin
+          int n = sq.early_fetch[sq.fetch_ptr];
+          sq.early_fetch.delete(sq.fetch_ptr);
+          sq.fetch_ptr = (sq.fetch_ptr + n) % sq.entries;
+        end
         if (sq.fetch_ptr == sq.doorbelled) begin
           sq.empty_count++;
           sq.empty_cycle = longint'(cyc);
