@@ -15,13 +15,18 @@ Failing tests
   gate every flop-driven valid and ready output with ``rst_n``, as ``bnv_fw_regs`` now does. With
   other seeds the immediate assertion ``a_cqeq_count`` in the tracker checker also fires on
   random state at time 0, because it is guarded only by ``rst_n``.
-* ``top:top:fairness``: function 0 at weight 1 got 907 commands in a 16,384-command window
-  against a share of 455, and functions 3 to 7 all level off near 2,310 whatever their weight.
-  A trial with a 40-cycle host round trip and shared tracker slots in proportion to the
-  weights gave every function the same count (about 2,050), so a per-function limit other than
-  the arbiter's weights sets the rate. The likeliest is the limit of four fetches in flight per
-  SQ, since the test gives each function one SQ. The cause is not confirmed. The arbiter's own share test holds
-  every window within 0.5%.
+* ``top:top:fairness``: with all 64 functions backlogged at weights 1 to 8 and commands without
+  data, function 48 (weight 1) got 54 commands in the first 16,384-command window against a
+  share of 56.9, which is 5.08% under it. The other four windows stay within 3.1%. The test
+  checks that no SQ ran empty during the measured commands. The cause is not known yet.
+* ``top:top:cqe_burst``: with the RTL of this branch a CQE started 2,448 cycles after its
+  COMPLETE when one function's back end sent 64 COMPLETEs back to back, against 512. The CQEs
+  beyond the function's room in the completion engine wait for the tracker's sweep.
+* ``top:top:aer_isolation``: with 16 event requests of one function waiting on its full admin
+  CQ, another function's event request got no CQE within 20,000 cycles. The tracker allows 16
+  outstanding CQ slot requests for event requests in all.
+* ``top:top:coal_vector``: ``COAL_DISABLE`` is not in the RTL of this branch, so the APB write
+  gets PSLVERR, and coalescing is still counted per function.
 
 Targets
 -------
@@ -34,8 +39,6 @@ Targets
 * Latency within 400 cycles at p99 while 63 functions are saturated: not measured at the top
   level. The arbiter unit test ``qd1_load`` measures at most 19 cycles to grant beside 7
   saturated functions.
-* FLR containment: the FLR time is measured (``flr_containment``), but the other functions'
-  throughput during the FLR is not compared yet.
 * 400 MHz on ASAP7: ``make synth`` and ``make pnr`` have not been run on the whole design. A
   unit-level synthesis and placement probe found three failing paths in ``bnv_fetch`` after
   placement (worst -538 ps, translation response to the issue queue; -214 ps, release finish
@@ -80,5 +83,4 @@ Weaknesses
 * Top-level tests do not yet inject errors (AXI error responses, completion time-outs, failed
   or denied translations, PRP offset violations, invalid doorbells, bus master cleared, normal
   and abrupt shutdown). These are covered only by unit tests.
-* Review rows R14 (one sweep pass for many reset scopes, measured against the FLR budget) and
-  R16 (128 KiB writes at a 128-byte read request size) have no test yet.
+* Review row R16 (128 KiB writes at a 128-byte read request size) has no test yet.

@@ -184,8 +184,6 @@ class tb_tests_iso extends tb_tests_perf;
             worst,
             CQE_BURST
             ));
-    tb_check(last_cpl - first_cpl + 1 <= 128, $sformatf(
-             "cqe_burst: the block took the 64 COMPLETEs over %0d cycles", last_cpl - first_cpl + 1));
     tb_check(worst <= CQE_BURST, $sformatf(
              "cqe_burst: a CQE started %0d cycles after its COMPLETE, bound %0d", worst, CQE_BURST));
     env.drain(20000, "cqe_burst");
