@@ -126,9 +126,6 @@ class tb_tests_iso extends tb_tests_perf;
             worst,
             CQE_UNLOADED
             ));
-    tb_check(overlapped >= 100, $sformatf(
-             "ats_hold: only %0d commands of the other functions ran beside the held CQEs", overlapped
-             ));
     if (worst_idx >= 0)
       tb_check(worst <= CQE_UNLOADED, $sformatf(
                "ats_hold: f%0d cid %0d CQE started %0d cycles after its COMPLETE, bound %0d",
@@ -137,6 +134,9 @@ class tb_tests_iso extends tb_tests_perf;
                worst,
                CQE_UNLOADED
                ));
+    tb_check(overlapped >= 100, $sformatf(
+             "ats_hold: only %0d commands of the other functions ran beside the held CQEs", overlapped
+             ));
   endtask
 
   // One function's back end completes 64 commands back to back
