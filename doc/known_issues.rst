@@ -21,24 +21,41 @@ Failing tests
   checks that no SQ ran empty during the measured commands. The cause is not known yet.
 * ``top:top:cqe_burst``: with the RTL of this branch a CQE started 2,448 cycles after its
   COMPLETE when one function's back end sent 64 COMPLETEs back to back, against 512. The CQEs
-  beyond the function's room in the completion engine wait for the tracker's sweep.
+  beyond the function's room in the completion engine wait for the tracker's sweep. With the
+  per-function wait lists of the track branch the worst CQE started 88 cycles after its COMPLETE.
 * ``top:top:aer_isolation``: with 16 event requests of one function waiting on its full admin
   CQ, another function's event request got no CQE within 20,000 cycles. The tracker allows 16
-  outstanding CQ slot requests for event requests in all.
+  outstanding CQ slot requests for event requests in all. The test passes with the track branch.
 * ``top:top:coal_vector``: ``COAL_DISABLE`` is not in the RTL of this branch, so the APB write
   gets PSLVERR, and coalescing is still counted per function.
+* ``top:top:ats_hold``: while the CQ page translations of functions 1 to 8 were held for 20,000
+  cycles, a CQE of functions 9 to 63 started up to 19,487 cycles after its COMPLETE, against
+  64. Their CQEs wait behind the held ones in the completion engine's shared slots. This was
+  seen with the track branch merged, and the completion engine of the cpl branch is not tried
+  yet.
+* ``top:top:throughput_read_4k``, ``top:top:throughput_read_128k``,
+  ``top:top:throughput_write_4k``, ``top:top:throughput_write_128k`` and
+  ``top:top:fairness_link``: no run has finished yet, so their figures are not measured (see
+  Targets). Each simulates several hundred thousand to 2.5 million cycles at full size with
+  4,096 commands in flight, and a time-out counts as a failure.
 
 Targets
 -------
 
 * Throughput of 3.0 million 4 KiB random reads per second from 64 functions at queue depth 64,
-  and 90% of the link's payload bandwidth with 128 KiB reads: not measured yet. No top-level
-  test drives that load.
+  and 90% of the link's payload bandwidth with 128 KiB reads: not measured yet. The tests
+  ``throughput_read_4k`` and ``throughput_read_128k`` drive that load, with the PCIe model's
+  link at 39.375 bytes per cycle (15.75 GB/s) and a 400-cycle host round trip, but no run has
+  reached the end of its measured window yet. On the shared development machine a run of
+  ``throughput_read_4k`` was stopped after 3,000 seconds. ``throughput_write_4k`` and
+  ``throughput_write_128k`` (the latter at queue depth 4, because the host model writes every
+  data byte before the doorbell) have not been run.
 * Fair share within 5% over every 16,384-command window: missed in the arbiter-bound regime
-  (see ``fairness`` above), and the link-bound regime is not measured.
-* Latency within 400 cycles at p99 while 63 functions are saturated: not measured at the top
-  level. The arbiter unit test ``qd1_load`` measures at most 19 cycles to grant beside 7
-  saturated functions.
+  (see ``fairness`` above). The link-bound regime (``fairness_link``) needs about 2.5 million
+  cycles for five windows and has not finished a run yet.
+* Latency within 400 cycles at p99 while 63 functions are saturated: ``latency_loaded``
+  measures it over 1,000 commands but has not finished a run yet. The arbiter unit test
+  ``qd1_load`` measures at most 19 cycles to grant beside 7 saturated functions.
 * 400 MHz on ASAP7: ``make synth`` and ``make pnr`` have not been run on the whole design. A
   unit-level synthesis and placement probe found three failing paths in ``bnv_fetch`` after
   placement (worst -538 ps, translation response to the issue queue; -214 ps, release finish
@@ -81,6 +98,7 @@ Weaknesses
 * A CQE already in the completion engine's output register when bus mastering drops is still
   sent.
 * Top-level tests do not yet inject errors (AXI error responses, completion time-outs, failed
-  or denied translations, PRP offset violations, invalid doorbells, bus master cleared, normal
-  and abrupt shutdown). These are covered only by unit tests.
+  or denied translations, PRP offset violations, invalid doorbells, normal and abrupt
+  shutdown). These are covered only by unit tests. Bus master cleared is driven by
+  ``bme_cutoff``.
 * Review row R16 (128 KiB writes at a 128-byte read request size) has no test yet.
