@@ -59,14 +59,16 @@ Yosys with `read_slang` must be on the path.
 ## Measured results
 
 Each figure below was printed by the named test in one run of the make target, at full size
-unless the test is a unit test. The throughput, loaded-latency and full fair-share targets have
-not been measured yet (see the known issues).
+unless the test is a unit test. The throughput, loaded-latency and link-bound fair-share
+figures have not been measured yet (see the known issues).
 
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
 | Doorbell to back-end dispatch, idle, controller cycles | 80 | 30 | `make test-top` (`latency_idle`) |
 | Same, raw, with the host model's SQE read included | none | 435 to 464 | `make test-top` (`latency_idle`) |
-| FLR done after ABORT_ACK | 20,000 cycles | 6,982 cycles | `make test-top` (`flr_containment`) |
+| FLR done after ABORT_ACK, 8 functions running 4 KiB reads | 20,000 cycles | 6,929 cycles | `make test-top` (`flr_containment`) |
+| Other functions' completions in a 100,000-cycle FLR window against one without | within 5% | within 1.65% | `make test-top` (`flr_containment`) |
+| Shares of 64 functions, weights 1 to 8, no data, every 16,384-command window | within 5% | worst 5.08% (weight 1, 54 of 56.9) | `make test-top` (`fairness`) |
 | Arbiter shares, weights 1 to 8, every 16,384-command window | within 5% | within 5% in all 4 windows | `make test-unit` (`arb:share`) |
 | Arbiter grant rate under full load | 1 every 2 cycles | 0.50 per cycle | `make test-unit` (`arb:grant_rate`) |
 | Queue-depth-1 doorbell to grant beside 7 saturated functions | none | 19 cycles | `make test-unit` (`arb:qd1_load`) |
