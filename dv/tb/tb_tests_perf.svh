@@ -549,7 +549,7 @@ class tb_tests_perf extends tb_tests;
   task t_flr_crowd();
     int vf = 9;
     int del_fn = 8;
-    int deletes_left;
+    host_cmd deletes[$];
     longint ack = -1;
     bit [31:0] csts;
     knobs.be_latency = 20;
@@ -591,16 +591,15 @@ class tb_tests_perf extends tb_tests;
     vif.fn_flr_req[4] = 1'b0;
     vif.fn_flr_req[5] = 1'b0;
     host.reg_write32(7, 32'h14, 32'h0046_0000);
-    deletes_left = 16;
+    // All 16 deletions are queued at once, and the block runs them one after another
     for (int q = 1; q <= 16; q++) begin
-      automatic int qid = q;
-      fork
-        begin
-          host.delete_sq(del_fn, qid);
-          deletes_left--;
-        end
-      join_none
+      host_cmd c = host.new_cmd(del_fn, 0, OPC_DELETE_SQ);
+      c.sqe = host.make_sqe(OPC_DELETE_SQ, c.cid, 0, 0, 0, 32'(q), 0, 0);
+      c.check_dw0 = 0;
+      host.submit(c, 0);
+      deletes.push_back(c);
     end
+    host.ring_sq(del_fn, 0);
 
     begin
       longint unsigned start = cyc;
@@ -610,11 +609,23 @@ class tb_tests_perf extends tb_tests;
           cycles(16);
           if (cyc - start > 400000) tb_fail($sformatf("f%0d reset not done in 400000 cycles", f));
         end
-      while (deletes_left > 0) begin
+      foreach (deletes[i])
+      while (!deletes[i].done) begin
         cycles(16);
-        if (cyc - start > 400000) tb_fail($sformatf("%0d SQ deletions still open", deletes_left));
+        if (cyc - start > 400000) tb_fail($sformatf("SQ deletion %0d still open", i + 1));
       end
     end
+    foreach (deletes[i])
+    tb_check(deletes[i].status == ST_SUCCESS, $sformatf(
+             "Delete SQ %0d status 0x%0h", i + 1, deletes[i].status));
+    foreach (host.outstanding[k])
+    tb_check(host.outstanding[k].func != del_fn || host.outstanding[k].sqid == 0, $sformatf(
+             "f%0d sq%0d cid %0d open after its SQ was deleted",
+             del_fn,
+             host.outstanding[k].sqid,
+             host.outstanding[k].cid
+             ));
+    for (int q = 1; q <= 16; q++) host.drop_sq(del_fn, q);
     foreach (env.be.aborts[i])
     if (env.be.aborts[i].func == vf && !env.be.aborts[i].sq) ack = env.be.aborts[i].ack_cycle;
     tb_check(ack >= 0, "no function-scope ABORT and ABORT_ACK for the FLR");
