@@ -28,15 +28,22 @@ Failing tests
   outstanding CQ slot requests for event requests in all. The test passes with the track branch.
 * ``top:top:coal_vector``: ``COAL_DISABLE`` is not in the RTL of this branch, so the APB write
   gets PSLVERR, and coalescing is still counted per function.
+* ``top:top:flr_crowd``: not yet run to the end in its present form. An earlier form, which
+  waited for each of the 16 queued Delete SQ commands with the host model's 60,000-cycle admin
+  limit, stopped at cycle 85,764 with one of them still open. The block carries out one SQ
+  deletion at a time, and the specification gives no bound for it, so the test now waits up to
+  400,000 cycles for all 16.
 * ``top:top:ats_hold``: while the CQ page translations of functions 1 to 8 were held for 20,000
   cycles, a CQE of functions 9 to 63 started up to 19,487 cycles after its COMPLETE, against
   64. Their CQEs wait behind the held ones in the completion engine's shared slots. This was
   seen with the track branch merged, and the completion engine of the cpl branch is not tried
   yet.
 * ``top:top:throughput_read_4k``, ``top:top:throughput_read_128k``,
-  ``top:top:throughput_write_4k``, ``top:top:throughput_write_128k`` and
-  ``top:top:fairness_link``: no run has finished yet, so their figures are not measured (see
-  Targets). Each simulates several hundred thousand to 2.5 million cycles at full size with
+  ``top:top:throughput_write_4k``, ``top:top:throughput_write_128k``,
+  ``top:top:fairness_link`` and ``top:top:latency_loaded``: no run has finished yet, so their
+  figures are not measured (see Targets). A run of ``latency_loaded`` had its load of 63
+  functions running by cycle 99,434 and was stopped after 5,400 seconds on the shared
+  development machine before its 1,000 measured commands were done. Each simulates several hundred thousand to 2.5 million cycles at full size with
   4,096 commands in flight, and a time-out counts as a failure.
 
 Targets
