@@ -33,6 +33,11 @@ Failing tests
   limit, stopped at cycle 85,764 with one of them still open. The block carries out one SQ
   deletion at a time, and the specification gives no bound for it, so the test now waits up to
   400,000 cycles for all 16.
+* ``top:top:bme_cutoff``: not yet run to the end with the present models. In the runs so far
+  (three functions' bus mastering cleared on seeds ``seed_gentle_rain`` and
+  ``seed_amber_hill``) the port checker saw no request start past the 8-cycle cutoff.
+  ``seed_amber_hill`` stopped at cycle 191,965 on a fetch read that left ahead of its SQ's fetch
+  head, which the specification now allows and the models accept.
 * ``top:top:ats_hold``: while the CQ page translations of functions 1 to 8 were held for 20,000
   cycles, a CQE of functions 9 to 63 started up to 19,487 cycles after its COMPLETE, against
   64. Their CQEs wait behind the held ones in the completion engine's shared slots. This was
