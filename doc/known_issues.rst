@@ -22,27 +22,29 @@ Failing tests
 * ``top:top:cqe_burst``: with the RTL of this branch a CQE started 2,448 cycles after its
   COMPLETE when one function's back end sent 64 COMPLETEs back to back, against 512. The CQEs
   beyond the function's room in the completion engine wait for the tracker's sweep. With the
-  per-function wait lists of the track branch the worst CQE started 88 cycles after its COMPLETE.
+  per-function wait lists of the track branch the worst CQE started 88 cycles after its COMPLETE,
+  and with the cpl and track branches both merged 15 cycles, and the test passes.
 * ``top:top:aer_isolation``: with 16 event requests of one function waiting on its full admin
   CQ, another function's event request got no CQE within 20,000 cycles. The tracker allows 16
   outstanding CQ slot requests for event requests in all. The test passes with the track branch.
 * ``top:top:coal_vector``: ``COAL_DISABLE`` is not in the RTL of this branch, so the APB write
-  gets PSLVERR, and coalescing is still counted per function.
+  gets PSLVERR, and coalescing is still counted per function. The test passes with the cpl and
+  track branches merged.
 * ``top:top:flr_crowd``: not yet run to the end in its present form. An earlier form, which
   waited for each of the 16 queued Delete SQ commands with the host model's 60,000-cycle admin
   limit, stopped at cycle 85,764 with one of them still open. The block carries out one SQ
   deletion at a time, and the specification gives no bound for it, so the test now waits up to
   400,000 cycles for all 16.
-* ``top:top:bme_cutoff``: not yet run to the end with the present models. In the runs so far
-  (three functions' bus mastering cleared on seeds ``seed_gentle_rain`` and
-  ``seed_amber_hill``) the port checker saw no request start past the 8-cycle cutoff.
-  ``seed_amber_hill`` stopped at cycle 191,965 on a fetch read that left ahead of its SQ's fetch
-  head, which the specification now allows and the models accept.
+* ``top:top:bme_cutoff``: ``seed_gentle_rain`` passes (378,281 cycles). ``seed_amber_hill``
+  stopped at cycle 191,965 on a fetch read that left ahead of its SQ's fetch head, which the
+  specification now allows and the models accept since, and it has not been run again.
+  ``seed_quiet_brook`` has not been run. The port checker saw no request start past the
+  8-cycle cutoff in any of these runs.
 * ``top:top:ats_hold``: while the CQ page translations of functions 1 to 8 were held for 20,000
   cycles, a CQE of functions 9 to 63 started up to 19,487 cycles after its COMPLETE, against
   64. Their CQEs wait behind the held ones in the completion engine's shared slots. This was
-  seen with the track branch merged, and the completion engine of the cpl branch is not tried
-  yet.
+  seen with the track branch merged. With the cpl and track branches both merged the worst was
+  13 cycles over 699 commands, and the test passes.
 * ``top:top:throughput_read_4k``, ``top:top:throughput_read_128k``,
   ``top:top:throughput_write_4k``, ``top:top:throughput_write_128k``,
   ``top:top:fairness_link`` and ``top:top:latency_loaded``: no run has finished yet, so their
