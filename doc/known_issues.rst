@@ -30,16 +30,13 @@ Failing tests
 * ``top:top:coal_vector``: ``COAL_DISABLE`` is not in the RTL of this branch, so the APB write
   gets PSLVERR, and coalescing is still counted per function. The test passes with the cpl and
   track branches merged.
-* ``top:top:flr_crowd``: not yet run to the end in its present form. An earlier form, which
-  waited for each of the 16 queued Delete SQ commands with the host model's 60,000-cycle admin
-  limit, stopped at cycle 85,764 with one of them still open. The block carries out one SQ
-  deletion at a time, and the specification gives no bound for it, so the test now waits up to
-  400,000 cycles for all 16.
-* ``top:top:bme_cutoff``: ``seed_gentle_rain`` passes (378,281 cycles). ``seed_amber_hill``
-  stopped at cycle 191,965 on a fetch read that left ahead of its SQ's fetch head, which the
-  specification now allows and the models accept since, and it has not been run again.
-  ``seed_quiet_brook`` has not been run. The port checker saw no request start past the
-  8-cycle cutoff in any of these runs.
+* ``top:top:flr_crowd``: the VF disable of function 6, started in the same cycle as the FLR of
+  function 9 and two other FLRs, raised EV_RESET_DONE at cycle 33,083, but ``fn_flr_done[6]``
+  did not pulse within 400,000 cycles, which the specification requires for VF disable. The
+  FLR time of function 9 is checked after that wait, so it is not measured yet.
+* ``top:top:bme_cutoff``: ``seed_gentle_rain`` (378,281 cycles) and ``seed_amber_hill``
+  (373,010 cycles) pass, and the port checker saw no request start past the 8-cycle cutoff.
+  ``seed_quiet_brook`` has not been run.
 * ``top:top:ats_hold``: while the CQ page translations of functions 1 to 8 were held for 20,000
   cycles, a CQE of functions 9 to 63 started up to 19,487 cycles after its COMPLETE, against
   64. Their CQEs wait behind the held ones in the completion engine's shared slots. This was
