@@ -36,6 +36,8 @@ class host_cmd;
   longint done_cycle = -1;
   longint fetch_mrd_cycle = -1;
   longint fetch_cpl_cycle = -1;
+  longint complete_cycle = -1;
+  longint cqe_sop_cycle = -1;
 endclass
 
 class host_sq;
@@ -54,6 +56,11 @@ class host_sq;
   int next_cid;
   bit created;
   host_cmd by_slot[int];
+  // Fetches that left nothing doorbelled behind them
+  int empty_count;
+  longint empty_cycle = -1;
+  // Fetches that left ahead of the fetch head, by first slot
+  int early_fetch[int];
 endclass
 
 class host_cq;
@@ -75,8 +82,8 @@ class host_cq;
   bit paused;
   int pending_head_db;
   longint unsigned cqes;
-  // Slots written ahead of the tail, which a function with ATS may do
-  bit landed[int];
+  // Slots written ahead of the tail (ATS only)
+  bit early[int];
 endclass
 
 class host_fn;
@@ -117,6 +124,7 @@ class host_drv;
   longint unsigned last_cqe_cycle;
   bit strict_fetch = 1;
   int mqes = 16'hffff;
+  bit fill_reads = 1;
 
   function new(virtual tb_if vif, tb_knobs knobs, tb_rng rng, byte_mem mem, iommu mmu,
                dma_guard guard, pcie_bfm pcie);
@@ -478,7 +486,8 @@ class host_drv;
     c.media_addr = slba * knobs.lba_size;
     build_prp(c, off1, list_off, prp1, prp2, low32);
     if (to_host) begin
-      for (int i = 0; i < c.total; i += 4) wr32(func, data_iova(c, i), 32'heeee_eeee);
+      if (fill_reads)
+        for (int i = 0; i < c.total; i += 4) wr32(func, data_iova(c, i), 32'heeee_eeee);
     end else begin
       c.wdata = new[c.total];
       for (int i = 0; i < c.total; i += 4) begin
@@ -642,22 +651,40 @@ class host_drv;
         int slot = int'((iova - sq.base) / 64);
         int count = bytes / 64;
         int avail = (sq.doorbelled - sq.fetch_ptr + sq.entries) % sq.entries;
+        // Fetches of one SQ may leave in any order, so a read may start ahead of the fetch head
+        int ahead = (slot - sq.fetch_ptr + sq.entries) % sq.entries;
         if (iova[5:0] != 0 || bytes % 64 != 0)
           tb_fail($sformatf(
                   "f%0d SQ %0d fetch at 0x%0h of %0d bytes is not whole SQEs", func, q, iova, bytes
                   ));
-        if (strict_fetch && slot != sq.fetch_ptr)
+        if (strict_fetch && (ahead + count > avail || sq.early_fetch.exists(slot)))
           tb_fail($sformatf(
-                  "f%0d SQ %0d fetch starts at slot %0d, expected %0d", func, q, slot, sq.fetch_ptr
+                  "f%0d SQ %0d fetch of %0d SQEs at slot %0d, %0d doorbelled from slot %0d",
+                  func,
+                  q,
+                  count,
+                  slot,
+                  avail,
+                  sq.fetch_ptr
                   ));
-        if (strict_fetch && count > avail)
-          tb_fail($sformatf(
-                  "f%0d SQ %0d fetch of %0d SQEs with %0d doorbelled", func, q, count, avail));
         for (int i = 0; i < count; i++) begin
           int s = (slot + i) % sq.entries;
           if (sq.by_slot.exists(s)) sq.by_slot[s].fetch_mrd_cycle = r.mrd_cycle;
         end
+        if (ahead != 0) begin
+          sq.early_fetch[slot] = count;
+          continue;
+        end
         sq.fetch_ptr = (slot + count) % sq.entries;
+        while (sq.early_fetch.exists(sq.fetch_ptr)) begin
+          int n = sq.early_fetch[sq.fetch_ptr];
+          sq.early_fetch.delete(sq.fetch_ptr);
+          sq.fetch_ptr = (sq.fetch_ptr + n) % sq.entries;
+        end
+        if (sq.fetch_ptr == sq.doorbelled) begin
+          sq.empty_count++;
+          sq.empty_cycle = longint'(cyc);
+        end
       end
     end
   endfunction
@@ -685,36 +712,14 @@ class host_drv;
       if (iova >= cq.base && iova < cq.base + longint'(cq.entries) * 16) begin
         longint unsigned want = cq.base + longint'(cq.ctrl_tail) * 16;
         int head_seen = (cq.db_cycle_cur < longint'(cyc)) ? cq.db_head_cur : cq.db_head_prev;
+        int slot = int'((iova - cq.base) / 16);
+        int ahead = (slot - cq.ctrl_tail + cq.entries) % cq.entries;
+        int room = (head_seen - cq.ctrl_tail - 1 + 2 * cq.entries) % cq.entries;
+        // With ATS a CQE may overtake one whose CQ page translation took longer
+        bit early = (iova != want) && vif.fn_ats_en[func];
         if (bytes != 16)
           tb_fail($sformatf("f%0d CQ %0d write of %0d bytes, a CQE is 16", func, q, bytes));
-        if (iova != want && vif.fn_ats_en[func] && (iova - cq.base) % 16 == 0) begin
-          int slot = int'((iova - cq.base) / 16);
-          int ahead = (slot - cq.ctrl_tail + cq.entries) % cq.entries;
-          int used = (cq.ctrl_tail - head_seen + cq.entries) % cq.entries;
-          bit phase = (slot > cq.ctrl_tail) ? cq.ctrl_phase : !cq.ctrl_phase;
-          if (cq.landed.exists(slot) || used + ahead + 1 >= cq.entries)
-            tb_fail($sformatf(
-                    "f%0d CQ %0d CQE at slot %0d ahead of tail %0d into a used or full slot",
-                    func,
-                    q,
-                    slot,
-                    cq.ctrl_tail
-                    ));
-          if (dw3[16] != phase)
-            tb_fail($sformatf(
-                    "f%0d CQ %0d CQE at slot %0d has phase %0b, expected %0b",
-                    func,
-                    q,
-                    slot,
-                    dw3[16],
-                    phase
-                    ));
-          cq.landed[slot] = 1;
-          cq.cqes++;
-          last_cqe_cycle = cyc;
-          continue;
-        end
-        if (iova != want)
+        if (iova != want && !early)
           tb_fail($sformatf(
                   "f%0d CQ %0d CQE at slot %0d, tail is %0d",
                   func,
@@ -722,7 +727,17 @@ class host_drv;
                   (iova - cq.base) / 16,
                   cq.ctrl_tail
                   ));
-        if ((cq.ctrl_tail + 1) % cq.entries == head_seen)
+        if (early && (ahead >= room || cq.early.exists(slot)))
+          tb_fail($sformatf(
+                  "f%0d CQ %0d CQE at slot %0d, %0d ahead of tail %0d with %0d free",
+                  func,
+                  q,
+                  slot,
+                  ahead,
+                  cq.ctrl_tail,
+                  room
+                  ));
+        if (!early && (cq.ctrl_tail + 1) % cq.entries == head_seen)
           tb_fail($sformatf(
                   "f%0d CQ %0d CQE written into a full CQ (tail %0d, head %0d)",
                   func,
@@ -730,24 +745,29 @@ class host_drv;
                   cq.ctrl_tail,
                   head_seen
                   ));
-        if (dw3[16] != cq.ctrl_phase)
+        if (dw3[16] != (cq.ctrl_phase ^ (slot < cq.ctrl_tail)))
           tb_fail($sformatf(
                   "f%0d CQ %0d CQE at slot %0d has phase %0b, expected %0b",
                   func,
                   q,
-                  cq.ctrl_tail,
+                  slot,
                   dw3[16],
-                  cq.ctrl_phase
+                  cq.ctrl_phase ^ (slot < cq.ctrl_tail)
                   ));
-        cq.ctrl_tail = (cq.ctrl_tail + 1) % cq.entries;
-        if (cq.ctrl_tail == 0) cq.ctrl_phase = !cq.ctrl_phase;
-        cov.cqe_landed(cq.entries, (cq.ctrl_tail + 1) % cq.entries == head_seen);
-        while (cq.landed.exists(
-            cq.ctrl_tail
-        )) begin
-          cq.landed.delete(cq.ctrl_tail);
-          cq.ctrl_tail = (cq.ctrl_tail + 1) % cq.entries;
-          if (cq.ctrl_tail == 0) cq.ctrl_phase = !cq.ctrl_phase;
+        begin
+          bit [31:0] dw2 = rd32(func, iova + 8);
+          longint unsigned k = cmd_key(func, int'(dw2[31:16]), int'(dw3[15:0]));
+          if (outstanding.exists(k)) outstanding[k].cqe_sop_cycle = pcie.tx_sop_cycle;
+        end
+        cov.cqe_landed(cq.entries, !early && (cq.ctrl_tail + 2) % cq.entries == head_seen);
+        if (early) begin
+          cq.early[slot] = 1;
+        end else begin
+          do begin
+            cq.early.delete(cq.ctrl_tail);
+            cq.ctrl_tail = (cq.ctrl_tail + 1) % cq.entries;
+            if (cq.ctrl_tail == 0) cq.ctrl_phase = !cq.ctrl_phase;
+          end while (cq.early.exists(cq.ctrl_tail));
         end
         cq.cqes++;
         last_cqe_cycle = cyc;
