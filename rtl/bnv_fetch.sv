@@ -49,6 +49,7 @@ module bnv_fetch
     input logic [NUM_FUNC-1:0][GEN_W-1:0] life_fn_gen,
     input fn_state_e [NUM_FUNC-1:0] life_fn_state,
     input logic [NUM_FUNC-1:0][15:0] fn_rid,
+    input logic [NUM_FUNC-1:0] fn_bme,
     // Only the two read timers are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input glb_cfg_t fw_glb_cfg
@@ -97,6 +98,8 @@ module bnv_fetch
   logic [NUM_SLOT-1:0] slot_quar_d;
   logic [NUM_SLOT-1:0] slot_epoch_held_q;
   logic [NUM_SLOT-1:0] slot_epoch_held_d;
+  logic [NUM_SLOT-1:0] slot_cut_q;
+  logic [NUM_SLOT-1:0] slot_cut_d;
   logic [NUM_SLOT-1:0][EPOCH_W-1:0] slot_epoch_q;
   logic [NUM_SLOT-1:0][SLOT_W-1:0] slot_pred_q;
   logic [NUM_SLOT-1:0] slot_pred_valid_q;
@@ -109,6 +112,8 @@ module bnv_fetch
   logic [NUM_SLOT-1:0] rel_cand;
 
   logic [STAMP_W-1:0] now_q;
+
+  logic run_q;
 
   // Grant pipeline
   logic free_any;
@@ -127,6 +132,9 @@ module bnv_fetch
   logic g1_pred_valid;
   logic [QPTR_W:0] g1_head_sum;
   logic [QPTR_W-1:0] g1_head_next;
+  logic g2_free;
+  logic g2_valid_q;
+  atc_req_t g2_req_q;
 
   // Queue initialise events
   logic init_pend_q;
@@ -140,6 +148,11 @@ module bnv_fetch
   logic init_done_q;
 
   // Translation responses and issue queue
+  logic [SLOT_W-1:0] rsp_in_slot;
+  logic rsp_valid_q;
+  atc_rsp_t rsp_q;
+  logic [FUNC_W-1:0] rsp_func_q;
+  logic [GEN_W-1:0] rsp_gen_q;
   logic rsp_en;
   logic [SLOT_W-1:0] rsp_slot;
   logic rsp_stale;
@@ -151,8 +164,10 @@ module bnv_fetch
   logic [SLOT_W:0] iq_count_q;
   issue_entry_t iq_wr_data;
   issue_entry_t iq_rd_data;
+  logic [FUNC_W-1:0] iq_func;
   logic iq_load_ok;
   logic iq_load_drop;
+  logic iq_load_cut;
   logic tx_valid_q;
   tx_hdr_t tx_hdr_q;
   logic [SLOT_W-1:0] tx_slot_q;
@@ -206,9 +221,12 @@ module bnv_fetch
   logic rel_finish_valid;
   logic [SLOT_W-1:0] rel_finish_slot;
   logic rel_finish_discard;
+  logic fin_valid_q;
+  logic [SLOT_W-1:0] fin_slot_q;
+  logic fin_discard_q;
   logic rel_leave_valid;
   logic [FUNC_W-1:0] rel_leave_func;
-  logic rel_finish_quar;
+  logic fin_quar;
   logic rel_sqhd_wr_en;
   logic [QID_W-1:0] rel_sqhd_wr_qid;
   logic [QPTR_W-1:0] rel_sqhd_wr_value;
@@ -238,6 +256,14 @@ module bnv_fetch
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
   // Free slot pick
   always_comb begin
     alloc_slot = '0;
@@ -251,8 +277,8 @@ module bnv_fetch
   end
 
   // Grant acceptance
-  assign arb_fetch_grant_ready = rst_n && free_any && !init_pend_q &&
-      (!g1_valid_q || fetch_atc_req_ready);
+  assign g2_free = !g2_valid_q || fetch_atc_req_ready;
+  assign arb_fetch_grant_ready = run_q && free_any && !init_pend_q && (!g1_valid_q || g2_free);
   assign alloc_en = arb_fetch_grant_valid && arb_fetch_grant_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -304,35 +330,74 @@ module bnv_fetch
       .wr_data(g1_fire ? g1_slot_q : '0)
   );
 
-  // Translation request
+  // Translation request. The page sum is registered before it reaches the cache, for timing.
   assign g1_page = g1_base_page + PAGE_W'(g1_grant_q.head[QPTR_W-1:PAGE_LINES_W]);
-  assign fetch_atc_req_valid = g1_valid_q;
-  assign fetch_atc_req.func = g1_grant_q.func;
-  assign fetch_atc_req.gen = g1_grant_q.gen;
-  assign fetch_atc_req.page = g1_page;
-  assign fetch_atc_req.write = 1'b0;
-  assign fetch_atc_req.id = ATC_REQ_ID_W'(g1_slot_q);
-  assign g1_fire = g1_valid_q && fetch_atc_req_ready;
+  assign g1_fire = g1_valid_q && g2_free;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      g2_valid_q <= 1'b0;
+    end else begin
+      if (g1_fire) begin
+        g2_valid_q <= 1'b1;
+      end else if (fetch_atc_req_ready) begin
+        g2_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (g1_fire) begin
+      g2_req_q.func <= g1_grant_q.func;
+      g2_req_q.gen <= g1_grant_q.gen;
+      g2_req_q.page <= g1_page;
+      g2_req_q.write <= 1'b0;
+      g2_req_q.id <= ATC_REQ_ID_W'(g1_slot_q);
+    end
+  end
+
+  assign fetch_atc_req_valid = g2_valid_q;
+  assign fetch_atc_req = g2_req_q;
 
   // The previous slot of this SQ is a predecessor while it has not left
   assign g1_last = g1_fwd_hit_q ? g1_fwd_slot_q : g1_last_rd;
   assign g1_pred_valid = slot_unrel_q[g1_last] && (slot_sqid_q[g1_last] == g1_grant_q.sqid) &&
-      (g1_last != g1_slot_q) && !(rel_finish_valid && (rel_finish_slot == g1_last));
+      (g1_last != g1_slot_q) && !(fin_valid_q && (fin_slot_q == g1_last));
 
   // The grant never crosses the ring end, so the sum is at most size + 1
   assign g1_head_sum = {1'b0, g1_grant_q.head} + (QPTR_W + 1)'(g1_grant_q.count);
   assign g1_head_next = (g1_head_sum > {1'b0, g1_grant_q.size}) ? '0 : g1_head_sum[QPTR_W-1:0];
 
-  // Translation response
-  assign rsp_slot = atc_fetch_rsp.id[SLOT_W-1:0];
-  assign rsp_en = atc_fetch_rsp_valid && (slot_state_q[rsp_slot] == SLOT_XLATE);
-  assign rsp_stale = slot_gen_q[rsp_slot] != life_fn_gen[slot_func_q[rsp_slot]];
-  assign rsp_issue = rsp_en && atc_fetch_rsp.ok && !rsp_stale;
+  // Translation response. The slot's function and generation are looked up in a register stage
+  // of their own and compared with the current generation in the next cycle, for timing. A slot
+  // waits in SLOT_XLATE until its one response, so the lookup cannot go stale in between.
+  assign rsp_in_slot = atc_fetch_rsp.id[SLOT_W-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_valid_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= atc_fetch_rsp_valid && (slot_state_q[rsp_in_slot] == SLOT_XLATE);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (atc_fetch_rsp_valid) begin
+      rsp_q <= atc_fetch_rsp;
+      rsp_func_q <= slot_func_q[rsp_in_slot];
+      rsp_gen_q <= slot_gen_q[rsp_in_slot];
+    end
+  end
+
+  assign rsp_slot = rsp_q.id[SLOT_W-1:0];
+  assign rsp_en = rsp_valid_q;
+  assign rsp_stale = rsp_gen_q != life_fn_gen[rsp_func_q];
+  assign rsp_issue = rsp_en && rsp_q.ok && !rsp_stale;
 
   // Issue queue, one entry per translated slot
   assign iq_wr_data.slot = rsp_slot;
-  assign iq_wr_data.page = atc_fetch_rsp.page;
-  assign iq_wr_data.at = atc_fetch_rsp.at;
+  assign iq_wr_data.page = rsp_q.page;
+  assign iq_wr_data.at = rsp_q.at;
   assign iq_rd_en = (iq_count_q != '0) && !iq_pend_q && (!tx_valid_q || fetch_tx_ready);
 
   bnv_ram_1r1w #(
@@ -368,10 +433,11 @@ module bnv_fetch
     end
   end
 
-  // MRd output stage
-  assign iq_load_ok = iq_pend_q &&
-      ((life_fn_state[slot_func_q[iq_rd_data.slot]] == FN_RUN) ||
-       (life_fn_state[slot_func_q[iq_rd_data.slot]] == FN_DRAIN));
+  // MRd output stage. A read of a function without bus mastering is never offered to TX.
+  assign iq_func = slot_func_q[iq_rd_data.slot];
+  assign iq_load_cut = iq_pend_q && !fn_bme[iq_func];
+  assign iq_load_ok = iq_pend_q && fn_bme[iq_func] &&
+      ((life_fn_state[iq_func] == FN_RUN) || (life_fn_state[iq_func] == FN_DRAIN));
   assign iq_load_drop = iq_pend_q && !iq_load_ok;
   assign tx_fire = tx_valid_q && fetch_tx_ready;
 
@@ -391,14 +457,14 @@ module bnv_fetch
     if (iq_load_ok) begin
       tx_slot_q <= iq_rd_data.slot;
       tx_hdr_q.kind <= TX_MRD;
-      tx_hdr_q.func <= slot_func_q[iq_rd_data.slot];
+      tx_hdr_q.func <= iq_func;
       tx_hdr_q.addr <= {iq_rd_data.page, slot_offset_q[iq_rd_data.slot], LINE_BYTES_LOG2'(0)};
       tx_hdr_q.at <= iq_rd_data.at;
       tx_hdr_q.len_dw <= 10'({slot_count_q[iq_rd_data.slot], 4'b0000});
       tx_hdr_q.first_be <= 4'hf;
       tx_hdr_q.last_be <= 4'hf;
       tx_hdr_q.tag <= RD_TAG_W'(FETCH_TAG_BASE) + RD_TAG_W'(iq_rd_data.slot);
-      tx_hdr_q.req_id <= fn_rid[slot_func_q[iq_rd_data.slot]];
+      tx_hdr_q.req_id <= fn_rid[iq_func];
       tx_hdr_q.byte_count <= '0;
       tx_hdr_q.lower_addr <= '0;
       tx_hdr_q.cpl_status <= CPL_SC;
@@ -507,10 +573,26 @@ module bnv_fetch
       ((slot_state_q[sweep_slot_s1] == SLOT_QUAR) || (slot_state_q[sweep_slot_s1] == SLOT_DONE)) &&
       (sweep_elapsed_s1 >= STAMP_W'(fw_glb_cfg.quarantine_timeout));
 
+  // The release finish reaches the slot table one cycle late for timing. The slot stays in
+  // SLOT_DONE meanwhile and is masked from the release candidates.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fin_valid_q <= 1'b0;
+      fin_slot_q <= '0;
+      fin_discard_q <= 1'b0;
+    end else begin
+      fin_valid_q <= rel_finish_valid;
+      if (rel_finish_valid) begin
+        fin_slot_q <= rel_finish_slot;
+        fin_discard_q <= rel_finish_discard;
+      end
+    end
+  end
+
   // Release finish keeps the slot quarantined unless its late completion ended this cycle
-  assign rel_finish_quar = slot_quar_q[rel_finish_slot] &&
-      !(x_hdr_quar_end && (x_slot == rel_finish_slot)) &&
-      !(sweep_quar_end && (sweep_slot_s1 == rel_finish_slot));
+  assign fin_quar = slot_quar_q[fin_slot_q] &&
+      !(x_hdr_quar_end && (x_slot == fin_slot_q)) &&
+      !(sweep_quar_end && (sweep_slot_s1 == fin_slot_q));
 
   // Slot next state
   always_comb begin
@@ -519,13 +601,14 @@ module bnv_fetch
     slot_err_d = slot_err_q;
     slot_quar_d = slot_quar_q;
     slot_epoch_held_d = slot_epoch_held_q;
+    slot_cut_d = slot_cut_q;
     slot_pred_valid_d = slot_pred_valid_q;
     slot_unrel_d = slot_unrel_q;
     slot_stamp_wr = '0;
 
     for (int i = 0; i < NUM_SLOT; i++) begin
       // Predecessor leaves
-      if (rel_finish_valid && (slot_pred_q[i] == rel_finish_slot)) begin
+      if (fin_valid_q && (slot_pred_q[i] == fin_slot_q)) begin
         slot_pred_valid_d[i] = 1'b0;
       end
     end
@@ -535,6 +618,7 @@ module bnv_fetch
       slot_err_d[alloc_slot] = 1'b0;
       slot_quar_d[alloc_slot] = 1'b0;
       slot_epoch_held_d[alloc_slot] = 1'b0;
+      slot_cut_d[alloc_slot] = 1'b0;
       slot_pred_valid_d[alloc_slot] = 1'b0;
       slot_unrel_d[alloc_slot] = 1'b1;
     end
@@ -545,12 +629,13 @@ module bnv_fetch
 
     if (rsp_en) begin
       slot_state_d[rsp_slot] = rsp_issue ? SLOT_ISSUE : SLOT_DONE;
-      slot_err_d[rsp_slot] = !atc_fetch_rsp.ok && !rsp_stale;
-      slot_epoch_held_d[rsp_slot] = atc_fetch_rsp.ok;
+      slot_err_d[rsp_slot] = !rsp_q.ok && !rsp_stale;
+      slot_epoch_held_d[rsp_slot] = rsp_q.ok;
     end
 
     if (iq_load_drop) begin
       slot_state_d[iq_rd_data.slot] = SLOT_DONE;
+      slot_cut_d[iq_rd_data.slot] = iq_load_cut;
     end
 
     if (tx_fire) begin
@@ -591,11 +676,11 @@ module bnv_fetch
       end
     end
 
-    if (rel_finish_valid) begin
-      slot_state_d[rel_finish_slot] = rel_finish_quar ? SLOT_QUAR : SLOT_FREE;
-      slot_quar_d[rel_finish_slot] = rel_finish_quar;
-      slot_epoch_held_d[rel_finish_slot] = 1'b0;
-      slot_unrel_d[rel_finish_slot] = 1'b0;
+    if (fin_valid_q) begin
+      slot_state_d[fin_slot_q] = fin_quar ? SLOT_QUAR : SLOT_FREE;
+      slot_quar_d[fin_slot_q] = fin_quar;
+      slot_epoch_held_d[fin_slot_q] = 1'b0;
+      slot_unrel_d[fin_slot_q] = 1'b0;
     end
   end
 
@@ -606,6 +691,7 @@ module bnv_fetch
       slot_err_q <= '0;
       slot_quar_q <= '0;
       slot_epoch_held_q <= '0;
+      slot_cut_q <= '0;
       slot_pred_valid_q <= '0;
       slot_unrel_q <= '0;
       slot_func_q <= '0;
@@ -622,6 +708,7 @@ module bnv_fetch
       slot_err_q <= slot_err_d;
       slot_quar_q <= slot_quar_d;
       slot_epoch_held_q <= slot_epoch_held_d;
+      slot_cut_q <= slot_cut_d;
       slot_pred_valid_q <= slot_pred_valid_d;
       slot_unrel_q <= slot_unrel_d;
       if (alloc_en) begin
@@ -635,7 +722,7 @@ module bnv_fetch
         slot_offset_q[g1_slot_q] <= g1_grant_q.head[PAGE_LINES_W-1:0];
       end
       if (rsp_en) begin
-        slot_epoch_q[rsp_slot] <= atc_fetch_rsp.epoch;
+        slot_epoch_q[rsp_slot] <= rsp_q.epoch;
       end
       for (int i = 0; i < NUM_SLOT; i++) begin
         if (slot_stamp_wr[i]) begin
@@ -648,7 +735,8 @@ module bnv_fetch
   // Release candidates
   always_comb begin
     for (int i = 0; i < NUM_SLOT; i++) begin
-      rel_cand[i] = (slot_state_q[i] == SLOT_DONE) && !slot_pred_valid_q[i];
+      rel_cand[i] = (slot_state_q[i] == SLOT_DONE) && !slot_pred_valid_q[i] &&
+          !(fin_valid_q && (fin_slot_q == SLOT_W'(i)));
     end
   end
 
@@ -666,6 +754,7 @@ module bnv_fetch
       .rel_slot_sqid(slot_sqid_q[rel_slot]),
       .rel_slot_count(slot_count_q[rel_slot]),
       .rel_slot_err(slot_err_q[rel_slot]),
+      .rel_slot_cut(slot_cut_q[rel_slot]),
       .rel_slot_epoch_held(slot_epoch_held_q[rel_slot]),
       .rel_slot_epoch(slot_epoch_q[rel_slot]),
       .rel_finish_valid(rel_finish_valid),
@@ -758,8 +847,8 @@ module bnv_fetch
   assign fetch_cpl_sqhd = sqhd_fwd_q ? sqhd_fwd_data_q : sqhd_rd_data;
 
   // Busy per function, quarantined slots and SQEs on their way to the tracker included
-  assign free_a_en = rel_finish_valid && rel_finish_discard && !rel_finish_quar;
-  assign free_a_func = slot_func_q[rel_finish_slot];
+  assign free_a_en = fin_valid_q && fin_discard_q && !fin_quar;
+  assign free_a_func = slot_func_q[fin_slot_q];
   assign free_b_en = x_hdr_quar_end && (x_state == SLOT_QUAR);
   assign free_b_func = slot_func_q[x_slot];
   assign free_c_en = sweep_quar_end && (slot_state_q[sweep_slot_s1] == SLOT_QUAR);

@@ -1,7 +1,7 @@
 // Fetch release engine. It takes one finished slot at a time whose
 // predecessor in its SQ has already left, and either hands its SQEs to the
 // tracker one per cycle or discards them (error, stale generation, function
-// not running) with the credits returned. Every slot ends with one fetch-done
+// not running, read cut by bus master off) with the credits returned. Every slot ends with one fetch-done
 // to the arbiter, and a slot that delivered its SQEs moves the SQ head.
 module bnv_fetch_rel
   import bnv_pkg::*;
@@ -24,6 +24,7 @@ module bnv_fetch_rel
     input logic [QID_W-1:0] rel_slot_sqid,
     input logic [GRANT_W-1:0] rel_slot_count,
     input logic rel_slot_err,
+    input logic rel_slot_cut,
     input logic rel_slot_epoch_held,
     input logic [EPOCH_W-1:0] rel_slot_epoch,
     output logic rel_finish_valid,
@@ -171,7 +172,7 @@ module bnv_fetch_rel
   assign stale = (rel_slot_gen != life_fn_gen[rel_slot_func]);
   assign fn_running = (life_fn_state[rel_slot_func] == FN_RUN) ||
       (life_fn_state[rel_slot_func] == FN_DRAIN);
-  assign discard = rel_slot_err || stale || !fn_running;
+  assign discard = rel_slot_err || rel_slot_cut || stale || !fn_running;
 
   // Stream the SQEs of one slot
   // The first line is read in the information cycle already

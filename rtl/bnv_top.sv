@@ -543,6 +543,7 @@ module bnv_top
       .life_fn_gen(life_fn_gen),
       .life_fn_state(life_fn_state),
       .fn_rid(fn_rid),
+      .fn_bme(fn_bme),
       .fw_glb_cfg(fw_glb_cfg)
   );
 

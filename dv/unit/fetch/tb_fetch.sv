@@ -49,6 +49,7 @@ module tb_fetch;
   logic [NUM_FUNC-1:0][GEN_W-1:0] life_fn_gen;
   fn_state_e [NUM_FUNC-1:0] life_fn_state;
   logic [NUM_FUNC-1:0][15:0] fn_rid;
+  logic [NUM_FUNC-1:0] fn_bme;
   glb_cfg_t fw_glb_cfg;
 
   bnv_fetch #(
@@ -94,6 +95,7 @@ module tb_fetch;
       .life_fn_gen(life_fn_gen),
       .life_fn_state(life_fn_state),
       .fn_rid(fn_rid),
+      .fn_bme(fn_bme),
       .fw_glb_cfg(fw_glb_cfg)
   );
 
@@ -312,6 +314,23 @@ module tb_fetch;
       epoch_count[fetch_atc_rel.func]--;
       if (fetch_atc_rel.epoch != EPOCH_W'(fetch_atc_rel.func)) fail("epoch release value");
       if (epoch_count[fetch_atc_rel.func] < 0) fail("epoch released twice");
+    end
+  end
+
+  // A read of a function whose bus mastering is off must not be offered to TX
+  int unsigned bme_cut_cycle;
+  int unsigned bme_cut_func;
+  bit tx_held_q;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tx_held_q <= 0;
+    end else begin
+      if (fetch_tx_valid && !tx_held_q && bme_cut_cycle != 0 && cycle > bme_cut_cycle &&
+          fetch_tx_hdr.func == FUNC_W'(bme_cut_func)) begin
+        fail($sformatf("MRd of function %0d offered %0d cycles after bus mastering went off",
+                       bme_cut_func, cycle - bme_cut_cycle));
+      end
+      tx_held_q <= fetch_tx_valid && !fetch_tx_ready;
     end
   end
 
@@ -698,6 +717,9 @@ module tb_fetch;
     cpl_fetch_sqhd_valid = 1'b0;
     cpl_fetch_sqhd_qid = '0;
     fw_glb_cfg = '0;
+    fn_bme = '1;
+    bme_cut_cycle = 0;
+    bme_cut_func = 0;
     fw_glb_cfg.read_timeout = 24'd100000;
     fw_glb_cfg.quarantine_timeout = 24'd1000000;
     for (int f = 0; f < NUM_FUNC; f++) begin
@@ -927,6 +949,38 @@ module tb_fetch;
         wait_idle(100000);
         if (!stale_bumped) fail("generation never moved");
         if (credit_seen[3] == 0) fail("no stale fetch was discarded");
+      end
+      "fetch_bme": begin
+        // Function 2 loses bus mastering in mid-traffic. Reads already offered complete, later
+        // ones are cut and their fetches end with credits returned and no fatal report.
+        int unsigned cut_recs;
+        cpl_delay_max = 100;
+        fork
+          run_traffic(400);
+          begin
+            repeat (300) @(posedge clk);
+            foreach (recs[i]) begin
+              if (recs[i].func == 2) recs[i].must_deliver = 0;
+            end
+            fn_bme[2] <= 1'b0;
+            @(posedge clk);
+            bme_cut_cycle = cycle;
+            bme_cut_func = 2;
+            quiet_func[2] = 1'b1;
+            cut_recs = recs.size();
+            for (int k = 0; k < 6; k++) begin
+              while (!make_grant(2, NUM_FUNC + 8 + k % 4, 1 + k)) @(posedge clk);
+              recs[recs.size()-1].must_deliver = 0;
+              recs[recs.size()-1].must_discard = 1;
+            end
+          end
+        join
+        wait_idle(100000);
+        $display("fetch: %0d SQEs of function 2 returned as credits", credit_seen[2]);
+        if (credit_seen[2] == 0) fail("no fetch of function 2 was cut");
+        for (int i = cut_recs; i < recs.size(); i++) begin
+          if (recs[i].func == 2 && recs[i].delivered != 0) fail("cut fetch delivered SQEs");
+        end
       end
       "fetch_latency": begin
         // One read at a time, translation answered in one cycle, every port ready
