@@ -132,6 +132,7 @@ module bnv_fetch
   logic g1_pred_valid;
   logic [QPTR_W:0] g1_head_sum;
   logic [QPTR_W-1:0] g1_head_next;
+  logic g1_cut;
   logic g2_free;
   logic g2_valid_q;
   atc_req_t g2_req_q;
@@ -334,11 +335,14 @@ module bnv_fetch
   assign g1_page = g1_base_page + PAGE_W'(g1_grant_q.head[QPTR_W-1:PAGE_LINES_W]);
   assign g1_fire = g1_valid_q && g2_free;
 
+  // A grant of a function without bus mastering asks for no translation and is released unread
+  assign g1_cut = !fn_bme[g1_grant_q.func];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       g2_valid_q <= 1'b0;
     end else begin
-      if (g1_fire) begin
+      if (g1_fire && !g1_cut) begin
         g2_valid_q <= 1'b1;
       end else if (fetch_atc_req_ready) begin
         g2_valid_q <= 1'b0;
@@ -625,6 +629,10 @@ module bnv_fetch
 
     if (g1_fire) begin
       slot_pred_valid_d[g1_slot_q] = g1_pred_valid;
+      if (g1_cut) begin
+        slot_state_d[g1_slot_q] = SLOT_DONE;
+        slot_cut_d[g1_slot_q] = 1'b1;
+      end
     end
 
     if (rsp_en) begin

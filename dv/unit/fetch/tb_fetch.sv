@@ -157,6 +157,8 @@ module tb_fetch;
   int unsigned delivered_total;
   int unsigned done_total;
   int unsigned mrd_total;
+  int unsigned bme_cut_cycle;
+  int unsigned bme_cut_func;
 
   // Host side completion model
   typedef struct {
@@ -281,7 +283,13 @@ module tb_fetch;
       if (fetch_atc_req_valid && fetch_atc_req_ready) begin
         atc_pend_t   p;
         int unsigned id;
+        // Grants of a function without bus mastering may never ask for a translation
+        while (atc_order.size() > 1 && bme_cut_cycle != 0 && recs[atc_order[0]].func == bme_cut_func &&
+               fetch_atc_req.page != sq_addr(recs[atc_order[0]].sqid, recs[atc_order[0]].head) >> 12)
+        void'(atc_order.pop_front());
         id = atc_order.pop_front();
+        if (bme_cut_cycle != 0 && cycle > bme_cut_cycle + 1 && fetch_atc_req.func == FUNC_W'(bme_cut_func))
+          fail("translation request of a function without bus mastering");
         if (fetch_atc_req.page != sq_addr(recs[id].sqid, recs[id].head) >> 12) begin
           fail($sformatf("atc page %h for record %0d", fetch_atc_req.page, id));
         end
@@ -318,8 +326,6 @@ module tb_fetch;
   end
 
   // A read of a function whose bus mastering is off must not be offered to TX
-  int unsigned bme_cut_cycle;
-  int unsigned bme_cut_func;
   bit tx_held_q;
   always @(posedge clk) begin
     if (!rst_n) begin
