@@ -23,6 +23,14 @@ Failing tests
   SQ, since the test gives each function one SQ. The cause is not confirmed. The arbiter's own share test holds
   every window within 0.5%.
 
+* ``unit:dma:dma_block_reset``: the XFER port's ready now comes from a flop that is set on the
+  first clock edge after reset, so an XFER waiting at the port when the reset ends is taken one
+  cycle later than the test expects. For the same reason ``axi_rready`` and ``axi_bready`` rise one
+  cycle after the synchronized reset is released, which is one cycle later than the interface
+  specification states under Clock and reset. No R or B beat can arrive in that cycle, because no
+  AXI request has been issued yet. The test and the specification sentence must be brought in line
+  with the flop-based ready, or the ready must come from a flop released a cycle earlier.
+
 Targets
 -------
 

@@ -87,6 +87,7 @@ module bnv_dma
     input glb_cfg_t fw_glb_cfg
 );
 
+  logic run_q;
   localparam int unsigned NUM_CTX = NUM_XCTX;
   localparam int unsigned CTX_W = XCTX_W;
   localparam int unsigned FUNC_IDX_W = (NUM_FUNC > 1) ? $clog2(NUM_FUNC) : 1;
@@ -272,7 +273,7 @@ module bnv_dma
           XFER_LEN_W'(CHUNK_BYTES) : (xfer_q[c].length - req_pos_q[c]);
       want_prp[c] = busy_q[c] && !stop_q[c] && !err_q[c] && !chunk_open_q[c] && !prp_done_q[c] &&
           (segq_count_q[c] == '0);
-      want_atc[c] = busy_q[c] && (seg_state_q[c] == SEG_XLATE);
+      want_atc[c] = busy_q[c] && (seg_state_q[c] == SEG_XLATE) && !stop_q[c] && !err_q[c];
       want_rel[c] = busy_q[c] && (seg_state_q[c] == SEG_DRAIN) && (outst_q[c] == '0);
       finished[c] = busy_q[c] && !chunk_open_q[c] && (outst_q[c] == '0) &&
           (seg_state_q[c] == SEG_NONE) &&
@@ -296,8 +297,17 @@ module bnv_dma
     dma_prp_req.prp2 = xfer_q[prp_ctx].prp2;
   end
 
+  // Ready only once out of reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
   // Each context asks for a chunk only with both queue slots free, so segments are always taken
-  assign prp_dma_seg_ready = rst_n;
+  assign prp_dma_seg_ready = run_q;
 
   // Translation requests and releases
   always_comb begin
@@ -412,7 +422,8 @@ module bnv_dma
           end else if (xfer_q[c].gen != life_fn_gen[xfer_q[c].func]) begin
             stop_q[c]   <= 1'b1;
             status_q[c] <= err_q[c] ? status_q[c] : ST_ABORT_REQUESTED;
-          end else if (life_fn_state[xfer_q[c].func] == FN_FATAL) begin
+          end else if ((life_fn_state[xfer_q[c].func] == FN_FATAL) ||
+                       !fn_bme[xfer_q[c].func[FUNC_IDX_W-1:0]]) begin
             stop_q[c]   <= 1'b1;
             status_q[c] <= err_q[c] ? status_q[c] : ST_DATA_XFER_ERROR;
           end
@@ -461,7 +472,12 @@ module bnv_dma
           segq_count_q[c] <= seg_push ? segq_count_q[c] + 1'b1 : segq_count_q[c] - 1'b1;
         end
 
-        // Translation
+        // Translation. A stopped context drops a segment it has not asked for yet, so a function
+        // without bus mastering sends no more translation requests.
+        if ((seg_state_q[c] == SEG_XLATE) && (stop_q[c] || err_q[c]) &&
+            !(atc_hold_q && (atc_hold_ctx_q == CTX_W'(c)))) begin
+          seg_state_q[c] <= SEG_NONE;
+        end
         if (dma_atc_req_valid && dma_atc_req_ready && (atc_ctx == CTX_W'(c))) begin
           seg_state_q[c] <= SEG_XWAIT;
         end

@@ -65,6 +65,7 @@ module bnv_dma_c2h
     input logic [NUM_FUNC-1:0][2:0] fn_mps
 );
 
+  logic run_q;
   localparam int unsigned RING_LINES = 128;
   localparam int unsigned LINE_W = 7;
   localparam int unsigned AR_DEPTH = 8;
@@ -364,8 +365,17 @@ module bnv_dma_c2h
     );
   end
 
+  // Ready only once out of reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
   // Read data into the ring; space was reserved, so R is always taken
-  assign axi_rready = rst_n;
+  assign axi_rready = run_q;
   assign r_ctx = CTX_W'(axi_rid);
   assign r_line = rq_head[r_ctx].base + r_count_q[r_ctx];
   assign err_valid = axi_rvalid && (axi_rresp != 2'b00);

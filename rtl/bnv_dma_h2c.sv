@@ -74,6 +74,7 @@ module bnv_dma_h2c
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
+  logic run_q;
   localparam int unsigned NUM_RTAG = DATA_TAG_NUM;
   localparam int unsigned RTAG_W = $clog2(NUM_RTAG);
   localparam int unsigned CBUF_LINES = 512;
@@ -462,7 +463,17 @@ module bnv_dma_h2c
   assign axi_wvalid = w1_valid_q;
   assign axi_wlast  = w1_last_q;
   assign axi_wstrb  = w1_strb_q;
-  assign axi_bready = rst_n;
+
+  // Ready only once out of reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
+  assign axi_bready = run_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

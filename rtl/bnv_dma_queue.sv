@@ -34,6 +34,7 @@ module bnv_dma_queue
     output logic [NUM_FUNC-1:0] fn_queued
 );
 
+  logic run_q;
   localparam int unsigned CNT_W = TAG_IDX_W + 1;
   localparam int unsigned DEF_W = XFER_LEN_W - 4;
   localparam int unsigned QUANTUM_LINES = 64;
@@ -77,7 +78,16 @@ module bnv_dma_queue
   logic [XFER_LEN_W-1:0] pop_lines;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign track_dma_xfer_ready = rst_n;
+  // Ready only once out of reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
+  assign track_dma_xfer_ready = run_q;
   assign in_fire = track_dma_xfer_valid && track_dma_xfer_ready;
   assign in_func = track_dma_xfer.func[FUNC_IDX_W-1:0];
   assign in_tag = track_dma_xfer.tag[TAG_IDX_W-1:0];

@@ -40,6 +40,7 @@ module bnv_prp
     input glb_cfg_t fw_glb_cfg
 );
 
+  logic run_q;
   localparam int unsigned NUM_CTX = NUM_XCTX;
   localparam int unsigned CTX_W = XCTX_W;
   localparam int unsigned TAG_IDX_W = $clog2(NUM_TAG);
@@ -180,8 +181,17 @@ module bnv_prp
   logic [STATUS_W-1:0] s3_status_q;
   logic s3_end;
 
+  // Ready only once out of reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
   // Intake stage 0: cursor read
-  assign dma_prp_req_ready = rst_n;
+  assign dma_prp_req_ready = run_q;
   assign in_fire = dma_prp_req_valid && dma_prp_req_ready;
 
   bnv_ram_1r1w #(

@@ -1143,6 +1143,13 @@ module tb_dma;
       add_cmd(2, dir, 131072, 'hffc, 'hf80, 4);
       add_cmd(3, dir, 49152, 'h1234, 'h1ff0, 3);
       add_random(40, dir);
+    end else if (test_name == "dma_rate_c2h_4k") begin
+      // Many 4 KiB transfers from every function, everyone ready. The cost of starting each XFER
+      // must hide behind the other contexts' TLPs.
+      ready_pct = 100;
+      cpl_delay_pct = 0;
+      rate_check = 1;
+      for (int i = 0; i < 96; i++) add_cmd(i % NUM_FUNC, 0, 4096, 0, 'h100, 1);
     end else if (test_name == "dma_rate_c2h" || test_name == "dma_rate_h2c" ||
                  test_name == "dma_rate_c2h_offset") begin
       // Long transfers, everyone ready, to see one beat per cycle
