@@ -432,6 +432,10 @@ sends an MSI-X message when the CQ has interrupts enabled.
 
 Commands of one SQ reach the back end in SQ order. Commands of different SQs, and of different
 functions, may be interleaved in any order chosen by the arbitration (see `Arbitration`_).
+An SQ may have up to four fetch reads outstanding, and their MRds may leave in any order. For
+example, when several fetches of one SQ wait for the same page translation, the cache may hand
+the translation to them in any order, and the fetch of SQ slots 8 to 15 can be sent before that
+of slots 0 to 7. The SQEs still reach the back end in SQ order.
 Completions of different commands may be posted in any order, and the block posts a CQE only
 after every XFER_DONE of that command has been sent, so the data of a command always precedes
 its CQE on the TX stream.
