@@ -555,6 +555,10 @@ A read whose completion has not fully arrived within ``READ_TIMEOUT`` cycles end
 Its tag is quarantined until the completion arrives, which is then dropped, or until a further
 ``QUARANTINE_TIMEOUT`` cycles pass. A late completion can never be taken as data for a new read.
 
+An MRd cut at the bus master cutoff never reaches the host, so no completion can come for it. Its
+read ends with an error within 160 cycles of the cut, without waiting for ``READ_TIMEOUT``, and
+its tag is freed without quarantine.
+
 AXI use
 ~~~~~~~
 

@@ -45,6 +45,8 @@ module bnv_dma_h2c
     // Beat position comes from the byte count, so the lower address is not needed
     /* verilator lint_off UNUSEDSIGNAL */
     input rx_cpl_t rx_cpl_beat,
+    input logic tx_rd_drop_valid,
+    input logic [RD_TAG_W-1:0] tx_rd_drop_tag,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic [AXI_ID_W-1:0] axi_awid,
     output logic [AXI_ADDR_W-1:0] axi_awaddr,
@@ -95,6 +97,9 @@ module bnv_dma_h2c
   logic [NUM_RTAG-1:0] queued_q;
   logic [NUM_RTAG-1:0] lines_free_q;
   tag_state_e [NUM_RTAG-1:0] state_q;
+  logic [NUM_RTAG-1:0] cut_q;
+  logic cut_hit;
+  logic [RTAG_W-1:0] cut_tag;
   logic [NUM_RTAG-1:0][CTX_W-1:0] tctx_q;
   logic [NUM_RTAG-1:0][FUNC_W-1:0] tfunc_q;
   logic [NUM_RTAG-1:0][CLINE_W-1:0] tbase_q;
@@ -519,12 +524,31 @@ module bnv_dma_h2c
     end
   end
 
+  // A read cut at TX by bus master off never gets a completion. The sweep ends it like a timeout
+  // when it next visits the tag, but frees the tag without quarantine.
+  assign cut_hit = tx_rd_drop_valid && (tx_rd_drop_tag >= RD_TAG_W'(DATA_TAG_BASE));
+  assign cut_tag = RTAG_W'(tx_rd_drop_tag - RD_TAG_W'(DATA_TAG_BASE));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut_q <= '0;
+    end else begin
+      for (int unsigned t = 0; t < NUM_RTAG; t++) begin
+        if (!alloc_q[t] || (state_q[t] != TAG_READ)) begin
+          cut_q[t] <= 1'b0;
+        end else if (cut_hit && (cut_tag == RTAG_W'(t))) begin
+          cut_q[t] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // Timeout sweep, one tag per cycle; it stands aside when the completion path acts
   always_comb begin
     logic [STAMP_W-1:0] age;
     age = now_q - tstamp_q[sweep_q];
     sweep_timeout = alloc_q[sweep_q] && (state_q[sweep_q] == TAG_READ) &&
-        (age > STAMP_W'(fw_glb_cfg.read_timeout)) && !c0_err_event &&
+        ((age > STAMP_W'(fw_glb_cfg.read_timeout)) || cut_q[sweep_q]) && !c0_err_event &&
         !(c0_hit && (c0_tag == sweep_q)) && !(c1_write_q && (c1_tag_q == sweep_q));
     sweep_release = alloc_q[sweep_q] && (state_q[sweep_q] == TAG_QUAR) &&
         (age > STAMP_W'(fw_glb_cfg.quarantine_timeout)) && !(c0_hit && (c0_tag == sweep_q));
@@ -601,7 +625,7 @@ module bnv_dma_h2c
       // Timeouts
       if (sweep_timeout) begin
         lines_free_q[sweep_q] <= 1'b1;
-        state_q[sweep_q] <= TAG_QUAR;
+        state_q[sweep_q] <= cut_q[sweep_q] ? TAG_END : TAG_QUAR;
         tstamp_q[sweep_q] <= now_q;
       end
       if (sweep_release) begin

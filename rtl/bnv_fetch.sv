@@ -34,6 +34,8 @@ module bnv_fetch
     output logic fetch_tx_last,
     input logic rx_fetch_cpl_valid,
     input rx_cpl_t rx_cpl_beat,
+    input logic tx_rd_drop_valid,
+    input logic [RD_TAG_W-1:0] tx_rd_drop_tag,
     output logic fetch_track_sqe_valid,
     input logic fetch_track_sqe_ready,
     output sqe_msg_t fetch_track_sqe,
@@ -173,6 +175,8 @@ module bnv_fetch
   tx_hdr_t tx_hdr_q;
   logic [SLOT_W-1:0] tx_slot_q;
   logic tx_fire;
+  logic [SLOT_W-1:0] cut_slot;
+  logic cut_read;
 
   // Completion reassembly
   logic x0_valid_q;
@@ -477,6 +481,11 @@ module bnv_fetch
     end
   end
 
+  // A read cut at TX by bus master off never gets a completion, so it ends here without quarantine
+  assign cut_slot = SLOT_W'(tx_rd_drop_tag - RD_TAG_W'(FETCH_TAG_BASE));
+  assign cut_read = tx_rd_drop_valid && (tx_rd_drop_tag < RD_TAG_W'(FETCH_TAG_BASE + NUM_SLOT)) &&
+      (slot_state_q[cut_slot] == SLOT_READ);
+
   assign fetch_tx_valid = tx_valid_q;
   assign fetch_tx_hdr   = tx_hdr_q;
   assign fetch_tx_data  = '0;
@@ -682,6 +691,13 @@ module bnv_fetch
       if (slot_state_q[sweep_slot_s1] == SLOT_QUAR) begin
         slot_state_d[sweep_slot_s1] = SLOT_FREE;
       end
+    end
+
+    if (cut_read) begin
+      slot_state_d[cut_slot] = SLOT_DONE;
+      slot_cut_d[cut_slot] = 1'b1;
+      slot_err_d[cut_slot] = 1'b0;
+      slot_quar_d[cut_slot] = 1'b0;
     end
 
     if (fin_valid_q) begin

@@ -55,6 +55,8 @@ module bnv_prp_fetch
     /* verilator lint_off UNUSEDSIGNAL */
     input rx_cpl_t rx_cpl_beat,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic tx_rd_drop_valid,
+    input logic [RD_TAG_W-1:0] tx_rd_drop_tag,
     output logic [NUM_FUNC-1:0] prp_fn_busy,
     input logic [NUM_FUNC-1:0][31:0] regs_fn_cc,
     input logic [NUM_FUNC-1:0][GEN_W-1:0] life_fn_gen,
@@ -116,6 +118,9 @@ module bnv_prp_fetch
   logic [NUM_CTX-1:0] want_block;
   logic [NUM_CTX-1:0] no_bme;
   logic [NUM_CTX-1:0] abandon;
+  logic cut_hit;
+  logic [CTX_W-1:0] cut_ctx;
+  logic [NUM_CTX-1:0] cut_q;
   logic [CTX_W-1:0] pick_ctx;
   logic pick_found;
   logic [CTX_W-1:0] rr_ptr_q;
@@ -434,14 +439,34 @@ module bnv_prp_fetch
 
   assign ring_rd_data = bank_rd_data[rd_bank_q];
 
+  // A list read cut at TX by bus master off never gets a completion. It is abandoned like a read
+  // that was never sent, without quarantine.
+  assign cut_hit = tx_rd_drop_valid && (tx_rd_drop_tag >= RD_TAG_W'(PRP_TAG_BASE)) &&
+      (tx_rd_drop_tag < RD_TAG_W'(PRP_TAG_BASE + NUM_CTX));
+  assign cut_ctx = CTX_W'(tx_rd_drop_tag - RD_TAG_W'(PRP_TAG_BASE));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NUM_CTX; c++) begin
+        if (state_q[c] != FETCH_READ) begin
+          cut_q[c] <= 1'b0;
+        end else if (cut_hit && (cut_ctx == CTX_W'(c))) begin
+          cut_q[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // Timeouts
   always_comb begin
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
       timeout_read[c] = (state_q[c] == FETCH_READ) && (timer_q[c] >= fw_glb_cfg.read_timeout);
       timeout_quar[c] = (state_q[c] == FETCH_QUAR) && (timer_q[c] >= fw_glb_cfg.quarantine_timeout);
       // A translated read that bus mastering no longer allows is dropped before it is sent
-      abandon[c] = (state_q[c] == FETCH_TX) && !fn_bme[rd_func_q[c][FUNC_IDX_W-1:0]] &&
-          !(tx_hold_q && (tx_hold_ctx_q == CTX_W'(c)));
+      abandon[c] = ((state_q[c] == FETCH_TX) && !fn_bme[rd_func_q[c][FUNC_IDX_W-1:0]] &&
+          !(tx_hold_q && (tx_hold_ctx_q == CTX_W'(c)))) || ((state_q[c] == FETCH_READ) && cut_q[c]);
     end
   end
 

@@ -307,10 +307,8 @@ module bnv_top
   logic tx_atc_rel_valid;
   epoch_rel_t tx_atc_rel;
   // Reads cut at the bus master cutoff, for the owners of their tags
-  /* verilator lint_off UNUSEDSIGNAL */
   logic tx_rd_drop_valid;
-  logic [7:0] tx_rd_drop_tag;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [RD_TAG_W-1:0] tx_rd_drop_tag;
 
   // Firmware configuration
   fn_cfg_t [NUM_FUNC-1:0] fw_fn_cfg;
@@ -534,6 +532,8 @@ module bnv_top
       .fetch_tx_last(fetch_tx_last),
       .rx_fetch_cpl_valid(rx_fetch_cpl_valid),
       .rx_cpl_beat(rx_cpl_beat),
+      .tx_rd_drop_valid(tx_rd_drop_valid),
+      .tx_rd_drop_tag(tx_rd_drop_tag),
       .fetch_track_sqe_valid(fetch_track_sqe_valid),
       .fetch_track_sqe_ready(fetch_track_sqe_ready),
       .fetch_track_sqe(fetch_track_sqe),
@@ -638,6 +638,8 @@ module bnv_top
       .prp_tx_last(prp_tx_last),
       .rx_prp_cpl_valid(rx_prp_cpl_valid),
       .rx_cpl_beat(rx_cpl_beat),
+      .tx_rd_drop_valid(tx_rd_drop_valid),
+      .tx_rd_drop_tag(tx_rd_drop_tag),
       .prp_fn_busy(prp_fn_busy),
       .regs_fn_cc(regs_fn_cc),
       .life_fn_gen(life_fn_gen),
@@ -686,6 +688,8 @@ module bnv_top
       .dma_tx_wr_last(dma_tx_wr_last),
       .rx_dma_cpl_valid(rx_dma_cpl_valid),
       .rx_cpl_beat(rx_cpl_beat),
+      .tx_rd_drop_valid(tx_rd_drop_valid),
+      .tx_rd_drop_tag(tx_rd_drop_tag),
       .axi_awid(axi_awid),
       .axi_awaddr(axi_awaddr),
       .axi_awlen(axi_awlen),

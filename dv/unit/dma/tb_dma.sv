@@ -60,6 +60,8 @@ module tb_dma;
   logic rx_prp_cpl_valid;
   logic rx_dma_cpl_valid;
   rx_cpl_t rx_cpl_beat;
+  logic tx_rd_drop_valid = 1'b0;
+  logic [RD_TAG_W-1:0] tx_rd_drop_tag = '0;
   logic [AXI_ID_W-1:0] axi_awid;
   logic [AXI_ADDR_W-1:0] axi_awaddr;
   logic [7:0] axi_awlen;
@@ -143,6 +145,8 @@ module tb_dma;
       .dma_tx_wr_last(dma_tx_wr_last),
       .rx_dma_cpl_valid(rx_dma_cpl_valid),
       .rx_cpl_beat(rx_cpl_beat),
+      .tx_rd_drop_valid(tx_rd_drop_valid),
+      .tx_rd_drop_tag(tx_rd_drop_tag),
       .axi_awid(axi_awid),
       .axi_awaddr(axi_awaddr),
       .axi_awlen(axi_awlen),
@@ -212,6 +216,8 @@ module tb_dma;
       .prp_tx_last(prp_tx_last),
       .rx_prp_cpl_valid(rx_prp_cpl_valid),
       .rx_cpl_beat(rx_cpl_beat),
+      .tx_rd_drop_valid(tx_rd_drop_valid),
+      .tx_rd_drop_tag(tx_rd_drop_tag),
       .prp_fn_busy(prp_fn_busy),
       .regs_fn_cc(regs_fn_cc),
       .life_fn_gen(life_fn_gen),
@@ -493,6 +499,29 @@ module tb_dma;
 
         bme_late_tlps++;
       end
+    end
+  end
+
+  // Reads of function 1 still unanswered when bus mastering drops are cut at TX and reported by
+  // tag, one per cycle. With the read timeout out of reach, a cut read not ended at once hangs.
+  bit cut_test = 0;
+  int cut_reads = 0;
+  logic [7:0] cut_tags[$];
+  always @(posedge clk) begin
+    tx_rd_drop_valid <= 1'b0;
+    if (cut_test && rst_n && cycle_count == BME_OFF_CYCLE + 2) begin
+      for (int i = reads.size() - 1; i >= 0; i--) begin
+        if (reads[i].rid == fn_rid[1] && reads[i].sent == 0 && i != rx_read) begin
+          cut_tags.push_back(reads[i].tag);
+          reads.delete(i);
+          if (rx_read > i) rx_read--;
+        end
+      end
+    end
+    if (cut_test && rst_n && cut_tags.size() != 0) begin
+      tx_rd_drop_valid <= 1'b1;
+      tx_rd_drop_tag <= cut_tags.pop_front();
+      cut_reads++;
     end
   end
 
@@ -1207,8 +1236,13 @@ module tb_dma;
       fw_fn_cfg[3].xctx_limit = 5'd16;
       for (int f = 0; f < NUM_FUNC; f++) xctx_max[f] = 0;
       for (int i = 0; i < 40; i++) add_cmd(i % NUM_FUNC, (i / 4) % 2, 16384, 4 * rnd(64), 'h80, 1);
-    end else if (test_name == "dma_bme") begin
+    end else if (test_name == "dma_bme" || test_name == "dma_tx_cut") begin
       bme_test = 1;
+      if (test_name == "dma_tx_cut") begin
+        cut_test = 1;
+        cpl_delay_pct = 60;
+        fw_glb_cfg.read_timeout = 24'hff_ffff;
+      end
       for (int i = 0; i < 24; i++) add_cmd(i % 3, (i / 3) % 2, 32768, 4 * rnd(64), 'h80, 2);
     end else if (test_name == "dma_axi_rd_err") begin
       // One buffer line of each of these transfers is read in error
@@ -1345,11 +1379,15 @@ module tb_dma;
              want_max[f]
              ));
     end
-    if (test_name == "dma_bme") begin
+    if (test_name == "dma_bme" || test_name == "dma_tx_cut") begin
       $display(
           "BME: %0d TLPs of function 1 started after bus mastering was cleared, the last %0d cycles later",
           bme_late_tlps, bme_last_tlp - BME_OFF_CYCLE);
       if (bme_late_tlps != 0) fail("function 1 started a TLP after bus mastering was cleared");
+      if (cut_test) begin
+        $display("dma: %0d reads cut at TX", cut_reads);
+        if (cut_reads == 0) fail("no read of function 1 was waiting to be cut");
+      end
       if (fail_count_fn[1] == 0) fail("no transfer of function 1 ended with an error");
       if (fail_count_fn[0] != 0 || fail_count_fn[2] != 0) fail("a healthy function saw an error");
     end

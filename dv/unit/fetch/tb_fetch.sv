@@ -34,6 +34,8 @@ module tb_fetch;
   logic fetch_tx_last;
   logic rx_fetch_cpl_valid;
   rx_cpl_t rx_cpl_beat;
+  logic tx_rd_drop_valid;
+  logic [RD_TAG_W-1:0] tx_rd_drop_tag;
   logic fetch_track_sqe_valid;
   logic fetch_track_sqe_ready;
   sqe_msg_t fetch_track_sqe;
@@ -80,6 +82,8 @@ module tb_fetch;
       .fetch_tx_last(fetch_tx_last),
       .rx_fetch_cpl_valid(rx_fetch_cpl_valid),
       .rx_cpl_beat(rx_cpl_beat),
+      .tx_rd_drop_valid(tx_rd_drop_valid),
+      .tx_rd_drop_tag(tx_rd_drop_tag),
       .fetch_track_sqe_valid(fetch_track_sqe_valid),
       .fetch_track_sqe_ready(fetch_track_sqe_ready),
       .fetch_track_sqe(fetch_track_sqe),
@@ -717,6 +721,8 @@ module tb_fetch;
     fetch_tx_ready = 1'b0;
     rx_fetch_cpl_valid = 1'b0;
     rx_cpl_beat = '0;
+    tx_rd_drop_valid = 1'b0;
+    tx_rd_drop_tag = '0;
     fetch_track_sqe_ready = 1'b0;
     qctx_init_valid = 1'b0;
     qctx_init = '0;
@@ -987,6 +993,48 @@ module tb_fetch;
         for (int i = cut_recs; i < recs.size(); i++) begin
           if (recs[i].func == 2 && recs[i].delivered != 0) fail("cut fetch delivered SQEs");
         end
+      end
+      "fetch_tx_cut": begin
+        // Reads of function 2 that TX cuts when bus mastering drops are reported by tag. Their
+        // slots must end at once instead of waiting for the read timeout.
+        int unsigned cut_count;
+        cpl_delay_max = 200;
+        fork
+          run_traffic(300);
+        join_none
+        repeat (300) @(posedge clk);
+        foreach (recs[i]) begin
+          if (recs[i].func == 2) recs[i].must_deliver = 0;
+        end
+        fn_bme[2] <= 1'b0;
+        quiet_func[2] = 1'b1;
+        @(posedge clk);
+        bme_cut_cycle = cycle;
+        bme_cut_func = 2;
+        cut_count = 0;
+        for (int t = 0; t < 64; t++) begin
+          int unsigned lines;
+          if (!slot_busy[t] || recs[slot_rec[t]].func != 2) continue;
+          if (cur_active && cur_cpl.tag == t) continue;
+          lines = 0;
+          foreach (cpl_pool[i]) if (cpl_pool[i].tag == t) lines += cpl_pool[i].lines;
+          if (lines != recs[slot_rec[t]].count) continue;
+          for (int i = cpl_pool.size() - 1; i >= 0; i--) begin
+            if (cpl_pool[i].tag == t) cpl_pool.delete(i);
+          end
+          slot_busy[t] = 0;
+          recs[slot_rec[t]].must_discard = 1;
+          cut_count++;
+          tx_rd_drop_valid <= 1'b1;
+          tx_rd_drop_tag <= RD_TAG_W'(t);
+          @(posedge clk);
+        end
+        tx_rd_drop_valid <= 1'b0;
+        $display("fetch: %0d reads cut at TX", cut_count);
+
+        if (cut_count == 0) fail("no read of function 2 was waiting to be cut");
+        wait fork;
+        wait_idle(5000);
       end
       "fetch_latency": begin
         // One read at a time, translation answered in one cycle, every port ready

@@ -37,6 +37,8 @@ module tb_prp;
   logic [NUM_FUNC-1:0][GEN_W-1:0] life_fn_gen;
   logic [NUM_FUNC-1:0][2:0] fn_mrrs;
   logic [NUM_FUNC-1:0] fn_bme = '1;
+  logic tx_rd_drop_valid = 1'b0;
+  logic [RD_TAG_W-1:0] tx_rd_drop_tag = '0;
   logic [NUM_FUNC-1:0][15:0] fn_rid;
   glb_cfg_t fw_glb_cfg;
 
@@ -66,6 +68,8 @@ module tb_prp;
       .prp_tx_last(prp_tx_last),
       .rx_prp_cpl_valid(rx_prp_cpl_valid),
       .rx_cpl_beat(rx_cpl_beat),
+      .tx_rd_drop_valid(tx_rd_drop_valid),
+      .tx_rd_drop_tag(tx_rd_drop_tag),
       .prp_fn_busy(prp_fn_busy),
       .regs_fn_cc(regs_fn_cc),
       .life_fn_gen(life_fn_gen),
@@ -146,6 +150,25 @@ module tb_prp;
 
   always @(posedge clk) prp_tx_ready <= rst_n && ($urandom() % 3 != 0);
 
+  // Bus mastering of one function is cleared in mid-traffic. No list read of it may be offered to
+  // TX afterwards, and its transfers may end with Data Transfer Error at any point.
+  int bme_cut_cycle = 0;
+  int bme_cut_func = -1;
+  int bme_errors = 0;
+  int bme_cut_reads = 0;
+  int cycle_count = 0;
+  bit tx_held_q = 0;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle_count++;
+      if (prp_tx_valid && !tx_held_q && bme_cut_func >= 0 && cycle_count > bme_cut_cycle &&
+          prp_tx_hdr.func == FUNC_W'(bme_cut_func))
+        fail($sformatf("list read of function %0d offered after bus mastering went off",
+                       bme_cut_func));
+      tx_held_q <= prp_tx_valid && !prp_tx_ready;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && prp_tx_valid && prp_tx_ready) begin
       read_t r;
@@ -165,6 +188,8 @@ module tb_prp;
         delay_first   = 0;
       end
       r.rid = fn_rid[prp_tx_hdr.func];
+      // Function 1's list reads stay open long enough to be cut in the bus master test
+      if (test_name == "prp_bme" && prp_tx_hdr.func == 1) r.wait_cycles = 100 + rnd(300);
       reads_seen++;
       reads.push_back(r);
     end
@@ -406,7 +431,16 @@ module tb_prp;
       end else begin
         cmd_t c;
         c = cmds[jobs[j].cmd];
-        if (prp_dma_seg.err) begin
+        if (prp_dma_seg.err && c.func == bme_cut_func && prp_dma_seg.status == ST_DATA_XFER_ERROR)
+        begin
+          if (!prp_dma_seg.last) fail("error segment without last");
+          bme_errors++;
+          jobs[j].err = 1;
+          jobs[j].waiting = 0;
+          jobs[j].done = 1;
+          ctx_job[jobs[j].ctx] = -1;
+          xfers_done++;
+        end else if (prp_dma_seg.err) begin
           if (c.expect_err_at < 0 || c.expect_err_at > jobs[j].pos)
             fail($sformatf(
                  "cmd %0d: unexpected error %h at %0d", jobs[j].cmd, prp_dma_seg.status, jobs[j].pos
@@ -612,6 +646,42 @@ module tb_prp;
       cmds[0].expect_err_at = 4096;
       cmds[0].expect_status = ST_DATA_XFER_ERROR;
       add_cmd(1, 32768, 'h40, 'h100, 0, 2);
+    end else if (test_name == "prp_bme") begin
+      // A cut read that is not ended at once would hang past the watchdog
+      fw_glb_cfg.read_timeout = 24'hff_ffff;
+      // Long list walks on every function, function 1 loses bus mastering early on
+      for (int i = 0; i < 16; i++) begin
+        add_cmd(i % NUM_FUNC, (i % NUM_FUNC == 1) ? 2048 * 1024 : 256 * 1024, 4 * rnd(1024),
+                8 * rnd(512), 8 * rnd(512), 1 + rnd(4));
+      end
+      fork
+        begin
+          wait (rst_n);
+          repeat (200) @(posedge clk);
+          fn_bme[1] <= 1'b0;
+          @(posedge clk);
+          bme_cut_cycle = cycle_count;
+          bme_cut_func = 1;
+          // List reads of function 1 not yet answered are cut at TX and reported by tag
+          begin
+            logic [7:0] cut_tags[$];
+            for (int i = reads.size() - 1; i >= 0; i--) begin
+              if (reads[i].rid == fn_rid[1] && reads[i].sent == 0 && i != rx_read) begin
+                cut_tags.push_back(reads[i].tag);
+                reads.delete(i);
+                if (rx_read > i) rx_read--;
+              end
+            end
+            foreach (cut_tags[k]) begin
+              tx_rd_drop_valid <= 1'b1;
+              tx_rd_drop_tag <= cut_tags[k];
+              bme_cut_reads++;
+              @(posedge clk);
+            end
+            tx_rd_drop_valid <= 1'b0;
+          end
+        end
+      join_none
     end else if (test_name == "prp_timeout") begin
       add_cmd(0, 65536, 0, 'h40, 0, 1);
       delay_first = 1;
@@ -643,6 +713,12 @@ module tb_prp;
       foreach (jobs[j]) if (jobs[j].cmd == 0 && jobs[j].err) failed0 = 1;
       if (len0_reads != 1) fail("no list completion with Length 0 was sent");
       if (!failed0) fail("list completion with Length 0 did not fail its transfer");
+    end
+    if (test_name == "prp_bme" && bme_errors == 0)
+      fail("no transfer of the function without bus mastering ended with an error");
+    if (test_name == "prp_bme") begin
+      $display("prp: %0d list reads cut at TX", bme_cut_reads);
+      if (bme_cut_reads == 0) fail("no list read of function 1 was open to be cut");
     end
     if (test_name == "prp_timeout") begin
       bit failed0;
