@@ -47,8 +47,13 @@ Targets
 * 400 MHz on ASAP7: ``make synth`` and ``make pnr`` have not been run on the whole design. A
   unit-level synthesis and placement probe found three failing paths in ``bnv_fetch`` after
   placement (worst -538 ps, translation response to the issue queue; -214 ps, release finish
-  to the slot table; -88 ps, SQ page add to the translation request). The arbiter, PRP, DMA,
-  translation cache and completion engine have not been timed.
+  to the slot table; -88 ps, SQ page add to the translation request). Each of the three now has
+  a register stage of its own, but ``bnv_fetch`` has not been placed again. A synthesis of the
+  unit alone, timed before placement with unbuffered nets, gives a worst slack of -479 ps on the
+  release engine's discard decision into the SQE buffer read enable, most of it in one unbuffered
+  slot select with a fanout of 37. That synthesis did not include the fetch engine's bus master
+  cut logic yet. The arbiter, PRP, DMA, translation cache and completion engine have not been
+  timed.
 
 Checks not yet in CI
 --------------------
@@ -85,6 +90,10 @@ Weaknesses
 * Interrupt coalescing counts per function, not per vector.
 * A CQE already in the completion engine's output register when bus mastering drops is still
   sent.
+* A DMA write whose last MWr is cut at TX after the DMA has already sent XFER_DONE for it
+  reports success, because XFER_DONE follows the TX arbiter's take of the last MWr and the cut
+  comes later. The function is fatal by then, so its CQE is held and discarded at reset and the
+  host never sees the status.
 * Top-level tests do not yet inject errors (AXI error responses, completion time-outs, failed
   or denied translations, PRP offset violations, invalid doorbells, bus master cleared, normal
   and abrupt shutdown). These are covered only by unit tests.

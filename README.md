@@ -64,8 +64,8 @@ not been measured yet (see the known issues).
 
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
-| Doorbell to back-end dispatch, idle, controller cycles | 80 | 30 | `make test-top` (`latency_idle`) |
-| Same, raw, with the host model's SQE read included | none | 435 to 464 | `make test-top` (`latency_idle`) |
+| Doorbell to back-end dispatch, idle, controller cycles | 80 | 32 | `make test-top` (`latency_idle`) |
+| Same, raw, with the host model's SQE read included | none | 435 to 467 | `make test-top` (`latency_idle`) |
 | FLR done after ABORT_ACK | 20,000 cycles | 6,982 cycles | `make test-top` (`flr_containment`) |
 | Arbiter shares, weights 1 to 8, every 16,384-command window | within 5% | within 5% in all 4 windows | `make test-unit` (`arb:share`) |
 | Arbiter grant rate under full load | 1 every 2 cycles | 0.50 per cycle | `make test-unit` (`arb:grant_rate`) |
