@@ -308,8 +308,7 @@ module bnv_dma_c2h
       .count(arq_count)
   );
 
-  // At 48 x 157 bits the queue is above the flop limit, so it sits in a RAM
-  bnv_fifo_ram #(
+  bnv_fifo #(
       .DEPTH(TX_DEPTH),
       .WIDTH($bits(desc_t))
   ) u_tx_queue (

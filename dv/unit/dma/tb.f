@@ -1,7 +1,6 @@
 rtl/bnv_pkg.sv
 rtl/common/bnv_ram_1r1w.sv
 rtl/common/bnv_fifo.sv
-rtl/common/bnv_fifo_ram.sv
 rtl/bnv_prp_fetch.sv
 rtl/bnv_prp.sv
 rtl/bnv_dma_queue.sv
