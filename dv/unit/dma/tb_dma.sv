@@ -379,6 +379,8 @@ module tb_dma;
   longint unsigned bytes_moved[NUM_FUNC];
 
 
+  bit cut_test = 0;
+
   task automatic take_mrd(tx_hdr_t h, bit is_prp);
     read_t r;
     r.tag = h.tag;
@@ -388,6 +390,8 @@ module tb_dma;
     r.wait_cycles = 4 + rnd(40);
     r.rid = fn_rid[h.func];
     r.is_prp = is_prp;
+    // Function 1's reads stay open long enough to be cut in the cut test
+    if (cut_test && h.func == 1) r.wait_cycles = 100 + rnd(300);
     if (!h.at) fail("read without translated address");
     if ((h.addr % 4096) + r.bytes > 4096) fail("read crosses 4 KiB");
     if (!is_prp) begin
@@ -504,7 +508,6 @@ module tb_dma;
 
   // Reads of function 1 still unanswered when bus mastering drops are cut at TX and reported by
   // tag, one per cycle. With the read timeout out of reach, a cut read not ended at once hangs.
-  bit cut_test = 0;
   int cut_reads = 0;
   logic [7:0] cut_tags[$];
   always @(posedge clk) begin
