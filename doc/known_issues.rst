@@ -35,14 +35,6 @@ Failing tests
   bus mastering drops, so the test has nothing to cut and fails its own coverage check. The
   stimulus must keep function 1's reads open at that moment for every seed. The design is not
   at fault, and seed ``seed_gentle_rain`` cuts a read and passes.
-* The full-size synthesis stops at the flow's memory check because the DMA's TLP queue
-  (``bnv_dma_c2h`` ``u_tx_queue``, a ``bnv_fifo`` of 48 x 157 bits) is inferred as a memory
-  above 4,096 bits. A RAM-backed FIFO was tried and withdrawn. It shows a pushed word one cycle
-  later than ``bnv_fifo``, and the staging ring frees the lines of a TLP that is not yet visible
-  at the queue head, which corrupted host data in ``unit:dma:dma_mixed`` with seed
-  ``seed_amber_field``. The replacement needs a bypass so the first word is visible in the cycle
-  after its push.
-
 Targets
 -------
 
@@ -66,6 +58,14 @@ Targets
   slot select with a fanout of 37. That synthesis did not include the fetch engine's bus master
   cut logic yet. The arbiter, PRP, DMA, translation cache and completion engine have not been
   timed.
+
+* The full-size synthesis stops at the flow's memory check because the DMA's TLP queue
+  (``bnv_dma_c2h`` ``u_tx_queue``, a ``bnv_fifo`` of 48 x 157 bits) is inferred as a memory
+  above 4,096 bits. A RAM-backed FIFO was tried and withdrawn. It shows a pushed word one cycle
+  later than ``bnv_fifo``, and the staging ring frees the lines of a TLP that is not yet visible
+  at the queue head, which corrupted host data in the DMA unit test dma_mixed with seed
+  ``seed_amber_field``. The replacement needs a bypass so the first word is visible in the cycle
+  after its push.
 
 Checks not yet in CI
 --------------------
