@@ -80,6 +80,18 @@ Failing tests
   development machine before its 1,000 measured commands were done. Each simulates several hundred thousand to 2.5 million cycles at full size with
   4,096 commands in flight, and a time-out counts as a failure.
 
+* ``unit:dma:dma_block_reset``: the XFER port's ready now comes from a flop that is set on the
+  first clock edge after reset, so an XFER waiting at the port when the reset ends is taken one
+  cycle later than the test expects. For the same reason ``axi_rready`` and ``axi_bready`` rise one
+  cycle after the synchronized reset is released, which is one cycle later than the interface
+  specification states under Clock and reset. No R or B beat can arrive in that cycle, because no
+  AXI request has been issued yet. The test and the specification sentence must be brought in line
+  with the flop-based ready, or the ready must come from a flop released a cycle earlier.
+
+* ``unit:dma:dma_tx_cut``: with seed ``seed_quiet_harbor`` no read of function 1 is open when
+  bus mastering drops, so the test has nothing to cut and fails its own coverage check. The
+  stimulus must keep function 1's reads open at that moment for every seed. The design is not
+  at fault, and seed ``seed_gentle_rain`` cuts a read and passes.
 Targets
 -------
 
@@ -113,6 +125,21 @@ Targets
   -2,962 ps on the path from ``be_rsp`` through the source pick to the forward compare of the
   entry pipeline. Most of it is the unbuffered fanout of the picked tag (194 pins), so the
   tracker's slack after placement is not known yet.
+  to the slot table; -88 ps, SQ page add to the translation request). Each of the three now has
+  a register stage of its own, but ``bnv_fetch`` has not been placed again. A synthesis of the
+  unit alone, timed before placement with unbuffered nets, gives a worst slack of -479 ps on the
+  release engine's discard decision into the SQE buffer read enable, most of it in one unbuffered
+  slot select with a fanout of 37. That synthesis did not include the fetch engine's bus master
+  cut logic yet. The arbiter, PRP, DMA, translation cache and completion engine have not been
+  timed.
+
+* The full-size synthesis stops at the flow's memory check because the DMA's TLP queue
+  (``bnv_dma_c2h`` ``u_tx_queue``, a ``bnv_fifo`` of 48 x 157 bits) is inferred as a memory
+  above 4,096 bits. A RAM-backed FIFO was tried and withdrawn. It shows a pushed word one cycle
+  later than ``bnv_fifo``, and the staging ring frees the lines of a TLP that is not yet visible
+  at the queue head, which corrupted host data in the DMA unit test dma_mixed with seed
+  ``seed_amber_field``. The replacement needs a bypass so the first word is visible in the cycle
+  after its push.
 
 Checks not yet in CI
 --------------------
@@ -187,6 +214,10 @@ Weaknesses
 * Interrupt coalescing counts per function, not per vector.
 * A CQE already in the completion engine's output register when bus mastering drops is still
   sent.
+* A DMA write whose last MWr is cut at TX after the DMA has already sent XFER_DONE for it
+  reports success, because XFER_DONE follows the TX arbiter's take of the last MWr and the cut
+  comes later. The function is fatal by then, so its CQE is held and discarded at reset and the
+  host never sees the status.
 * Top-level tests do not yet inject errors (AXI error responses, completion time-outs, failed
   or denied translations, PRP offset violations, invalid doorbells, bus master cleared, normal
   and abrupt shutdown). These are covered only by unit tests.

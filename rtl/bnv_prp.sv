@@ -31,6 +31,8 @@ module bnv_prp
     output logic prp_tx_last,
     input logic rx_prp_cpl_valid,
     input rx_cpl_t rx_cpl_beat,
+    input logic tx_rd_drop_valid,
+    input logic [RD_TAG_W-1:0] tx_rd_drop_tag,
     output logic [NUM_FUNC-1:0] prp_fn_busy,
     input logic [NUM_FUNC-1:0][31:0] regs_fn_cc,
     input logic [NUM_FUNC-1:0][GEN_W-1:0] life_fn_gen,
@@ -40,6 +42,7 @@ module bnv_prp
     input glb_cfg_t fw_glb_cfg
 );
 
+  logic run_q;
   localparam int unsigned NUM_CTX = NUM_XCTX;
   localparam int unsigned CTX_W = XCTX_W;
   localparam int unsigned TAG_IDX_W = $clog2(NUM_TAG);
@@ -180,8 +183,17 @@ module bnv_prp
   logic [STATUS_W-1:0] s3_status_q;
   logic s3_end;
 
+  // Ready only once out of reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
   // Intake stage 0: cursor read
-  assign dma_prp_req_ready = rst_n;
+  assign dma_prp_req_ready = run_q;
   assign in_fire = dma_prp_req_valid && dma_prp_req_ready;
 
   bnv_ram_1r1w #(
@@ -295,6 +307,8 @@ module bnv_prp
       .prp_tx_last(prp_tx_last),
       .rx_prp_cpl_valid(rx_prp_cpl_valid),
       .rx_cpl_beat(rx_cpl_beat),
+      .tx_rd_drop_valid(tx_rd_drop_valid),
+      .tx_rd_drop_tag(tx_rd_drop_tag),
       .prp_fn_busy(prp_fn_busy),
       .regs_fn_cc(regs_fn_cc),
       .life_fn_gen(life_fn_gen),

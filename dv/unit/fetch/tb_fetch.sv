@@ -34,6 +34,8 @@ module tb_fetch;
   logic fetch_tx_last;
   logic rx_fetch_cpl_valid;
   rx_cpl_t rx_cpl_beat;
+  logic tx_rd_drop_valid;
+  logic [RD_TAG_W-1:0] tx_rd_drop_tag;
   logic fetch_track_sqe_valid;
   logic fetch_track_sqe_ready;
   sqe_msg_t fetch_track_sqe;
@@ -49,6 +51,7 @@ module tb_fetch;
   logic [NUM_FUNC-1:0][GEN_W-1:0] life_fn_gen;
   fn_state_e [NUM_FUNC-1:0] life_fn_state;
   logic [NUM_FUNC-1:0][15:0] fn_rid;
+  logic [NUM_FUNC-1:0] fn_bme;
   glb_cfg_t fw_glb_cfg;
 
   bnv_fetch #(
@@ -79,6 +82,8 @@ module tb_fetch;
       .fetch_tx_last(fetch_tx_last),
       .rx_fetch_cpl_valid(rx_fetch_cpl_valid),
       .rx_cpl_beat(rx_cpl_beat),
+      .tx_rd_drop_valid(tx_rd_drop_valid),
+      .tx_rd_drop_tag(tx_rd_drop_tag),
       .fetch_track_sqe_valid(fetch_track_sqe_valid),
       .fetch_track_sqe_ready(fetch_track_sqe_ready),
       .fetch_track_sqe(fetch_track_sqe),
@@ -94,6 +99,7 @@ module tb_fetch;
       .life_fn_gen(life_fn_gen),
       .life_fn_state(life_fn_state),
       .fn_rid(fn_rid),
+      .fn_bme(fn_bme),
       .fw_glb_cfg(fw_glb_cfg)
   );
 
@@ -155,6 +161,8 @@ module tb_fetch;
   int unsigned delivered_total;
   int unsigned done_total;
   int unsigned mrd_total;
+  int unsigned bme_cut_cycle;
+  int unsigned bme_cut_func;
 
   // Host side completion model
   typedef struct {
@@ -279,7 +287,13 @@ module tb_fetch;
       if (fetch_atc_req_valid && fetch_atc_req_ready) begin
         atc_pend_t   p;
         int unsigned id;
+        // Grants of a function without bus mastering may never ask for a translation
+        while (atc_order.size() > 1 && bme_cut_cycle != 0 && recs[atc_order[0]].func == bme_cut_func &&
+               fetch_atc_req.page != sq_addr(recs[atc_order[0]].sqid, recs[atc_order[0]].head) >> 12)
+        void'(atc_order.pop_front());
         id = atc_order.pop_front();
+        if (bme_cut_cycle != 0 && cycle > bme_cut_cycle + 1 && fetch_atc_req.func == FUNC_W'(bme_cut_func))
+          fail("translation request of a function without bus mastering");
         if (fetch_atc_req.page != sq_addr(recs[id].sqid, recs[id].head) >> 12) begin
           fail($sformatf("atc page %h for record %0d", fetch_atc_req.page, id));
         end
@@ -312,6 +326,21 @@ module tb_fetch;
       epoch_count[fetch_atc_rel.func]--;
       if (fetch_atc_rel.epoch != EPOCH_W'(fetch_atc_rel.func)) fail("epoch release value");
       if (epoch_count[fetch_atc_rel.func] < 0) fail("epoch released twice");
+    end
+  end
+
+  // A read of a function whose bus mastering is off must not be offered to TX
+  bit tx_held_q;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tx_held_q <= 0;
+    end else begin
+      if (fetch_tx_valid && !tx_held_q && bme_cut_cycle != 0 && cycle > bme_cut_cycle &&
+          fetch_tx_hdr.func == FUNC_W'(bme_cut_func)) begin
+        fail($sformatf("MRd of function %0d offered %0d cycles after bus mastering went off",
+                       bme_cut_func, cycle - bme_cut_cycle));
+      end
+      tx_held_q <= fetch_tx_valid && !fetch_tx_ready;
     end
   end
 
@@ -692,12 +721,17 @@ module tb_fetch;
     fetch_tx_ready = 1'b0;
     rx_fetch_cpl_valid = 1'b0;
     rx_cpl_beat = '0;
+    tx_rd_drop_valid = 1'b0;
+    tx_rd_drop_tag = '0;
     fetch_track_sqe_ready = 1'b0;
     qctx_init_valid = 1'b0;
     qctx_init = '0;
     cpl_fetch_sqhd_valid = 1'b0;
     cpl_fetch_sqhd_qid = '0;
     fw_glb_cfg = '0;
+    fn_bme = '1;
+    bme_cut_cycle = 0;
+    bme_cut_func = 0;
     fw_glb_cfg.read_timeout = 24'd100000;
     fw_glb_cfg.quarantine_timeout = 24'd1000000;
     for (int f = 0; f < NUM_FUNC; f++) begin
@@ -927,6 +961,80 @@ module tb_fetch;
         wait_idle(100000);
         if (!stale_bumped) fail("generation never moved");
         if (credit_seen[3] == 0) fail("no stale fetch was discarded");
+      end
+      "fetch_bme": begin
+        // Function 2 loses bus mastering in mid-traffic. Reads already offered complete, later
+        // ones are cut and their fetches end with credits returned and no fatal report.
+        int unsigned cut_recs;
+        cpl_delay_max = 100;
+        fork
+          run_traffic(400);
+          begin
+            repeat (300) @(posedge clk);
+            foreach (recs[i]) begin
+              if (recs[i].func == 2) recs[i].must_deliver = 0;
+            end
+            fn_bme[2] <= 1'b0;
+            @(posedge clk);
+            bme_cut_cycle = cycle;
+            bme_cut_func = 2;
+            quiet_func[2] = 1'b1;
+            cut_recs = recs.size();
+            for (int k = 0; k < 6; k++) begin
+              while (!make_grant(2, NUM_FUNC + 8 + k % 4, 1 + k)) @(posedge clk);
+              recs[recs.size()-1].must_deliver = 0;
+              recs[recs.size()-1].must_discard = 1;
+            end
+          end
+        join
+        wait_idle(100000);
+        $display("fetch: %0d SQEs of function 2 returned as credits", credit_seen[2]);
+        if (credit_seen[2] == 0) fail("no fetch of function 2 was cut");
+        for (int i = cut_recs; i < recs.size(); i++) begin
+          if (recs[i].func == 2 && recs[i].delivered != 0) fail("cut fetch delivered SQEs");
+        end
+      end
+      "fetch_tx_cut": begin
+        // Reads of function 2 that TX cuts when bus mastering drops are reported by tag. Their
+        // slots must end at once instead of waiting for the read timeout.
+        int unsigned cut_count;
+        cpl_delay_max = 200;
+        fork
+          run_traffic(300);
+        join_none
+        repeat (300) @(posedge clk);
+        foreach (recs[i]) begin
+          if (recs[i].func == 2) recs[i].must_deliver = 0;
+        end
+        fn_bme[2] <= 1'b0;
+        quiet_func[2] = 1'b1;
+        @(posedge clk);
+        bme_cut_cycle = cycle;
+        bme_cut_func = 2;
+        cut_count = 0;
+        for (int t = 0; t < 64; t++) begin
+          int unsigned lines;
+          if (!slot_busy[t] || recs[slot_rec[t]].func != 2) continue;
+          if (cur_active && cur_cpl.tag == t) continue;
+          lines = 0;
+          foreach (cpl_pool[i]) if (cpl_pool[i].tag == t) lines += cpl_pool[i].lines;
+          if (lines != recs[slot_rec[t]].count) continue;
+          for (int i = cpl_pool.size() - 1; i >= 0; i--) begin
+            if (cpl_pool[i].tag == t) cpl_pool.delete(i);
+          end
+          slot_busy[t] = 0;
+          recs[slot_rec[t]].must_discard = 1;
+          cut_count++;
+          tx_rd_drop_valid <= 1'b1;
+          tx_rd_drop_tag <= RD_TAG_W'(t);
+          @(posedge clk);
+        end
+        tx_rd_drop_valid <= 1'b0;
+        $display("fetch: %0d reads cut at TX", cut_count);
+
+        if (cut_count == 0) fail("no read of function 2 was waiting to be cut");
+        wait fork;
+        wait_idle(5000);
       end
       "fetch_latency": begin
         // One read at a time, translation answered in one cycle, every port ready

@@ -106,8 +106,8 @@ figures have not been measured yet (see the known issues).
 
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
-| Doorbell to back-end dispatch, idle, controller cycles | 80 | 30 | `make test-top` (`latency_idle`) |
-| Same, raw, with the host model's SQE read included | none | 435 to 464 | `make test-top` (`latency_idle`) |
+| Doorbell to back-end dispatch, idle, controller cycles | 80 | 32 | `make test-top` (`latency_idle`) |
+| Same, raw, with the host model's SQE read included | none | 435 to 467 | `make test-top` (`latency_idle`) |
 | FLR done after ABORT_ACK, 8 functions running 4 KiB reads | 20,000 cycles | 6,929 cycles | `make test-top` (`flr_containment`) |
 | Other functions' completions in a 100,000-cycle FLR window against one without | within 5% | within 1.65% | `make test-top` (`flr_containment`) |
 | Shares of 64 functions, weights 1 to 8, no data, every 16,384-command window | within 5% | worst 5.08% (weight 1, 54 of 56.9) | `make test-top` (`fairness`) |
