@@ -22,8 +22,10 @@ high.
 
 While the logic is in reset every ready output (``pcie_rx_ready``, ``be_rsp_ready``,
 ``ats_in_ready``, ``apb_pready``, ``axi_bready``, ``axi_rready``) and every valid output is low,
-so no port accepts or offers a transfer. Ready outputs rise in the first cycle after the
-synchronized reset is released, and a transfer offered in that cycle is accepted. A reset clears
+so no port accepts or offers a transfer. Ready outputs are driven from flops that the reset
+clears, and they rise on the first clock edge after the synchronized reset is released (the third
+rising edge after ``rst_n`` goes high). A transfer offered in the first cycle after the release is
+therefore held for one cycle under the handshake rules and accepted in the next. A reset clears
 all controller state, every function returns to the disabled state, and the firmware registers
 return to their reset values.
 
@@ -58,7 +60,7 @@ TLP streams
 Port           Dir Width Meaning                                                       Reset
 ============== === ===== ============================================================= =====
 pcie_rx_valid  in  1     RX beat valid
-pcie_rx_ready  out 1     RX beat accepted. High whenever the logic is out of reset.    0
+pcie_rx_ready  out 1     RX beat accepted. High from the first edge after reset.       0
 pcie_rx_data   in  512   RX beat, dword 0 in bits 31:0
 pcie_rx_sop    in  1     First beat of a TLP
 pcie_rx_eop    in  1     Last beat of a TLP
@@ -205,7 +207,7 @@ host-to-controller data. A tag is never reused while a completion for it can sti
 TLPs received by the block
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``pcie_rx_ready`` is high whenever the logic is out of reset, so the block never stalls RX and
+Once ``pcie_rx_ready`` has risen after reset it stays high, so the block never stalls RX and
 accepts one beat per cycle. The received TLPs are handled as follows.
 
 =================================================== ==========================================

@@ -156,6 +156,9 @@ module bnv_arb
   // Grants of each function not yet taken by the fetch engine
   logic [NUM_FUNC-1:0][BUSY_W-1:0] fn_busy_q;
 
+  // Set on the first clock edge after reset, so no port takes a transfer while in reset
+  logic run_q;
+
   // Pending rare work
   logic init_pend_q;
   // Base address, vector and interrupt enable of a queue are not kept by the arbiter
@@ -232,7 +235,7 @@ module bnv_arb
         !(list_pend_valid && (list_pend_list == WAKE_LIST));
     src_req[SRC_RELIST] = relist_pop_valid;
     src_req[SRC_DB] = db_pop_valid;
-    src_req[SRC_SLOT] = track_arb_slot_valid && (!track_arb_slot.reserve || !aer_busy);
+    src_req[SRC_SLOT] = run_q && track_arb_slot_valid && (!track_arb_slot.reserve || !aer_busy);
     src_any = (src_req != '0);
     src_pick = src_ptr_q;
     for (int i = NUM_SRC - 1; i >= 0; i--) begin
@@ -254,16 +257,16 @@ module bnv_arb
       (LIST_W'(fn_pop_func) * LIST_W'(NUM_CLASS) + LIST_W'(fn_pop_class)) : WAKE_LIST;
   assign db_pop_ready = sel_src && (src_pick == SRC_DB);
   assign relist_pop_ready = sel_src && (src_pick == SRC_RELIST);
-  assign track_arb_slot_ready = rst_n && sel_src && (src_pick == SRC_SLOT);
+  assign track_arb_slot_ready = sel_src && (src_pick == SRC_SLOT);
 
-  // Doorbells are never refused outside reset
-  assign regs_arb_db_ready = rst_n;
+  // Doorbells are never refused once running
+  assign regs_arb_db_ready = run_q;
 
   // A queue init drops the doorbells of that queue still in the store
   assign db_kill_valid = sel_init;
 
   // Fetch done is taken while the relist queue has room
-  assign fetch_arb_done_ready = rst_n && (32'(relist_count) < RELIST_DEPTH);
+  assign fetch_arb_done_ready = run_q && (32'(relist_count) < RELIST_DEPTH);
   assign done_fire = fetch_arb_done_valid && fetch_arb_done_ready;
 
   // Operation entering stage A
@@ -328,12 +331,14 @@ module bnv_arb
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      run_q <= 1'b0;
       src_ptr_q <= '0;
       init_pend_q <= 1'b0;
       splice_pend_q <= 1'b0;
       splice_cqid_q <= '0;
       flush_pend_q <= '0;
     end else begin
+      run_q <= 1'b1;
       if (sel_src) begin
         src_ptr_q <= (src_pick == 3'(NUM_SRC - 1)) ? '0 : src_pick + 1'b1;
       end
@@ -373,7 +378,7 @@ module bnv_arb
   ) u_db (
       .clk(clk),
       .rst_n(rst_n),
-      .push_valid(regs_arb_db_valid),
+      .push_valid(regs_arb_db_valid && regs_arb_db_ready),
       .push_data(regs_arb_db),
       .pop_valid(db_pop_valid),
       .pop_ready(db_pop_ready),

@@ -2,7 +2,7 @@
 // We register each RX beat, decode the header on the sop beat and remember the route of the TLP
 // until its eop. BAR0 reads and writes leave as one qword MMIO request per TLP, completion beats
 // go to the owner of their read tag with the header repeated on every beat, and everything else
-// is dropped with one pulse per TLP. Ready is high outside reset, so nothing here ever stalls.
+// is dropped with one pulse per TLP. Ready rises one cycle after reset and never drops again.
 module bnv_pcie_rx
   import bnv_pkg::*;
 #(
@@ -51,6 +51,8 @@ module bnv_pcie_rx
     logic [6:0] lower_addr;
     logic [9:0] len_dw;
   } cpl_hdr_t;
+
+  logic run_q;
 
   // Input beat register
   logic beat_valid_s0;
@@ -111,14 +113,16 @@ module bnv_pcie_rx
   logic [DROP_OWED_W-1:0] drop_owed_d;
   logic [DROP_OWED_W:0] drop_total;
 
-  assign pcie_rx_ready = rst_n;
+  assign pcie_rx_ready = run_q;
   assign beat_take = pcie_rx_valid && pcie_rx_ready;
 
   // Input capture
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      run_q <= 1'b0;
       beat_valid_s0 <= 1'b0;
     end else begin
+      run_q <= 1'b1;
       beat_valid_s0 <= beat_take;
     end
   end

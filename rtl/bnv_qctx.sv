@@ -179,6 +179,7 @@ module bnv_qctx
   logic [QIDX_W:0] clr_global;
   logic life_take;
   logic cmd_take;
+  logic run_q;
 
   assign sq_rd = sq_entry_t'(sq_rd_data);
   assign cq_rd = cq_entry_t'(cq_rd_data);
@@ -197,9 +198,9 @@ module bnv_qctx
   assign cfg_pool_base = fw_fn_cfg[func_q].pool_base;
   assign cfg_pool_count = fw_fn_cfg[func_q].pool_count;
 
-  // Nothing is taken while the unit is in reset
-  assign life_take = rst_n && (state_q == M_IDLE) && life_qctx_req_valid;
-  assign cmd_take = rst_n && (state_q == M_IDLE) && !life_qctx_req_valid && track_qctx_cmd_valid;
+  // Requests are taken from the first cycle after reset
+  assign life_take = run_q && (state_q == M_IDLE) && life_qctx_req_valid;
+  assign cmd_take = run_q && (state_q == M_IDLE) && !life_qctx_req_valid && track_qctx_cmd_valid;
   assign life_qctx_req_ready = life_take;
   assign track_qctx_cmd_ready = cmd_take;
 
@@ -354,6 +355,7 @@ module bnv_qctx
   // Engine
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      run_q <= 1'b0;
       state_q <= M_IDLE;
       op_q <= OP_OTHER;
       cmd_q <= '0;
@@ -377,6 +379,7 @@ module bnv_qctx
       life_ok_q <= 1'b0;
       sqabort_valid_q <= 1'b0;
     end else begin
+      run_q <= 1'b1;
       life_done_q <= 1'b0;
       sqabort_valid_q <= 1'b0;
       done_seen_q <= done_seen_q | done_now;

@@ -5,13 +5,16 @@ module tb_port_check
 (
     tb_if tb
 );
-  // The logic leaves reset on the second rising edge after rst_n goes high
-  logic [1:0] rst_seen;
+  // The logic leaves reset on the second rising edge after rst_n goes high, and ready outputs rise
+  // on the third
+  logic [2:0] rst_seen;
   logic in_reset;
+  logic ready_due;
   always @(posedge tb.clk or negedge tb.rst_n)
-    if (!tb.rst_n) rst_seen <= 2'b00;
-    else rst_seen <= {rst_seen[0], 1'b1};
+    if (!tb.rst_n) rst_seen <= 3'b000;
+    else rst_seen <= {rst_seen[1:0], 1'b1};
   assign in_reset = !tb.rst_n || !rst_seen[1];
+  assign ready_due = tb.rst_n && rst_seen[2];
 
   // Held valid and stable payload on every output stream
   property held(logic valid, logic ready, logic [1023:0] payload);
@@ -89,8 +92,8 @@ module tb_port_check
             tb.axi_arvalid
             ));
 
-  // RX and the ATS stream are never stalled outside reset, from the first cycle after release
-  assert property (@(posedge tb.clk) !in_reset |-> tb.pcie_rx_ready === 1'b1 && tb.ats_in_ready === 1'b1)
+  // RX and the ATS stream are never stalled once their ready has risen after reset
+  assert property (@(posedge tb.clk) ready_due |-> tb.pcie_rx_ready === 1'b1 && tb.ats_in_ready === 1'b1)
   else
     tb_fail($sformatf(
             "outside reset: pcie_rx_ready %b ats_in_ready %b, both must be high",

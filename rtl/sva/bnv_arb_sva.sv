@@ -112,9 +112,13 @@ module bnv_arb_sva
   a_init_one_at_a_time :
   assert property (@(posedge clk) disable iff (!rst_n) qctx_init_valid |-> !init_pend);
 
-  // Doorbells are always taken, and the store holds each queue at most once
+  // Nothing is taken in reset, doorbells are taken from the second cycle after it, and the store
+  // holds each queue at most once
+  a_ready_low_in_reset :
+  assert property (@(posedge clk)
+    !rst_n |-> !regs_arb_db_ready && !fetch_arb_done_ready && !track_arb_slot_ready);
   a_db_always_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_arb_db_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> regs_arb_db_ready);
   a_db_store_room :
   assert property (@(posedge clk) disable iff (!rst_n)
     (db_enqueue[0] |-> (32'(db_queued[0]) < NUM_QUEUE)) and

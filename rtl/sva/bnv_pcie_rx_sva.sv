@@ -36,9 +36,11 @@ module bnv_pcie_rx_sva
     end
   end
 
-  // Ready is high exactly outside reset
-  a_ready_outside_reset :
-  assert property (@(posedge clk) pcie_rx_ready == rst_n);
+  // Ready is low in reset and high from the second cycle after it
+  a_ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !pcie_rx_ready);
+  a_ready_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> pcie_rx_ready);
 
   a_one_owner :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(

@@ -1107,9 +1107,11 @@ module tb_arb;
              total_grants, total_cmds, deletes, slot_swaps);
   endtask
 
-  // Block reset in mid-traffic, outputs quiet during reset, a doorbell taken in the first cycle after
+  // Block reset in mid-traffic, outputs quiet during reset, a doorbell offered in the first cycle
+  // after it and taken in the second
   task automatic test_reset_mid();
-    bit first_taken;
+    bit first_ready;
+    bit second_ready;
     create_cq(NUM_FUNC, 0, 63);
     create_sq(NUM_FUNC + 1, 0, NUM_FUNC, 63, 2);
     topup_sq[NUM_FUNC+1] = 1'b1;
@@ -1147,9 +1149,13 @@ module tb_arb;
     regs_arb_db_valid = 1'b1;
     db_queue.push_back(regs_arb_db);
     #1;
-    first_taken = regs_arb_db_ready;
+    first_ready = regs_arb_db_ready;
     @(negedge clk);
-    if (!first_taken) fail("doorbell not taken in the first cycle after reset");
+    #1;
+    second_ready = regs_arb_db_ready;
+    @(negedge clk);
+    if (first_ready) fail("doorbell ready in the first cycle after reset");
+    if (!second_ready) fail("doorbell not taken in the second cycle after reset");
     repeat (20) @(negedge clk);
     if (total_grants_since_reset() != 0) fail("grant for a queue that reset removed");
     create_cq(NUM_FUNC, 0, 31);

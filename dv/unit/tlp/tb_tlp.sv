@@ -656,8 +656,8 @@ module tb_tlp;
     rx_exp_drops++;
   endtask
 
-  // Beat driver, ready is high outside reset and valid gaps are random
-  // The first beat goes out at once, so a call right after reset tests the first cycle
+  // Beat driver with random valid gaps. A beat is held until ready, and the first beat goes out at
+  // once, so a call right after reset offers a beat in the first cycle.
   task automatic rx_drive();
     logic first;
     first = 1'b1;
@@ -674,6 +674,11 @@ module tb_tlp;
         pcie_rx_dw_en = b.dw_en;
         pcie_rx_func = b.func;
         pcie_rx_bar = b.bar;
+        // Ready is a flop, so its value now holds until the next edge
+        while (!pcie_rx_ready && !rx_abort) begin
+          @(posedge clk);
+          #1;
+        end
       end
       first = 1'b0;
       @(posedge clk);
@@ -686,9 +691,12 @@ module tb_tlp;
     end
   endtask
 
+  // Ready may be low only in the first cycle after reset
+  logic rst_prev_n = 1'b0;
   always @(negedge clk) begin
+    if (rst_n && rst_prev_n && !pcie_rx_ready) fail("RX ready low after the first cycle out of reset");
+    rst_prev_n = rst_n;
     if (rst_n) begin
-      if (pcie_rx_valid && !pcie_rx_ready) fail("RX ready low outside reset");
       if (rx_regs_mmio_valid) begin
         if (rx_exp_mmio.size() == 0) fail($sformatf("unexpected MMIO request %h", rx_regs_mmio));
         else if (rx_regs_mmio !== rx_exp_mmio[0])
