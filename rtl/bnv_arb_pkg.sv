@@ -11,11 +11,6 @@ package bnv_arb_pkg;
 
   localparam int unsigned FCOUNT_W = 3;
   localparam int unsigned BUDGET_W = 4;
-  // Event slot requests waiting for an admin CQ slot, shared by all functions. The tracker keeps
-  // at most 16 requests outstanding, so the pool can hold every one of them.
-  localparam int unsigned AER_DEPTH = 16;
-  localparam int unsigned AER_IDX_W = 4;
-  localparam int unsigned AER_CNT_W = 5;
   localparam logic [2:0] AMS_WRR = 3'b001;
 
   // One element of a linked list, with the CQ of that SQ carried along

@@ -82,16 +82,12 @@ module bnv_arb_sq
   logic [NUM_QUEUE-1:0] sq_linked_q;
   logic [NUM_QUEUE-1:0][FCOUNT_W-1:0] sq_fcount_q;
 
-  // Slot requests waiting for an admin CQ slot, in one pool, counted per function
-  logic [AER_DEPTH-1:0] aer_valid_q;
-  logic [FUNC_W-1:0] aer_func_q[AER_DEPTH];
-  logic [TAG_W-1:0] aer_tag_q[AER_DEPTH];
-  logic [NUM_FUNC-1:0][AER_CNT_W-1:0] aer_count_q;
+  // Slot request waiting for an admin CQ slot, at most one per function
+  logic [NUM_FUNC-1:0] aer_wait_q;
+  logic [NUM_FUNC-1:0][TAG_W-1:0] aer_tag_q;
   logic [NUM_FUNC-1:0] aer_retry_q;
   logic [NUM_FUNC-1:0] aer_stale_q;
   logic [NUM_FUNC-1:0] aer_gone;
-  logic [AER_IDX_W-1:0] aer_free_idx;
-  logic [AER_IDX_W-1:0] aer_match_idx;
 
   // Stage B
   logic b_valid_q;
@@ -135,7 +131,6 @@ module bnv_arb_sq
   logic c_aer_retry_set_q;
   logic c_aer_retry_clr_q;
   logic [FUNC_W-1:0] c_aer_func_q;
-  logic [AER_IDX_W-1:0] c_aer_idx_q;
   logic c_flush_req_q;
   logic [LIST_W-1:0] c_flush_req_list_q;
   logic c_splice_req_q;
@@ -197,7 +192,6 @@ module bnv_arb_sq
   logic d_aer_retry_set;
   logic d_aer_retry_clr;
   logic [FUNC_W-1:0] d_aer_func;
-  logic [AER_IDX_W-1:0] d_aer_idx;
   logic d_flush_req;
   logic [LIST_W-1:0] d_flush_req_list;
   logic d_splice_req;
@@ -293,18 +287,6 @@ module bnv_arb_sq
     relist_valid = done_valid && (count_now == FCOUNT_W'(SQ_FETCH_LIMIT));
   end
 
-  // Event slot pool lookups: a free entry, and an entry waiting for the function of the op in B
-  always_comb begin
-    aer_free_idx  = '0;
-    aer_match_idx = '0;
-    for (int i = AER_DEPTH - 1; i >= 0; i--) begin
-      if (!aer_valid_q[i]) aer_free_idx = AER_IDX_W'(unsigned'(i));
-      if (aer_valid_q[i] && (aer_func_q[i] == FUNC_W'(b_op_q.cqid))) begin
-        aer_match_idx = AER_IDX_W'(unsigned'(i));
-      end
-    end
-  end
-
   // Stage B decisions
   always_comb begin
     logic [QPTR_W:0] entries;
@@ -323,7 +305,7 @@ module bnv_arb_sq
     logic force_splice;
     list_node_t node;
     cq_rec_t cq_new;
-    logic [AER_CNT_W-1:0] aer_pending;
+    logic aer_pending;
     logic gone;
 
     entries = ring_dist(ptr_eff.tail, ptr_eff.head, cfg_eff.size);
@@ -344,10 +326,9 @@ module bnv_arb_sq
     node.cqid = cfg_eff.cqid;
     admin_func = FUNC_W'(b_op_q.cqid);
     gone = aer_gone[admin_func];
-    aer_pending = aer_count_q[admin_func] + (c_aer_push_q ? AER_CNT_W'(1) : '0) -
-        (c_aer_pop_q ? AER_CNT_W'(1) : '0);
-    if (c_aer_func_q != admin_func) begin
-      aer_pending = aer_count_q[admin_func];
+    aer_pending = aer_wait_q[admin_func];
+    if (c_aer_func_q == admin_func) begin
+      aer_pending = (aer_pending || c_aer_push_q) && !c_aer_pop_q;
     end
     count = '0;
     cq_new = cq_eff;
@@ -396,7 +377,6 @@ module bnv_arb_sq
     d_aer_retry_set = 1'b0;
     d_aer_retry_clr = 1'b0;
     d_aer_func = admin_func;
-    d_aer_idx = aer_free_idx;
     d_flush_req = 1'b0;
     d_flush_req_list = sq_list;
     d_splice_req = 1'b0;
@@ -501,7 +481,7 @@ module bnv_arb_sq
         OP_SLOT_REQ: begin
           if (gone) begin
             d_slot_grant_valid = 1'b1;
-          end else if ((cq_free != '0) && (aer_count_q[admin_func] == '0)) begin
+          end else if ((cq_free != '0) && !aer_wait_q[admin_func]) begin
             d_cq_we = 1'b1;
             cq_new.used = cq_eff.used + 1'b1;
             d_slot_grant_valid = 1'b1;
@@ -512,16 +492,13 @@ module bnv_arb_sq
         end
 
         OP_AER_RETRY: begin
-          d_slot_grant_tag = aer_tag_q[aer_match_idx];
-          d_aer_idx = aer_match_idx;
-          if ((aer_count_q[admin_func] != '0) && (gone || (cq_free != '0))) begin
+          d_slot_grant_tag = aer_tag_q[admin_func];
+          d_aer_retry_clr = 1'b1;
+          if (aer_wait_q[admin_func] && (gone || (cq_free != '0))) begin
             d_cq_we = !gone;
             cq_new.used = cq_eff.used + 1'b1;
             d_slot_grant_valid = 1'b1;
             d_aer_pop = 1'b1;
-            d_aer_retry_clr = (aer_count_q[admin_func] == AER_CNT_W'(1));
-          end else begin
-            d_aer_retry_clr = 1'b1;
           end
         end
 
@@ -586,7 +563,7 @@ module bnv_arb_sq
           d_cq_we = 1'b1;
           cq_new.park_nonempty = 1'b0;
         end
-        if (post_free && (b_op_q.cqid < QID_W'(NUM_FUNC)) && (aer_pending != '0)) begin
+        if (post_free && (b_op_q.cqid < QID_W'(NUM_FUNC)) && aer_pending) begin
           d_aer_retry_set = 1'b1;
         end
       end
@@ -674,7 +651,6 @@ module bnv_arb_sq
       c_baddb_q <= d_baddb;
       c_slot_grant_tag_q <= d_slot_grant_tag;
       c_aer_func_q <= d_aer_func;
-      c_aer_idx_q <= d_aer_idx;
       c_flush_req_list_q <= d_flush_req_list;
       c_splice_req_cqid_q <= d_splice_req_cqid;
     end
@@ -739,25 +715,19 @@ module bnv_arb_sq
   // starts a reset it is granted without a slot, because the tracker waits for the grant.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      aer_valid_q <= '0;
+      aer_wait_q  <= '0;
       aer_retry_q <= '0;
       aer_stale_q <= '0;
-      aer_count_q <= '0;
     end else begin
-      for (int unsigned i = 0; i < AER_DEPTH; i++) begin
-        if (c_aer_push_q && (c_aer_idx_q == AER_IDX_W'(i))) begin
-          aer_valid_q[i] <= 1'b1;
-        end else if (c_aer_pop_q && (c_aer_idx_q == AER_IDX_W'(i))) begin
-          aer_valid_q[i] <= 1'b0;
-        end
-      end
       for (int unsigned f = 0; f < NUM_FUNC; f++) begin
         aer_stale_q[f] <= fn_reset[f] ||
-            (aer_stale_q[f] &&
-             ((aer_count_q[f] != '0) || (c_aer_push_q && (c_aer_func_q == FUNC_W'(f)))));
+            (aer_stale_q[f] && (aer_wait_q[f] || (c_aer_push_q && (c_aer_func_q == FUNC_W'(f)))));
         if (c_aer_func_q == FUNC_W'(f)) begin
-          aer_count_q[f] <= aer_count_q[f] + (c_aer_push_q ? AER_CNT_W'(1) : '0) -
-              (c_aer_pop_q ? AER_CNT_W'(1) : '0);
+          if (c_aer_push_q) begin
+            aer_wait_q[f] <= 1'b1;
+          end else if (c_aer_pop_q) begin
+            aer_wait_q[f] <= 1'b0;
+          end
           if (c_aer_retry_set_q) begin
             aer_retry_q[f] <= 1'b1;
           end else if (c_aer_retry_clr_q) begin
@@ -768,12 +738,11 @@ module bnv_arb_sq
     end
   end
 
-  // Pool payloads, guarded by the valid flags
+  // Waiting tags, guarded by the wait flags
   always_ff @(posedge clk) begin
-    for (int unsigned i = 0; i < AER_DEPTH; i++) begin
-      if (c_aer_push_q && (c_aer_idx_q == AER_IDX_W'(i))) begin
-        aer_func_q[i] <= c_aer_func_q;
-        aer_tag_q[i]  <= c_op_q.tag;
+    for (int unsigned f = 0; f < NUM_FUNC; f++) begin
+      if (c_aer_push_q && (c_aer_func_q == FUNC_W'(f))) begin
+        aer_tag_q[f] <= c_op_q.tag;
       end
     end
   end
@@ -781,7 +750,7 @@ module bnv_arb_sq
   always_comb begin
     for (int unsigned f = 0; f < NUM_FUNC; f++) begin
       aer_gone[f]  = fn_gone[f] || aer_stale_q[f];
-      aer_retry[f] = (aer_count_q[f] != '0) && (aer_retry_q[f] || aer_gone[f]);
+      aer_retry[f] = aer_wait_q[f] && (aer_retry_q[f] || aer_gone[f]);
     end
   end
 

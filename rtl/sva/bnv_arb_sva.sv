@@ -45,9 +45,9 @@ module bnv_arb_sva
     input logic c_linked_set,
     input logic c_grant_valid,
     input grant_t c_grant,
-    input logic [NUM_FUNC*AER_CNT_W-1:0] aer_count_flat,
-    input logic [AER_DEPTH-1:0] aer_valid,
+    input logic [NUM_FUNC-1:0] aer_wait,
     input logic c_aer_push,
+    input logic [FUNC_W-1:0] c_aer_func,
     input logic [QID_W-1:0] relist_entry[8],
     input logic [2:0] relist_rd,
     input logic [3:0] relist_count,
@@ -160,14 +160,11 @@ module bnv_arb_sva
   a_single_list :
   assert property (@(posedge clk) disable iff (!rst_n) c_linked_set |-> !sq_linked[c_op.sqid]);
 
-  // Pending event slot requests fit the pool
-  a_aer_pool_room :
-  assert property (@(posedge clk) disable iff (!rst_n) c_aer_push |-> !(&aer_valid));
+  // The tracker keeps at most one event slot request per function waiting
+  a_aer_one_per_function :
+  assert property (@(posedge clk) disable iff (!rst_n) c_aer_push |-> !aer_wait[c_aer_func]);
 
   for (genvar f = 0; f < NUM_FUNC; f++) begin : g_fn
-    a_aer_depth :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      aer_count_flat[f*AER_CNT_W+:AER_CNT_W] <= AER_CNT_W'(AER_DEPTH));
     a_busy_count :
     assert property (@(posedge clk) disable iff (!rst_n) fn_busy_flat[f*3+:3] <= 3'd6);
     a_reserved_credits :
@@ -247,9 +244,9 @@ bind bnv_arb bnv_arb_sva #(
     .c_linked_set(u_sq.c_linked_set_q),
     .c_grant_valid(sq_grant_valid),
     .c_grant(sq_grant),
-    .aer_count_flat(u_sq.aer_count_q),
-    .aer_valid(u_sq.aer_valid_q),
+    .aer_wait(u_sq.aer_wait_q),
     .c_aer_push(u_sq.c_aer_push_q),
+    .c_aer_func(u_sq.c_aer_func_q),
     .relist_entry(u_relist_fifo.entry_q),
     .relist_rd(u_relist_fifo.rd_ptr_q),
     .relist_count(u_relist_fifo.count_q),

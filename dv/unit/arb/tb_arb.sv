@@ -1073,7 +1073,7 @@ module tb_arb;
       if (life_events && ($urandom_range(999) < 4)) begin
         // Event request slot given back at dispatch, asked for again at completion
         c = $urandom_range(3);
-        if ((cq_completed[c] != 0) && (aer_waiting[c] < 2)) begin
+        if ((cq_completed[c] != 0) && (aer_waiting[c] == 0)) begin
           cq_completed[c]--;
           slot_request(1'b0, c, c);
           aer_waiting[c]++;
@@ -1356,32 +1356,39 @@ module tb_arb;
     if (slot_grants != 2) fail("extra slot grant during the reset");
   endtask
 
-  // Every request the tracker may have outstanding waits on one full admin CQ
+  // Every function has an event slot request waiting on its own full admin CQ. A slot freed on one
+  // admin CQ answers that function's request at once, whatever the others wait for.
   task automatic test_aer_depth();
-    int granted[int];
+    int order[$];
     int waited;
-    create_cq(2, 2, 2);
-    create_sq(2, 2, 2, 15, 0);
-    cq_auto[2]   = 1'b0;
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      create_cq(f, f, 2);
+      create_sq(f, f, f, 15, 0);
+      cq_auto[f] = 1'b0;
+      order.push_back(f);
+    end
     done_latency = 1;
-    post_sq(2, 2);
-    repeat (60) @(negedge clk);
-    if (cq_used[2] != 2) fail("admin CQ of function 2 not full");
-    for (int i = 0; i < 16; i++) slot_request(1'b1, 2, 200 + i);
+    for (int f = 0; f < NUM_FUNC; f++) post_sq(f, 2);
+    repeat (200) @(negedge clk);
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      if (cq_used[f] != 2) fail($sformatf("admin CQ of function %0d not full", f));
+    end
+    for (int f = 0; f < NUM_FUNC; f++) slot_request(1'b1, f, 300 + f);
     repeat (40) @(negedge clk);
     if (slot_grants != 0) fail("slot granted on a full CQ");
-    for (int i = 0; i < 16; i++) begin
-      free_cq(2, 1);
-      cq_completed[2] -= 1;
+    order.shuffle();
+    foreach (order[i]) begin
+      int f;
+      f = order[i];
+      free_cq(f, 1);
+      cq_completed[f] -= 1;
       waited = 0;
       while (slot_grants == i) begin
         @(negedge clk);
-        if (++waited > 100) fail($sformatf("request %0d not granted after a slot was freed", i));
+        if (++waited > 40) fail($sformatf("function %0d not granted after its slot was freed", f));
       end
-      if ((last_slot_tag < 200) || (last_slot_tag >= 216)) fail("slot grant with a stray tag");
-      if (granted.exists(int'(last_slot_tag))) fail("tag granted twice");
-      granted[int'(last_slot_tag)] = 1;
-      cq_used[2] += 1;
+      if (last_slot_tag != TAG_W'(300 + f)) fail("slot grant carries another function's tag");
+      cq_used[f] += 1;
       repeat (20) @(negedge clk);
       if (slot_grants != i + 1) fail("more than one grant for one freed slot");
     end
@@ -1447,6 +1454,7 @@ module tb_arb;
     measure = 1'b1;
     for (int t = 0; t < 100; t++) begin
       repeat (40) @(negedge clk);
+      while (aer_waiting[0] != 0) @(negedge clk);
       aer_waiting[0]++;
       slot_request(1'b1, 0, 0);
       requests++;
