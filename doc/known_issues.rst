@@ -15,13 +15,17 @@ Failing tests
   gate every flop-driven valid and ready output with ``rst_n``, as ``bnv_fw_regs`` now does. With
   other seeds the immediate assertion ``a_cqeq_count`` in the tracker checker also fires on
   random state at time 0, because it is guarded only by ``rst_n``.
-* ``top:top:fairness``: function 0 at weight 1 got 907 commands in a 16,384-command window
-  against a share of 455, and functions 3 to 7 all level off near 2,310 whatever their weight.
-  A trial with a 40-cycle host round trip and shared tracker slots in proportion to the
-  weights gave every function the same count (about 2,050), so a per-function limit other than
-  the arbiter's weights sets the rate. The likeliest is the limit of four fetches in flight per
-  SQ, since the test gives each function one SQ. The cause is not confirmed. The arbiter's own share test holds
-  every window within 0.5%.
+* ``top:top:fairness``: the testbench host sets the rates, not the arbiter. The host rings an SQ
+  tail doorbell for every command and a CQ head doorbell for every pass over a CQ, all through one
+  in-order MMIO queue that shares RX with the two-beat 64-byte completions of the SQE reads. RX
+  then carries a beat in every cycle and about 3,000 doorbells wait in the host model, so for
+  functions 3 to 7 the block sees almost no doorbelled SQEs and each gets about 2,310 commands,
+  set by the queue order. Functions 0 and 1 do have SQEs waiting in the block, and their rate is
+  the fetch limit of four reads per SQ with grants of one and two SQEs per read. With the SQ
+  doorbells coalesced the backlog moves into the block, but the CQ head doorbells still fill RX
+  and the shares follow the host's order of serving the reads (in the test's window weight 1 got
+  588 commands against 455 and weight 7 got 2,898 against 3,186). The test is to be rewritten
+  with SQs kept full and doorbells batched.
 
 Targets
 -------
@@ -72,6 +76,10 @@ Weaknesses
 * The translation cache's 32 MSHRs are shared with a cap of 8 per function, so four functions
   missing at once make a fifth function's misses wait (its hits are unaffected). Parked misses of
   a function being reset are still sent to the ATS agent.
+* With one SQ per function, an SQ's fetches in flight (four reads of at most its grant size)
+  bound its rate. A grant is at most the function's deficit, so with weight 1 and ``QSCALE`` 1 the
+  SQ fetches one SQE per read, and alone on an idle link it gets about 36 commands per 4,000
+  cycles at a 400-cycle host round trip.
 * A CQE whose function has no completion-engine room waits for the tracker's next sweep pass,
   up to 4,096 cycles.
 * Interrupt coalescing counts per function, not per vector.
