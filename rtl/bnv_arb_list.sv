@@ -45,8 +45,9 @@ module bnv_arb_list
 
   localparam logic [LIST_W-1:0] WAKE_LIST = LIST_W'(NUM_FUNC * NUM_CLASS);
 
-  list_node_t head_q[NUM_LIST];
-  logic [QID_W-1:0] tail_q[NUM_LIST];
+  // Packed, so synthesis keeps them in flops: the pop reads a head in the cycle it is picked
+  list_node_t [NUM_LIST-1:0] head_q;
+  logic [NUM_LIST-1:0][QID_W-1:0] tail_q;
   logic [NUM_LIST-1:0] nonempty_q;
   logic pend_valid_q;
   logic [LIST_W-1:0] pend_list_q;
