@@ -80,8 +80,11 @@ module bnv_arb_fn
   logic [NUM_FUNC-1:0] fn_class_ready;
   logic [NUM_FUNC-1:0][2:0][WRR_W-1:0] fn_wrr_next;
   logic [NUM_FUNC-1:0] fn_wrr_we;
+  // Credit counts gathered for the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_FUNC-1:0][RSV_W-1:0] rsv_used;
   logic [NUM_FUNC-1:0][CRD_W-1:0] shr_used;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_FUNC-1:0][CRD_W-1:0] ret_acc;
 
   // Global state
@@ -107,21 +110,19 @@ module bnv_arb_fn
   pick_mode_e mode;
   logic [FUNC_W-1:0] pick;
   logic [CLASS_W-1:0] pick_class;
-  logic [2:0][WRR_W-1:0] pick_wrr;
-  logic pick_wrr_we;
   logic [BUDGET_W-1:0] pick_budget;
   logic pop_fire;
   logic refill;
 
-  // Credit moves
-  logic [RSV_W-1:0] take_rsv;
+  // Credit moves. Each function works out its own amounts from its own flops, and the pick only
+  // selects which function applies them, so no arithmetic waits behind the 64-way pick.
+  logic [NUM_FUNC-1:0][CRD_W-1:0] fn_take_shr;
+  logic [NUM_FUNC-1:0][CRD_W-1:0] fn_give_shr;
   logic [CRD_W-1:0] take_shr;
   logic [63:0] ret_vec;
   logic ret_any;
   logic [FUNC_W-1:0] ret_pick;
-  logic [CRD_W-1:0] ret_amount;
   logic [CRD_W-1:0] give_shr;
-  logic [RSV_W-1:0] give_rsv;
 
   always_comb begin
     for (int unsigned f = 0; f < NUM_FUNC; f++) begin
@@ -148,8 +149,6 @@ module bnv_arb_fn
   end
 
   assign pick_class = fn_class[pick];
-  assign pick_wrr = fn_wrr_next[pick];
-  assign pick_wrr_we = fn_wrr_we[pick];
 
   always_comb begin
     case (mode)
@@ -166,28 +165,17 @@ module bnv_arb_fn
   assign pop_class = pick_class;
   assign pop_budget = pick_budget;
 
-  // Credit reservation, reserved entries first
-  always_comb begin
-    logic [RSV_W-1:0] rsv_room;
-    rsv_room = RSV_W'(TAG_RSV_PER_FUNC) - rsv_used[pick];
-    take_rsv = (RSV_W'(pick_budget) < rsv_room) ? RSV_W'(pick_budget) : rsv_room;
-    take_shr = CRD_W'(pick_budget) - CRD_W'(take_rsv);
-  end
+  // Shared credits taken by the pick and given back by the return pick
+  assign take_shr = fn_take_shr[pick];
 
-  // Credit return, shared entries first, one function per cycle
   always_comb begin
     ret_vec = '0;
     for (int unsigned f = 0; f < NUM_FUNC; f++) begin
       ret_vec[f] = (ret_acc[f] != '0);
     end
-    ret_any = (ret_vec != '0);
+    ret_any  = (ret_vec != '0);
     ret_pick = rr_first(ret_vec, ret_ptr_q);
-    ret_amount = ret_acc[ret_pick];
-    give_shr = (ret_amount < shr_used[ret_pick]) ? ret_amount : shr_used[ret_pick];
-    give_rsv = RSV_W'(ret_amount - give_shr);
-    if (give_rsv > rsv_used[ret_pick]) begin
-      give_rsv = rsv_used[ret_pick];
-    end
+    give_shr = fn_give_shr[ret_pick];
   end
 
   // Input registers
@@ -266,6 +254,9 @@ module bnv_arb_fn
     logic signed [BKT_W-1:0] bw_d;
     logic [CRD_W-1:0] ret_in;
     logic [BUDGET_W-1:0] lim_d;
+    logic [BUDGET_W-1:0] budget;
+    logic [RSV_W-1:0] take_rsv;
+    logic [RSV_W-1:0] give_rsv;
     logic [3:0] weight;
     logic [7:0] scale;
 
@@ -286,6 +277,28 @@ module bnv_arb_fn
     assign lim_stat[f] = lim_stat_q;
     assign lim_def[f] = lim_def_q;
     assign lim_ref[f] = lim_ref_q;
+
+    // Budget if this function is the pick, reserved entries taken first
+    always_comb begin
+      logic [RSV_W-1:0] rsv_room;
+      case (mode)
+        MODE_EXPRESS: budget = lim_stat_q;
+        MODE_REFILL: budget = lim_ref_q;
+        default: budget = lim_def_q;
+      endcase
+      rsv_room = RSV_W'(TAG_RSV_PER_FUNC) - rsv_used_q;
+      take_rsv = (RSV_W'(budget) < rsv_room) ? RSV_W'(budget) : rsv_room;
+      fn_take_shr[f] = CRD_W'(budget) - CRD_W'(take_rsv);
+    end
+
+    // Credits given back if this function is the return pick, shared entries first
+    always_comb begin
+      fn_give_shr[f] = (ret_acc_q < shr_used_q) ? ret_acc_q : shr_used_q;
+      give_rsv = RSV_W'(ret_acc_q - fn_give_shr[f]);
+      if (give_rsv > rsv_used_q) begin
+        give_rsv = rsv_used_q;
+      end
+    end
 
     // Class to serve next. A class whose SQ is still in the pipeline counts as occupied, so a
     // lower class does not slip in while that SQ is on its way back to its list.
@@ -345,7 +358,7 @@ module bnv_arb_fn
       if (refill) begin
         deficit_d = (def_sum > def_cap) ? def_cap : def_sum;
       end
-      if (popped) deficit_d = deficit_d - signed'(DEF_W'(pick_budget));
+      if (popped) deficit_d = deficit_d - signed'(DEF_W'(budget));
       if (resolved) deficit_d = deficit_d + signed'(DEF_W'(res_refund));
     end
 
@@ -358,7 +371,7 @@ module bnv_arb_fn
       bw_cap = signed'(BKT_W'(fw_fn_cfg[f].bw_burst) << BKT_FRAC);
       lines = (dma_bytes_count_q + 13'd63) >> 6;
       iops_d = iops_bucket_q;
-      if (popped) iops_d = iops_d - signed'(BKT_W'(pick_budget) << BKT_FRAC);
+      if (popped) iops_d = iops_d - signed'(BKT_W'(budget) << BKT_FRAC);
       if (resolved) iops_d = iops_d + signed'(BKT_W'(res_refund) << BKT_FRAC);
       bw_d = bw_bucket_q;
       if (dma_bytes_valid_q && (dma_bytes_func_q == FUNC_W'(unsigned'(f)))) begin
@@ -438,7 +451,7 @@ module bnv_arb_fn
         iops_bucket_q <= iops_d;
         bw_bucket_q <= bw_d;
         rsv_used_q <= rsv_used_q + (popped ? take_rsv : '0) - (returned ? give_rsv : '0);
-        shr_used_q <= shr_used_q + (popped ? take_shr : '0) - (returned ? give_shr : '0);
+        shr_used_q <= shr_used_q + (popped ? fn_take_shr[f] : '0) - (returned ? fn_give_shr[f] : '0);
         ret_acc_q <= (returned ? '0 : ret_acc_q) + ret_in;
         inflight_q <= inflight_q + (popped ? 2'd1 : 2'd0) - (resolved ? 2'd1 : 2'd0);
         active_q <= fn_active[f];
@@ -463,8 +476,8 @@ module bnv_arb_fn
           armed_q <= !popped && ((fn_active[f] && !active_q && !express_used_q) ||
                                  (armed_q && fn_active[f]));
           express_used_q <= !refill && (express_used_q || (popped && (mode == MODE_EXPRESS)));
-          if (popped && pick_wrr_we) begin
-            wrr_count_q <= pick_wrr;
+          if (popped && fn_wrr_we[f]) begin
+            wrr_count_q <= fn_wrr_next[f];
           end
         end
       end
