@@ -85,10 +85,12 @@ module bnv_arb
   logic [FUNC_W-1:0] fn_pop_func;
   logic [CLASS_W-1:0] fn_pop_class;
   logic [BUDGET_W-1:0] fn_pop_budget;
+  logic [NUM_FUNC-1:0][CLASS_W-1:0] fn_pop_fn_class;
   logic [NUM_FUNC-1:0] fn_reset;
 
   // Lists
   logic list_pop_valid;
+  logic list_pop_wake;
   logic [LIST_W-1:0] list_pop_list;
   list_node_t list_pop_node;
   logic [NUM_LIST-1:0] list_nonempty;
@@ -253,6 +255,7 @@ module bnv_arb
 
   assign fn_pop_take = sel_grant;
   assign list_pop_valid = sel_grant || (sel_src && (src_pick == SRC_WAKE));
+  assign list_pop_wake = !sel_grant;
   assign list_pop_list = sel_grant ?
       (LIST_W'(fn_pop_func) * LIST_W'(NUM_CLASS) + LIST_W'(fn_pop_class)) : WAKE_LIST;
   assign db_pop_ready = sel_src && (src_pick == SRC_DB);
@@ -440,6 +443,7 @@ module bnv_arb
       .pop_func(fn_pop_func),
       .pop_class(fn_pop_class),
       .pop_budget(fn_pop_budget),
+      .pop_fn_class(fn_pop_fn_class),
       .res_valid(res_valid),
       .res_func(res_func),
       .res_refund(res_refund),
@@ -467,6 +471,9 @@ module bnv_arb
       .rst_n(rst_n),
       .pop_valid(list_pop_valid),
       .pop_list(list_pop_list),
+      .pop_wake(list_pop_wake),
+      .pop_func(fn_pop_func),
+      .pop_fn_class(fn_pop_fn_class),
       .pop_node(list_pop_node),
       .list_nonempty(list_nonempty),
       .pend_valid(list_pend_valid),

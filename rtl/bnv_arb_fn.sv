@@ -23,6 +23,7 @@ module bnv_arb_fn
     output logic [FUNC_W-1:0] pop_func,
     output logic [CLASS_W-1:0] pop_class,
     output logic [BUDGET_W-1:0] pop_budget,
+    output logic [NUM_FUNC-1:0][CLASS_W-1:0] pop_fn_class,
 
     // Grant resolved by the pipeline, unused budget refunded
     input logic res_valid,
@@ -164,6 +165,7 @@ module bnv_arb_fn
   assign pop_func = pick;
   assign pop_class = pick_class;
   assign pop_budget = pick_budget;
+  assign pop_fn_class = fn_class;
 
   // Shared credits taken by the pick and given back by the return pick
   assign take_shr = fn_take_shr[pick];

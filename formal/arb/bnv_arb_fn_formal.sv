@@ -73,6 +73,7 @@ module bnv_arb_fn_formal
       .pop_func(pop_func),
       .pop_class(pop_class),
       .pop_budget(pop_budget),
+      .pop_fn_class(),
       .res_valid(res_valid_q[1]),
       .res_func(res_func_q[1]),
       .res_refund(refund),
