@@ -79,6 +79,17 @@ Failing tests
   functions running by cycle 99,434 and was stopped after 5,400 seconds on the shared
   development machine before its 1,000 measured commands were done. Each simulates several hundred thousand to 2.5 million cycles at full size with
   4,096 commands in flight, and a time-out counts as a failure.
+* ``top:top:fairness``: the testbench host sets the rates, not the arbiter. The host rings an SQ
+  tail doorbell for every command and a CQ head doorbell for every pass over a CQ, all through one
+  in-order MMIO queue that shares RX with the two-beat 64-byte completions of the SQE reads. RX
+  then carries a beat in every cycle and about 3,000 doorbells wait in the host model, so for
+  functions 3 to 7 the block sees almost no doorbelled SQEs and each gets about 2,310 commands,
+  set by the queue order. Functions 0 and 1 do have SQEs waiting in the block, and their rate is
+  the fetch limit of four reads per SQ with grants of one and two SQEs per read. With the SQ
+  doorbells coalesced the backlog moves into the block, but the CQ head doorbells still fill RX
+  and the shares follow the host's order of serving the reads (in the test's window weight 1 got
+  588 commands against 455 and weight 7 got 2,898 against 3,186). The test is to be rewritten
+  with SQs kept full and doorbells batched.
 
 * ``unit:dma:dma_block_reset``: the XFER port's ready now comes from a flop that is set on the
   first clock edge after reset, so an XFER waiting at the port when the reset ends is taken one
@@ -185,6 +196,10 @@ Weaknesses
 * The translation cache's 32 MSHRs are shared with a cap of 8 per function, so four functions
   missing at once make a fifth function's misses wait (its hits are unaffected). Parked misses of
   a function being reset are still sent to the ATS agent.
+* With one SQ per function, an SQ's fetches in flight (four reads of at most its grant size)
+  bound its rate. A grant is at most the function's deficit, so with weight 1 and ``QSCALE`` 1 the
+  SQ fetches one SQE per read, and alone on an idle link it gets about 36 commands per 4,000
+  cycles at a 400-cycle host round trip.
 * A CQE whose function has no completion-engine room waits for the tracker's next sweep pass,
   up to 4,096 cycles.
 * The transmit port reports every MRd it cuts at the bus master cutoff (``tx_rd_drop_valid``

@@ -85,10 +85,12 @@ module bnv_arb
   logic [FUNC_W-1:0] fn_pop_func;
   logic [CLASS_W-1:0] fn_pop_class;
   logic [BUDGET_W-1:0] fn_pop_budget;
+  logic [NUM_FUNC-1:0][CLASS_W-1:0] fn_pop_fn_class;
   logic [NUM_FUNC-1:0] fn_reset;
 
   // Lists
   logic list_pop_valid;
+  logic list_pop_wake;
   logic [LIST_W-1:0] list_pop_list;
   list_node_t list_pop_node;
   logic [NUM_LIST-1:0] list_nonempty;
@@ -155,6 +157,9 @@ module bnv_arb
 
   // Grants of each function not yet taken by the fetch engine
   logic [NUM_FUNC-1:0][BUSY_W-1:0] fn_busy_q;
+
+  // Set on the first clock edge after reset, so no port takes a transfer while in reset
+  logic run_q;
 
   // Pending rare work
   logic init_pend_q;
@@ -232,7 +237,7 @@ module bnv_arb
         !(list_pend_valid && (list_pend_list == WAKE_LIST));
     src_req[SRC_RELIST] = relist_pop_valid;
     src_req[SRC_DB] = db_pop_valid;
-    src_req[SRC_SLOT] = track_arb_slot_valid && (!track_arb_slot.reserve || !aer_busy);
+    src_req[SRC_SLOT] = run_q && track_arb_slot_valid && (!track_arb_slot.reserve || !aer_busy);
     src_any = (src_req != '0);
     src_pick = src_ptr_q;
     for (int i = NUM_SRC - 1; i >= 0; i--) begin
@@ -250,20 +255,21 @@ module bnv_arb
 
   assign fn_pop_take = sel_grant;
   assign list_pop_valid = sel_grant || (sel_src && (src_pick == SRC_WAKE));
+  assign list_pop_wake = !sel_grant;
   assign list_pop_list = sel_grant ?
       (LIST_W'(fn_pop_func) * LIST_W'(NUM_CLASS) + LIST_W'(fn_pop_class)) : WAKE_LIST;
   assign db_pop_ready = sel_src && (src_pick == SRC_DB);
   assign relist_pop_ready = sel_src && (src_pick == SRC_RELIST);
-  assign track_arb_slot_ready = rst_n && sel_src && (src_pick == SRC_SLOT);
+  assign track_arb_slot_ready = sel_src && (src_pick == SRC_SLOT);
 
-  // Doorbells are never refused outside reset
-  assign regs_arb_db_ready = rst_n;
+  // Doorbells are never refused once running
+  assign regs_arb_db_ready = run_q;
 
   // A queue init drops the doorbells of that queue still in the store
   assign db_kill_valid = sel_init;
 
   // Fetch done is taken while the relist queue has room
-  assign fetch_arb_done_ready = rst_n && (32'(relist_count) < RELIST_DEPTH);
+  assign fetch_arb_done_ready = run_q && (32'(relist_count) < RELIST_DEPTH);
   assign done_fire = fetch_arb_done_valid && fetch_arb_done_ready;
 
   // Operation entering stage A
@@ -328,12 +334,14 @@ module bnv_arb
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      run_q <= 1'b0;
       src_ptr_q <= '0;
       init_pend_q <= 1'b0;
       splice_pend_q <= 1'b0;
       splice_cqid_q <= '0;
       flush_pend_q <= '0;
     end else begin
+      run_q <= 1'b1;
       if (sel_src) begin
         src_ptr_q <= (src_pick == 3'(NUM_SRC - 1)) ? '0 : src_pick + 1'b1;
       end
@@ -373,7 +381,7 @@ module bnv_arb
   ) u_db (
       .clk(clk),
       .rst_n(rst_n),
-      .push_valid(regs_arb_db_valid),
+      .push_valid(regs_arb_db_valid && regs_arb_db_ready),
       .push_data(regs_arb_db),
       .pop_valid(db_pop_valid),
       .pop_ready(db_pop_ready),
@@ -435,6 +443,7 @@ module bnv_arb
       .pop_func(fn_pop_func),
       .pop_class(fn_pop_class),
       .pop_budget(fn_pop_budget),
+      .pop_fn_class(fn_pop_fn_class),
       .res_valid(res_valid),
       .res_func(res_func),
       .res_refund(res_refund),
@@ -462,6 +471,9 @@ module bnv_arb
       .rst_n(rst_n),
       .pop_valid(list_pop_valid),
       .pop_list(list_pop_list),
+      .pop_wake(list_pop_wake),
+      .pop_func(fn_pop_func),
+      .pop_fn_class(fn_pop_fn_class),
       .pop_node(list_pop_node),
       .list_nonempty(list_nonempty),
       .pend_valid(list_pend_valid),
