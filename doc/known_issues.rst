@@ -44,7 +44,14 @@ Targets
   unit-level synthesis and placement probe found three failing paths in ``bnv_fetch`` after
   placement (worst -538 ps, translation response to the issue queue; -214 ps, release finish
   to the slot table; -88 ps, SQ page add to the translation request). The arbiter, PRP, DMA,
-  translation cache and completion engine have not been timed.
+  translation cache and completion engine have not been timed. A full-size ``make synth``-style
+  run stopped at the flow's memory check, because two flop arrays were inferred as memories above
+  4,096 bits: the arbiter's list heads and tails (now packed flop arrays) and the 48 x 157-bit
+  TX queue FIFO of ``bnv_dma_c2h``. ``bnv_arb_fn`` alone, mapped by Yosys and ABC at the slow
+  corner and timed by OpenSTA without placement, misses 400 MHz by far (worst slack -7.2 ns
+  register to register). Most of it is nets of about 400 loads that were left unbuffered, but
+  the logic alone on the worst path takes about 2.15 ns of the 2.4 ns: the pick and its mode
+  fan out to every function's deficit and bucket adders, which add after the pick.
 
 Checks not yet in CI
 --------------------
