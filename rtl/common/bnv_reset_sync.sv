@@ -7,7 +7,11 @@ module bnv_reset_sync #(
     output logic rst_sync_n
 );
 
+  // The chain shifts on clk and its last stage is every unit's asynchronous reset, which Verilator
+  // reports as one net used both ways. That is the synchronizer itself, so the warning is waived.
+  /* verilator lint_off SYNCASYNCNET */
   logic [STAGES-1:0] sync_chain_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always_ff @(posedge clk or negedge rst_async_n) begin
     if (!rst_async_n) begin
