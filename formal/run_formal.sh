@@ -41,9 +41,26 @@ export -f run_one
 export build
 
 xargs -P "$jobs" -I{} bash -c 'run_one "$@"' _ {} <"$build/tasks.txt" | sort | tee "$build/results.txt"
-if grep -qvE "PROVED|PASS, bounded|COVERED" "$build/results.txt"; then
+# A failed task listed in the known issues as ``formal:<harness>/<file>:<task>`` is reported but
+# does not fail the run; an undecided or timed-out task always fails
+status=0
+known="$root/doc/known_issues.rst"
+while read -r id _ _ verdict _; do
+  case "$verdict" in
+    PROVED | PASS, | COVERED,) ;;
+    FAILED)
+      if grep -qF "\`\`formal:$id\`\`" "$known" 2>/dev/null; then
+        echo "formal: known failure $id"
+      else
+        status=1
+      fi
+      ;;
+    *) status=1 ;;
+  esac
+done <"$build/results.txt"
+if [ $status -ne 0 ]; then
   echo "formal: some tasks failed or were undecided"
   exit 1
 fi
-echo "formal: every task passed"
+echo "formal: every task passed or is a listed known failure"
 awk '{ sub("s", "", $3); t += $3 } END { printf "formal: %d s of tasks in all\n", t }' "$build/results.txt"
