@@ -592,7 +592,8 @@ module bnv_life
       regs_clear_valid_q <= finish_take && (ctx_q[finish_pick].cause[CAUSE_FLR] ||
           ctx_q[finish_pick].cause[CAUSE_VF_DISABLE]);
       for (int f = 0; f < NUM_FUNC; f++) begin
-        flr_done_q[f] <= finish_take && (finish_pick == FIDX_W'(f)) && ctx_q[f].cause[CAUSE_FLR];
+        flr_done_q[f] <= finish_take && (finish_pick == FIDX_W'(f)) &&
+            (ctx_q[f].cause[CAUSE_FLR] || ctx_q[f].cause[CAUSE_VF_DISABLE]);
       end
       if (finish_take) begin
         clear_func_q <= FUNC_W'(finish_pick);

@@ -701,8 +701,8 @@ module tb_life;
     fn_vf_en = 4'b0110;
     `WAIT_FOR(life_fn_state[3] == FN_RESET, 10, "VF disable did not reset the function")
     finish_reset(3);
-    check(regs_clear_count[3] == 1 && cpl_clear_msix_last[3] && flr_done_count[3] == 0,
-          "VF disable clears registers and MSI-X without FLR done");
+    check(regs_clear_count[3] == 1 && cpl_clear_msix_last[3] && flr_done_count[3] == 1,
+          "VF disable clears registers and MSI-X and pulses FLR done once");
     expect_event(3, EV_RESET_DONE, CAUSE_VF_DISABLE);
     repeat (20) @(negedge clk);
     check(life_fn_state[0] == FN_RUN, "function 0 has no VF enable");
