@@ -27,7 +27,13 @@ elab:
 	mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
 
-test: test-model test-unit test-top
+# The unit and top-level lists run side by side, so the long top-level build starts at once
+test: test-model
+	@dv/run_tests.sh unit $(BUILD)/unit $(JOBS) >$(BUILD)/test-unit.log 2>&1 & unit_pid=$$!; \
+	  dv/run_tests.sh top $(BUILD)/top $(JOBS); top_status=$$?; \
+	  wait $$unit_pid; unit_status=$$?; \
+	  cat $(BUILD)/test-unit.log; \
+	  [ $$unit_status -eq 0 ] && [ $$top_status -eq 0 ]
 
 test-model:
 	mkdir -p $(BUILD)

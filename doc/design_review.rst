@@ -103,7 +103,7 @@ First review
      - serious
      - Weights apply at the arbiter, at the DMA's choice of transfer, and through shared caps
        set in proportion to the weights. An SQ may have four fetches in flight.
-     - Arbiter unit test ``share`` and formal harness ``share``, top-level tests ``fairness``
+     - Arbiter unit test ``share`` and formal harness ``arb_share``, top-level tests ``fairness``
        (no data) and ``fairness_link`` (4 KiB reads, tracker full), 64 functions, every window
    * - R12
      - One guest writes its CQ head doorbell every cycle, and with head arrays in one-port memory
@@ -125,8 +125,8 @@ First review
      - serious
      - One sweep pass retires every pending scope.
      - Tracker unit test ``track_multi_abort`` (three function resets and one SQ deletion retire
-       within three laps of the last acknowledgement)
-     - Top-level test ``flr_crowd`` (FLR beside four resets and 16 SQ deletions)
+       within three laps of the last acknowledgement), top-level test ``flr_crowd`` (FLR beside
+       four resets and 16 SQ deletions)
    * - R15
      - A guest writes invalid doorbells every cycle, one event per write fills the firmware
        queue, and other functions' events are lost.
@@ -200,7 +200,7 @@ Second review
      - serious
      - A function that becomes active after being idle may take one grant ahead of the round, at
        most once per round, charged to its deficit.
-     - Arbiter unit test ``qd1_load``
+     - Arbiter unit test ``qd1_load``, top-level test ``latency_loaded``
 
 Isolation rework
 ----------------
@@ -248,5 +248,4 @@ second review.
      - minor
      - Count and start tick per vector in RAM, a scan that visits one vector per cycle, a
        per-vector disable, and no coalescing for admin CQs.
-     - Completion unit tests ``coal_vectors`` and ``coal_time``
-     - Arbiter unit test ``qd1_load``, top-level test ``latency_loaded``
+     - Completion unit tests ``coal_vectors`` and ``coal_time``, top-level test ``coal_vector``

@@ -74,9 +74,9 @@ module bnv_track
   localparam int unsigned COUNT_W = TADDR_W + 1;
   localparam int unsigned QUEUE_DEPTH = 4;
   localparam int unsigned QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
-  // The arbiter keeps 16 event slot requests for all functions. A function has at most one of
-  // them outstanding, and its other event completions wait on its own list.
-  localparam int unsigned GRANT_DEPTH = 16;
+  // A function has at most one event slot request outstanding, and its other event completions
+  // wait on its own list, so the grant queue holds one grant per function.
+  localparam int unsigned GRANT_DEPTH = NUM_FUNC;
   localparam int unsigned GRANT_CNT_W = $clog2(GRANT_DEPTH + 1);
   localparam int unsigned NUM_SRC = 8;
 
