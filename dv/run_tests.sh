@@ -17,8 +17,11 @@ sel_test=""
 [[ "$select" == *:* ]] && sel_test=${select#*:}
 [ "$sel_test" = "*" ] && sel_test=""
 
+# Unit benches build side by side with two compile jobs each; the one top-level build takes them all
+compile_jobs=2
+[ "$mode" = top ] && compile_jobs=$jobs
 vflags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -O2
-  -CFLAGS -O1 -j 2 -I"$root/rtl")
+  -CFLAGS -O1 -j "$compile_jobs" -I"$root/rtl")
 
 # The top-level binary is built once with line and cover-point instrumentation and also serves
 # make coverage. The coverage tables make huge one-time setup functions, so those compile at -O0.
