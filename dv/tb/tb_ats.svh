@@ -35,7 +35,6 @@ class ats_agent;
   // Responses of these functions wait this many cycles off the stream, so others overtake them
   int hold_of[int];
   ats_item_t held_q[$];
-  longint unsigned requests_of[int];
 
   // Requests per function, and their cycles while the PCIe model logs requests
   longint unsigned requests_by_func[int];
@@ -74,8 +73,6 @@ class ats_agent;
     if (!requests_by_func.exists(int'(req.func))) requests_by_func[int'(req.func)] = 0;
     requests_by_func[int'(req.func)]++;
     last_req_cycle[int'(req.func)] = longint'(cyc);
-    if (!requests_of.exists(int'(req.func))) requests_of[int'(req.func)] = 0;
-    requests_of[int'(req.func)]++;
     if (!vif.fn_ats_en[req.func])
       tb_fail($sformatf("ATS request from f%0d with ATS disabled", req.func));
     rsp.inval = 1'b0;

@@ -93,8 +93,6 @@ class back_end;
   longint unsigned next_due;
   // Latency probe: cycle of the last COMMAND seen for (func, sqid, cid)
   longint cmd_seen_cycle[longint unsigned];
-  // Cycle of each I/O COMMAND, beside cmd_func_log
-  longint io_cycle_log[$];
   // Per-function latency in place of knobs.be_latency
   int latency_of[int];
   // COMPLETEs of a function kept back until release_completes
@@ -185,7 +183,6 @@ class back_end;
       cmd_func_log.push_back(t.func);
       cmd_sq_log.push_back(t.sqid);
       cmd_cycle_log.push_back(longint'(cyc));
-      io_cycle_log.push_back(longint'(cyc));
     end
     t.cmd = (host != null) ? host.on_be_command(t.func, t.sqid, t.cid, c.sqe, tag) : null;
 

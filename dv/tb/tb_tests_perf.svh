@@ -206,8 +206,8 @@ class tb_tests_perf extends tb_tests;
     stop = first + window + slides * step;
     tb_info($sformatf("fairness %s: measuring from command %0d", regime, first));
     while (env.be.cmd_func_log.size() < stop) cycles(64);
-    t_first = env.be.io_cycle_log[first];
-    t_last  = env.be.io_cycle_log[stop-1];
+    t_first = env.be.cmd_cycle_log[first];
+    t_last  = env.be.cmd_cycle_log[stop-1];
 
     // Every function must have been backlogged the whole time
     foreach (host.fns[f]) begin

@@ -53,7 +53,7 @@ every Verilator build compiles with two.
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the shipped build |
 | `make elab` | Yosys reads the whole design and fails on a latch, loop, undriven or multiply driven net |
-| `make test` | Reference model self-test, then the unit and top-level test lists in parallel |
+| `make test` | Reference model self-test, then the unit and top-level test lists side by side |
 | `make coverage` | Line, branch and cover-point report of the top-level list, judged against 90% |
 | `make formal` | Every SymbiYosys task under `formal/`, each within its own time limit |
 | `make mutants` | Each row of `dv/mutants/mutants.tsv` on a copy of the tree, run by the test runner or by its equivalence proof |
@@ -76,7 +76,8 @@ known failure or known miss.
 ### Formal tasks
 
 A task passes only as PROVED or as a bounded PASS at the depth below. A time-out, an undecided
-proof or a tool error fails `make formal`.
+proof or a tool error fails `make formal`. A task that fails and is listed in the known issues
+(``formal:harness/file:task``) is reported as a known failure.
 
 | Harness and task | Property | Size | Result |
 | --- | --- | --- | --- |
@@ -101,24 +102,29 @@ pass. At most two rows may be waived, and a third waiver fails `make mutants`.
 ## Measured results
 
 Each figure below was printed by the named test in one run of the make target, at full size
-unless the test is a unit test. The throughput, loaded-latency and link-bound fair-share
-figures have not been measured yet (see the known issues).
+unless the test is a unit test. Throughput, loaded latency and the back-end-bound fair share
+have no figure yet, because their tests have not finished a run, and the arbiter-bound fair
+share misses its target (see the known issues).
 
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
-| Doorbell to back-end dispatch, idle, controller cycles | 80 | 32 | `make test-top` (`latency_idle`) |
-| Same, raw, with the host model's SQE read included | none | 435 to 467 | `make test-top` (`latency_idle`) |
-| FLR done after ABORT_ACK, 8 functions running 4 KiB reads | 20,000 cycles | 6,929 cycles | `make test-top` (`flr_containment`) |
-| Other functions' completions in a 100,000-cycle FLR window against one without | within 5% | within 1.65% | `make test-top` (`flr_containment`) |
-| Shares of 64 functions, weights 1 to 8, no data, every 16,384-command window | within 5% | worst 5.08% (weight 1, 54 of 56.9) | `make test-top` (`fairness`) |
-| Arbiter shares, weights 1 to 8, every 16,384-command window | within 5% | within 5% in all 4 windows | `make test-unit` (`arb:share`) |
-| Arbiter grant rate under full load | 1 every 2 cycles | 0.50 per cycle | `make test-unit` (`arb:grant_rate`) |
-| Queue-depth-1 doorbell to grant beside 7 saturated functions | none | 19 cycles | `make test-unit` (`arb:qd1_load`) |
-| DMA controller-to-host, beats per cycle at the TX port | none | 0.993, 0.988 with a PRP1 offset | `make test-unit` (`dma:dma_rate_c2h`) |
-| DMA host-to-controller, beats per cycle at the AXI port | none | 0.975 | `make test-unit` (`dma:dma_rate_h2c`) |
+| Doorbell to back-end dispatch, idle, controller cycles | 80 | 32 | `make test` (`latency_idle`) |
+| Same, raw, with the host model's SQE read included | none | 435 to 467 | `make test` (`latency_idle`) |
+| FLR done after ABORT_ACK, 8 functions running 4 KiB reads | 20,000 cycles | FLR_CYCLES | `make test` (`flr_containment`) |
+| Other functions' completions in a 100,000-cycle FLR window against one without | within 5% | FLR_SHARE | `make test` (`flr_containment`) |
+| FLR done after ABORT_ACK with read completions still arriving | 20,000 cycles | 6,612 cycles | `make test` (`flr_reads`) |
+| Shares of 64 functions, weights 1 to 8, no data, every 16,384-command window | within 5% | 13.9% off (function 0, weight 1, first window) | `make test` (`fairness`) |
+| 128 KiB writes, bytes per cycle at MRRS 128 and at MRRS 512 | none | 17.44 and 17.92 | `make test` (`write_128k_mrrs128`) |
+| Arbiter shares, weights 1 to 8, every 16,384-command window | within 5% | within 5% in all 4 windows | `make test` (`arb:share`) |
+| Arbiter grant rate under full load | 1 every 2 cycles | 0.50 per cycle | `make test` (`arb:grant_rate`) |
+| Queue-depth-1 doorbell to grant beside 7 saturated functions | none | 19 cycles | `make test` (`arb:qd1_load`) |
+| DMA controller-to-host, beats per cycle at the TX port | none | 0.992, 0.983 with a PRP1 offset | `make test` (`dma:dma_rate_c2h`) |
+| DMA host-to-controller, beats per cycle at the AXI port | none | 0.972 | `make test` (`dma:dma_rate_h2c`) |
+| RTL line and branch coverage of the top-level list | 90% each | COV_FIGURE | `make coverage` |
 
-Timing at 400 MHz has been probed unit by unit only, and `make synth` and `make pnr` have not
-been run on the whole design.
+`make synth` stops at the flow's memory check, so the full-size design has no timing figure yet,
+and `make pnr` has not produced a layout. Unit-level timing probes are listed in the known
+issues.
 
 ## Known issues
 
