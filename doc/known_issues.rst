@@ -45,9 +45,10 @@ Failing tests
   at full size with up to 4,096 commands in flight.
 * ``top:top:bme_cutoff``: seeds ``seed_gentle_rain`` and ``seed_amber_hill`` passed on the
   verifier's branch. The merged design has not been seen to pass all three seeds.
-* ``top:top:ats_own_sets``: fetch reads of one SQ left TX out of order, which the models then
-  rejected. The specification now allows any order, and the models accept it, but the test has
-  not been seen to pass on the merged design.
+* ``top:top:aer_isolation`` and ``top:top:coal_vector``: both passed on the verifier's line of
+  work once the completion and tracker changes were merged into it, but they had not yet been
+  seen to pass on the fully merged design, whose arbiter and tracker event-slot handling changed
+  again afterwards.
 * ``unit:dma:dma_block_reset``: the XFER port's ready comes from a flop set on the first clock
   edge after reset, so an XFER waiting at the port when the reset ends is taken one cycle later
   than the test expects. The specification's Clock and reset section now states the later rise,
