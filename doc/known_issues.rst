@@ -43,12 +43,10 @@ Failing tests
   measured window within the 1,500-second wall-clock limit of the test list, so these figures
   are not measured (see Targets). Each simulates several hundred thousand to 2.5 million cycles
   at full size with up to 4,096 commands in flight.
-* ``top:top:bme_cutoff``: seeds ``seed_gentle_rain`` and ``seed_amber_hill`` passed on the
-  verifier's branch. The merged design has not been seen to pass all three seeds.
-* ``top:top:aer_isolation`` and ``top:top:coal_vector``: both passed on the verifier's line of
-  work once the completion and tracker changes were merged into it, but they had not yet been
-  seen to pass on the fully merged design, whose arbiter and tracker event-slot handling changed
-  again afterwards.
+* ``top:top:bme_cutoff``: seeds ``seed_gentle_rain`` and ``seed_amber_hill`` pass on the merged
+  design, and ``seed_quiet_brook`` had not finished when this list was written.
+* ``top:top:aer_isolation``: passed on the merged design just before the tracker's event grant
+  queue was deepened to one grant per function, and has not been run since that change.
 * ``unit:dma:dma_block_reset``: the XFER port's ready comes from a flop set on the first clock
   edge after reset, so an XFER waiting at the port when the reset ends is taken one cycle later
   than the test expects. The specification's Clock and reset section now states the later rise,
