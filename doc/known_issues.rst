@@ -37,14 +37,14 @@ Failing tests
   pulsed ``fn_flr_done``, which the specification's reset sequence requires. The lifecycle now
   pulses ``fn_flr_done`` for VF disable as for FLR (its unit test checks the pulse), but neither
   top-level test has been run since that change.
-* ``top:top:throughput_read_4k``, ``top:top:throughput_read_128k``,
-  ``top:top:throughput_write_4k``, ``top:top:throughput_write_128k``,
+* ``top:top:throughput_read_128k``, ``top:top:throughput_write_128k``,
   ``top:top:fairness_link`` and ``top:top:latency_loaded``: no run has reached the end of its
   measured window within the 1,500-second wall-clock limit of the test list, so these figures
   are not measured (see Targets). Each simulates several hundred thousand to 2.5 million cycles
   at full size with up to 4,096 commands in flight.
-* ``top:top:bme_cutoff``: seeds ``seed_gentle_rain`` and ``seed_amber_hill`` pass on the merged
-  design, and ``seed_quiet_brook`` had not finished when this list was written.
+* ``top:top:throughput_read_4k`` and ``top:top:throughput_write_4k``: both pass, but took 1,142
+  and 1,421 seconds of their 1,500-second limit on the 8-core development machine, so a slower
+  machine times them out.
 * ``top:top:aer_isolation``: passed on the merged design just before the tracker's event grant
   queue was deepened to one grant per function, and has not been run since that change.
 * ``unit:dma:dma_block_reset``: the XFER port's ready comes from a flop set on the first clock
@@ -58,12 +58,9 @@ Failing tests
 Targets
 -------
 
-* Throughput of 3.0 million 4 KiB random reads per second from 64 functions at queue depth 64,
-  and 90% of the link's payload bandwidth with 128 KiB reads: not measured. The tests
-  ``throughput_read_4k`` and ``throughput_read_128k`` drive that load with the PCIe model's link
-  at 39.375 bytes per cycle (15.75 GB/s) and a 400-cycle host round trip, but none has finished.
-  By count of TX beats a 4 KiB read needs about 85 beats (16 MWr of 5 beats, the CQE and the
-  MSI-X message), so the link and not the block should bound it at about 104 cycles per command.
+* Throughput with 128 KiB reads (90% of the link's payload bandwidth): not measured, because
+  ``throughput_read_128k`` has not finished within its limit. The 4 KiB target is met (see the
+  README).
 * Fair share within 5% over every 16,384-command window: missed in the arbiter-bound regime
   (``fairness``), not measured in the back-end-bound regime (``fairness_link``).
 * Latency within 400 cycles at p99 while 63 functions are saturated: not measured
@@ -93,9 +90,11 @@ Targets
 Checks
 ------
 
-* ``make coverage`` judges the coverage data of the passing top-level tests. The figure of the
-  last complete run is given in the README. The test plan's cover points are sampled from the
-  testbench's own monitors.
+* ``coverage:lines``, ``coverage:branches`` and ``coverage:cover_points``: coverage has not been
+  measured on the merged design, because the one rehearsal of the full run stopped after the top
+  level tests. The last figure, before this round of tests, was 90.4% of lines and 86.8% of
+  branches, and many of the test plan's cover points (reset causes in each function state,
+  error statuses, invalidations meeting transfers) had no test driving them.
 * The CQ ring harness runs bounded to depth 15, which reaches no CQ wrap, so the phase rule at
   wrap is not yet checked formally, and the harness has no cover task. An unbounded proof with
   abc pdr at 2-entry CQs was undecided after 900 seconds.
@@ -113,10 +112,11 @@ Checks
   finish building its model in 15 minutes. M18 and M27 are proved equivalent by their proofs
   under ``dv/mutants/eqy``, which the mutation runner runs. M31 left the table because its line
   is gone.
-* The run of ``.ci/run`` takes about an hour on the 8-core development machine, twice the
-  half-hour aim. The top-level tests with the 1,500-second limit set the length of the test
-  step, and on a 2-core machine the sum of the printed build and test times divided by two is
-  likely to pass two hours.
+* One run of ``.ci/run`` on a clean clone took 58 minutes on the 8-core development machine up
+  to the end of the test step (204 minutes of CPU), twice the half-hour aim before coverage,
+  formal and mutants are counted. The top-level tests with the 1,500-second limit set the length
+  of the test step, and the top-level build alone took 889 seconds with two compile jobs (it now
+  takes every job). On a 2-core machine the run would pass two hours.
 
 Weaknesses
 ----------

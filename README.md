@@ -104,12 +104,15 @@ pass. At most two rows may be waived, and a third waiver fails `make mutants`.
 Each figure below was printed by the named test in one run of the make target, at full size
 unless the test is a unit test. The runs were made on the design just before its last two RTL
 changes (the FLR done pulse for VF disable and the depth of the tracker's event grant queue),
-which do not touch these paths. Throughput, loaded latency and the back-end-bound fair share
-have no figure yet, because their tests have not finished a run, and the arbiter-bound fair
-share misses its target (see the known issues).
+which do not touch these paths. The 128 KiB throughput, loaded latency and back-end-bound fair
+share have no figure yet, because their tests have not finished within their limit, the
+arbiter-bound fair share misses its target, and coverage has not been measured on this design
+(see the known issues).
 
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
+| 4 KiB random reads, 64 functions at queue depth 64, 400-cycle host round trip | 3.0 M/s (133 cycles each) | 3.83 M/s (104.4 cycles each), 99.6% of the link payload rate | `make test` (`throughput_read_4k`) |
+| 4 KiB writes under the same load | none | 2.36 M/s (169.8 cycles each) | `make test` (`throughput_write_4k`) |
 | Doorbell to back-end dispatch, idle, controller cycles | 80 | 32 | `make test` (`latency_idle`) |
 | Same, raw, with the host model's SQE read included | none | 435 to 467 | `make test` (`latency_idle`) |
 | FLR done after ABORT_ACK, 8 functions running 4 KiB reads | 20,000 cycles | 6,991 cycles | `make test` (`flr_containment`) |
@@ -122,7 +125,6 @@ share misses its target (see the known issues).
 | Queue-depth-1 doorbell to grant beside 7 saturated functions | none | 19 cycles | `make test` (`arb:qd1_load`) |
 | DMA controller-to-host, beats per cycle at the TX port | none | 0.992, 0.983 with a PRP1 offset | `make test` (`dma:dma_rate_c2h`) |
 | DMA host-to-controller, beats per cycle at the AXI port | none | 0.972 | `make test` (`dma:dma_rate_h2c`) |
-| RTL line and branch coverage of the top-level list | 90% each | COV_FIGURE | `make coverage` |
 
 `make synth` stops at the flow's memory check, so the full-size design has no timing figure yet,
 and `make pnr` has not produced a layout. Unit-level timing probes are listed in the known
