@@ -90,11 +90,12 @@ Targets
 Checks
 ------
 
-* ``coverage:lines``, ``coverage:branches`` and ``coverage:cover_points``: coverage has not been
-  measured on the merged design, because the one rehearsal of the full run stopped after the top
-  level tests. The last figure, before this round of tests, was 90.4% of lines and 86.8% of
-  branches, and many of the test plan's cover points (reset causes in each function state,
-  error statuses, invalidations meeting transfers) had no test driving them.
+* ``coverage:cover_points``: 67 of the test plan's 97 cover points are hit. The misses are
+  resets in the less common function states (FLR, VF disable and controller reset while
+  enabling, resetting, shutting down or shut down, bus master cleared while enabling or
+  shutting down), the PF in the fatal and shutdown states, an invalidation that meets no open
+  transfer, and the Abort Requested status. Line and branch coverage are 97.3% and 95.4%. These
+  figures come from the top-level run of the design just before its last two RTL changes.
 * The CQ ring harness runs bounded to depth 15, which reaches no CQ wrap, so the phase rule at
   wrap is not yet checked formally, and the harness has no cover task. An unbounded proof with
   abc pdr at 2-entry CQs was undecided after 900 seconds.

@@ -106,8 +106,8 @@ unless the test is a unit test. The runs were made on the design just before its
 changes (the FLR done pulse for VF disable and the depth of the tracker's event grant queue),
 which do not touch these paths. The 128 KiB throughput, loaded latency and back-end-bound fair
 share have no figure yet, because their tests have not finished within their limit, the
-arbiter-bound fair share misses its target, and coverage has not been measured on this design
-(see the known issues).
+arbiter-bound fair share misses its target, and 30 cover points are not hit (see the known
+issues).
 
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
@@ -125,6 +125,8 @@ arbiter-bound fair share misses its target, and coverage has not been measured o
 | Queue-depth-1 doorbell to grant beside 7 saturated functions | none | 19 cycles | `make test` (`arb:qd1_load`) |
 | DMA controller-to-host, beats per cycle at the TX port | none | 0.992, 0.983 with a PRP1 offset | `make test` (`dma:dma_rate_c2h`) |
 | DMA host-to-controller, beats per cycle at the AXI port | none | 0.972 | `make test` (`dma:dma_rate_h2c`) |
+| RTL lines and branches covered by the top-level list | 90% each | 97.3% and 95.4% | `make coverage` |
+| Test plan cover points hit | all | 67 of 97 | `make coverage` |
 
 `make synth` stops at the flow's memory check, so the full-size design has no timing figure yet,
 and `make pnr` has not produced a layout. Unit-level timing probes are listed in the known
