@@ -56,9 +56,10 @@ formal:
 model:
 	$(MAKE) -C model BUILD=$(abspath $(BUILD))/model
 
-# Every mutant build runs two compile jobs
+# Every mutant build runs two compile jobs and takes Verilator's runtime from the unit list's build
 mutants:
-	dv/mutants/run_mutants.sh $(BUILD)/mutants $(shell echo $$(( ($(JOBS) + 1) / 2 )))
+	RUN_TESTS_RUNTIME=$(abspath $(BUILD))/unit/runtime \
+	  dv/mutants/run_mutants.sh $(BUILD)/mutants $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 
 synth:
 	syn/run_flow.sh synth $(BUILD)/flow

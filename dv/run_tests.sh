@@ -20,19 +20,26 @@ sel_test=""
 # Unit benches build side by side with two compile jobs each; the one top-level build takes them all
 compile_jobs=2
 [ "$mode" = top ] && compile_jobs=$jobs
-vflags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -O2
-  -j "$compile_jobs" -I"$root/rtl")
+vflags=(--main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique
+  -O2 -j "$compile_jobs" -I"$root/rtl")
 
 # The top-level binary is built once with line and cover-point instrumentation and also serves
-# make coverage. The per-cycle code compiles at -O2 and the one-time setup code, which holds the
-# huge coverage tables, at -O0. These go in as make variables, because a -CFLAGS level would come
-# last on the compile line and override both.
+# make coverage. Line counters are left out of everything but the RTL (dv/tb/coverage.vlt). The
+# per-cycle code compiles at -O2 and the one-time setup code, which holds the huge coverage
+# tables, at -O0. These go in as make variables, because a -CFLAGS level would come last on the
+# compile line and override both.
 if [ "$mode" = top ]; then
-  vflags+=(--coverage-line --coverage-user --output-split-cfuncs 2000
-    -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O2)
+  vflags+=(--build --coverage-line --coverage-user --output-split-cfuncs 2000
+    "$root/dv/tb/coverage.vlt" -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O2)
 else
   vflags+=(-CFLAGS -O1)
 fi
+
+# A unit bench compiles its model as one file, which skips the precompiled header and parses the
+# runtime headers once. Verilator's runtime library is compiled once per set of compile flags and
+# copied into every bench, including the mutants' copies when RUN_TESTS_RUNTIME names a shared
+# directory.
+runtime=${RUN_TESTS_RUNTIME:-$build/runtime}
 
 # Bench list: name|file list|top module|test list
 benches=()
@@ -69,14 +76,40 @@ build_one() {
   fi
   start=$(date +%s)
   if { time (cd "$root" && verilator "${vflags[@]}" -f "$flist" --top-module "$top" \
-    -Mdir "$build/$name" -o "V$top" >"$build/$name.build.log" 2>&1); } 2>"$build/$name.cpu"; then
+    -Mdir "$build/$name" -o "V$top" >"$build/$name.build.log" 2>&1 &&
+    { [ "$mode" = top ] || compile_unit "$build/$name" "V$top" >>"$build/$name.build.log" 2>&1; }); } \
+    2>"$build/$name.cpu"; then
     echo "BUILT: $name $(($(date +%s) - start))s cpu $(cpu_of "$build/$name.cpu")s"
   else
     echo "BUILD FAILED: $name (see $build/$name.build.log)"
   fi
 }
-export -f build_one cpu_of
-export root build
+compile_unit() {
+  local mdir=$1 prefix=$2 objs key
+  objs=$(awk '/^VM_GLOBAL_(FAST|SLOW) \+= \\$/ { on = 1; next }
+    on && NF == 2 && $2 == "\\" { printf "%s.o ", $1; next } { on = 0 }' "$mdir/${prefix}_classes.mk")
+  if [ -n "$objs" ]; then
+    # The key is the runtime's own compile lines and the tool version
+    key=$({ verilator --version; make --no-print-directory -n -C "$mdir" -f "$prefix.mk" $objs; } |
+      md5sum | cut -c1-16)
+    mkdir -p "$runtime"
+    (
+      flock 9
+      if [ ! -d "$runtime/$key" ]; then
+        make -C "$mdir" -f "$prefix.mk" -j "$compile_jobs" $objs || exit 1
+        rm -rf "$runtime/$key.part"
+        mkdir "$runtime/$key.part" &&
+          (cd "$mdir" && cp $objs "$runtime/$key.part/") &&
+          mv "$runtime/$key.part" "$runtime/$key"
+      fi
+    ) 9>"$runtime/$key.lock" || return 1
+    # Fresh copies, so make finds them newer than the bench's makefile
+    for obj in $objs; do cp "$runtime/$key/$obj" "$mdir/$obj" || return 1; done
+  fi
+  make -C "$mdir" -f "$prefix.mk" -j "$compile_jobs" VM_PARALLEL_BUILDS=0
+}
+export -f build_one cpu_of compile_unit
+export root build mode runtime compile_jobs
 export vflags_str="${vflags[*]}"
 
 printf '%s\n' "${benches[@]}" |
@@ -188,13 +221,14 @@ while read -r verdict id seed took cpu rest; do
 done <"$build/results.txt"
 
 # Time for a CI estimate: build and test CPU seconds, and the same spread over two cores, which
-# can be no shorter than the longest build followed by the longest test
+# can be no shorter than the longest build followed by the longest test, both in CPU seconds
+# because wall time on a shared machine says little about an idle one
 awk -v mode="$mode" '
-  FNR == NR && /^BUILT:/ { sub("s", "", $3); sub("s", "", $5); bw += $3; bc += $5; if ($3 > bm) bm = $3; next }
-  FNR != NR { tw += $4; tc += $5; if ($4 > tm) tm = $4 }
+  FNR == NR && /^BUILT:/ { sub("s", "", $3); sub("s", "", $5); bw += $3; bc += $5; if ($5 + 0 > bm) bm = $5 + 0; next }
+  FNR != NR { tw += $4; tc += $5; if ($4 + 0 > tmw) tmw = $4 + 0; if ($5 + 0 > tm) tm = $5 + 0 }
   END {
     printf "%s build time: %d s, %d s of CPU\n", mode, bw, bc
-    printf "%s test time: %.0f s in all, %.0f s of CPU, longest %.0f s\n", mode, tw, tc, tm
+    printf "%s test time: %.0f s in all, %.0f s of CPU, longest %.0f s\n", mode, tw, tc, tmw
     two = (bc + tc) / 2
     if (bm + tm > two) two = bm + tm
     printf "%s estimate on two cores: %.0f min\n", mode, two / 60
