@@ -82,7 +82,10 @@ class tb_tests_perf extends tb_tests;
         sent[f] += batch;
         host.ring_sq(f, sqid);
       end else begin
-        cycles(8);
+        // One timed wait of 8 clock periods (2 time units each) in place of eight edge waits,
+        // because 64 feeders woken on every edge cost several percent of the run. The feeder only
+        // touches testbench queues, so where it wakes within the cycle does not matter.
+        #16;
       end
     end
   endtask
