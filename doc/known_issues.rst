@@ -47,11 +47,14 @@ Failing tests
   with both changes (before the registered pick) still failed: high 1,024 commands against a
   share of 1,705.1, medium 987 against 852.6, low 973 against 426.3. So the fetch limit was not
   the cause, and the cause of the equal class shares has not been found.
-* ``top:top:fairness_link``: the link-bound regime moves a 4 KiB read every 103 cycles at the
-  link's payload rate, so the fill and two 16,384-command windows sliding by 1,024 take about
-  1.83 million cycles. In the last run of ``make test`` it reached its 1,500-second wall-clock
-  limit after 869 CPU-seconds, before its first window closed, so the figure is not measured.
-  At the simulation rate of that run it needs about 2,000 CPU-seconds.
+* ``top:top:fairness_link``: the test now finishes inside its 1,500-second limit (1,086 seconds
+  of wall clock and about 880 CPU-seconds on a loaded machine, 1.83 million cycles) and misses
+  the share. The worst deviation is 52.93% (function 8, weight 1, 87 commands against a share of
+  56.9 in window 0) and 38.87% in window 1. In window 0, functions 0 to 7 dispatched 78, 156, 234
+  and then 312 commands for every weight from 4 to 8, so the shares follow the weights up to 4
+  and stay flat above it. Every SQ stayed backlogged, and the link moved one 4 KiB read every 104
+  cycles. Whether the tracker caps, which give each function its 32 reserved slots plus a shared
+  part in proportion to its weight, or the scheduler set this has not been found.
 * ``top:top:coal_vector``: the reference model rejects an MSI-X message of function 3 on
   vector 1 at cycle 14,452 because no CQE is pending on that vector, so the vector's interrupt
   was sent twice for one batch of CQEs or before its CQE. The test passes on builds without the
@@ -77,8 +80,8 @@ Targets
   arbiter serves only refills. A load with every SQ kept full, as in ``fairness``, is not
   measured.
 * Fair share within 5% over every 16,384-command window: met in the arbiter-bound regime
-  (``fairness``, 2.88% at worst) and not measured in the back-end-bound regime
-  (``fairness_link``, see Failing tests).
+  (``fairness``, 2.88% at worst) and missed in the link-bound regime (``fairness_link``, 52.93%
+  at worst, see Failing tests).
 * The arbiter-bound ``fairness`` run moves 0.250 commands per cycle, half the scheduler's grant
   rate, so something downstream of the arbiter sets its pace and the regime does not load the
   scheduler alone. Before the express grant cap it was 13.87% off for function 0 in the first
@@ -180,10 +183,29 @@ Checks
   elaboration, formal (about 660 CPU-seconds in one earlier run) and mutants, a two-core run is
   estimated at about one and a half hours, inside the two-hour limit but not well inside it, and
   the run on this machine takes about an hour against the half-hour aim.
-* Line and cover-point instrumentation costs about a third of the top-level simulation time. A
-  build without it ran ``read_4k`` in 9.5 CPU-seconds against 16.7, while its own build took
-  about 650 CPU-seconds. The long target tests still run on the instrumented build, so their
-  coverage counts.
+* Since that run, unit benches compile their model as one file and share one build of
+  Verilator's runtime library, the top-level build counts lines and branches in the RTL only, and
+  the fair-share feeders wait out a full SQ with one timed wait. ``.ci/run`` has not been run
+  again. On the development machine at a load of 20 to 40, the whole unit list took 1,286
+  CPU-seconds to build and 59 to run (200 passed), and the runner estimates it at 11 minutes on
+  two cores. Three benches built by the old and the new runner under the same load took 53 and 25
+  CPU-seconds (``fetch``), 103 and 64 (``cpl``) and about 126 and 74 (``arb``). The top-level
+  build took 731 CPU-seconds, about as before. ``read_4k`` ran the same 29,830 cycles in 16.4
+  CPU-seconds against 21.7 on a build from before these changes, with the same RTL line and branch
+  counts and the same 100 cover points, and ``fairness`` passed with the same figure (2.88%) in
+  70 CPU-seconds. Formal, lint, elab and the mutants were not run, except mutant M10, which was
+  killed in 35 CPU-seconds with the shared runtime. ``fairness_link`` simulated about 2,050
+  cycles per CPU-second in its measured windows against 1,370 on the build from before, and
+  finished in about 880 CPU-seconds.
+* If the top-level tests speed up as ``read_4k`` did, the list takes about 4,200 CPU-seconds, and
+  ``make test`` about 52 minutes on two cores against about 68 before. With formal (660 CPU-seconds)
+  and the mutants, whose time has not been measured, a two-core run is still estimated at more
+  than an hour. ``.ci/run`` now prints its own estimate for every target and for the whole run.
+* Line instrumentation of the RTL still costs a large share of the top-level simulation time. A
+  build without any instrumentation ran ``read_4k`` in 9.5 CPU-seconds against 16.7 on the
+  instrumented build of that time. Per-cycle loops in the RTL add to it, for example the
+  arbiter's loop over all 1,088 SQs in ``bnv_arb_sq``, which increments a branch counter in every
+  iteration.
 
 Weaknesses
 ----------

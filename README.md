@@ -63,14 +63,23 @@ every Verilator build compiles with two.
 | `make pnr` | OpenROAD flow layout of the reduced-size configuration (outside CI) |
 
 The top-level testbench is built once, with line and cover-point instrumentation, and every
-passing top-level test leaves its coverage data in `build/top/cov`. `make coverage` merges that
-data when nothing it depends on has changed since the last full `make test-top`, and otherwise
-runs the top-level list first, so either target also runs alone. A test that fails leaves no
-data. The runner starts the tests with the longest limits first and prints each test's wall and
-CPU time, the CPU time of the build and the tests, and an estimate for a two-core machine (half
-the CPU sum, but never less than the build followed by the longest test). `.ci/run` prints the
-wall and CPU time of each make target. The top-level build compiles its per-cycle code at `-O2`
-and its one-time setup code, which holds the coverage tables, at `-O0`.
+passing top-level test leaves its coverage data in `build/top/cov`. Line and branch counters are
+placed in the RTL only (`dv/tb/coverage.vlt`), because the testbench, the reference model and the
+bound checkers are not part of the coverage figures. `make coverage` merges that data when
+nothing it depends on has changed since the last full `make test-top`, and otherwise runs the
+top-level list first, so either target also runs alone. A test that fails leaves no data. The
+top-level build compiles its per-cycle code at `-O2` and its one-time setup code, which holds the
+coverage tables, at `-O0`. A unit bench compiles its model as a single file, and every unit bench
+and mutant copies one build of Verilator's runtime library, made once per set of compile flags
+in `build/unit/runtime`.
+
+The runner starts the tests with the longest limits first and prints each test's wall and CPU
+time, the CPU time of the build and the tests, and an estimate for a two-core machine (half the
+CPU sum, but never less than the build followed by the longest test). `.ci/run` prints the wall
+and CPU time of each make target with the same kind of estimate, and at the end the estimate of
+the whole run on two cores. There a target counts as half its CPU time, but never less than its
+longest chain that cannot be split: all of `lint`, `elab` and `coverage`, the top-level build
+followed by the longest top-level test, and the longest formal task.
 
 A failing test, a missed coverage figure or a missed cover point does not fail the run when
 `doc/known_issues.rst` lists it (``mode:bench:test`` for a test, ``coverage:lines``,
@@ -131,8 +140,8 @@ The top-level figures come from one run of `make test` on a clean clone of the d
 before its last two changes: the end of stale PRP list walks and quarantined reads at a
 function reset, and a correction of the reference model's fetch limit. Every test of the top-level list
 but ``fairness_link`` was run again on one build of the final design, and each figure below
-came out the same. The back-end-bound fair share has no figure,
-because its test runs past its limit.
+came out the same. The link-bound fair share comes from one later run of ``fairness_link`` alone,
+on the final design with the cheaper coverage build, and it misses its target.
 
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
@@ -150,6 +159,7 @@ because its test runs past its limit.
 | Other functions' completions in a 100,000-cycle FLR window against one without | within 5% | within 2.54% | `make test` (`flr_containment`) |
 | FLR done after ABORT_ACK with read completions still arriving | 20,000 cycles | 6,612 cycles | `make test` (`flr_reads`) |
 | Shares of 64 functions, weights 1 to 8, no data, every 16,384-command window | within 5% | within 2.88% in all 5 windows | `make test` (`fairness`) |
+| Shares of 64 functions, weights 1 to 8, 4 KiB reads at the link's payload rate, every 16,384-command window | within 5% | 52.93% off at worst (weight 1 over its share), 38.87% in the second window | `make test` (`fairness_link`) |
 | Bandwidth bucket of 16 bytes per cycle | 16 B/cycle | 15.46 B/cycle | `make test` (`rate_limit`) |
 | 128 KiB writes, bytes per cycle at MRRS 128 and at MRRS 512 | none | 17.44 and 17.92 | `make test` (`write_128k_mrrs128`) |
 | Arbiter shares, weights 1 to 8, every 16,384-command window | within 5% | within 5% in all 4 windows | `make test` (`arb:share`) |
