@@ -1,8 +1,8 @@
 // Register and doorbell target for BAR0 of every function.
-// Each MMIO request is decoded in one stage: controller properties are read and written in place,
-// doorbell writes go to the doorbell pipeline and MSI-X offsets go to the completion engine.
-// Reads are answered in request order from a read queue, and an MSI-X read waits at the head of
-// that queue for its data from the completion engine.
+// Each MMIO request is decoded in one stage. Controller properties are read through a one-hot
+// function select and written one cycle later from a registered one-hot write enable, with the
+// pending write forwarded to the next request. Doorbell writes go to the doorbell pipeline and
+// MSI-X offsets to the completion engine. Reads are answered in order from a read queue.
 module bnv_regs
   import bnv_pkg::*;
 #(
@@ -78,9 +78,25 @@ module bnv_regs
 
   localparam int unsigned READ_ENTRY_W = $bits(read_entry_t);
 
+  // Per-function state seen by the decode stage
+  typedef struct packed {
+    logic flr;
+    fn_state_e state;
+    csts_t csts;
+    logic [31:0] cc;
+    logic [31:0] aqa;
+    logic [BASE_W-1:0] asq;
+    logic [BASE_W-1:0] acq;
+  } fn_view_t;
+
+  localparam int unsigned FN_VIEW_W = $bits(fn_view_t);
+
   // Stage 0, decode
   logic mmio_valid_s0;
   mmio_req_t mmio_s0;
+  logic [NUM_FUNC-1:0] func_sel_s0;
+  fn_view_t [NUM_FUNC-1:0] fn_view;
+  fn_view_t view_s0;
   fn_state_e fn_state_s0;
   logic fn_in_flr_s0;
   logic fn_db_ok_s0;
@@ -111,6 +127,31 @@ module bnv_regs
   logic [63:0] asq_new_s0;
   logic [63:0] acq_new_s0;
   logic clear_same_s0;
+  logic wr_any_s0;
+  logic [31:0] cc_q_s0;
+  logic [31:0] aqa_q_s0;
+  logic [BASE_W-1:0] asq_q_s0;
+  logic [BASE_W-1:0] acq_q_s0;
+
+  // Stage 1, register write
+  logic [NUM_FUNC-1:0] cc_wr_s1;
+  logic [NUM_FUNC-1:0] aqa_wr_s1;
+  logic [NUM_FUNC-1:0] asq_wr_s1;
+  logic [NUM_FUNC-1:0] acq_wr_s1;
+  logic [NUM_FUNC-1:0] clear_s1;
+  logic cc_pend_s1;
+  logic aqa_pend_s1;
+  logic asq_pend_s1;
+  logic acq_pend_s1;
+  logic clear_pend_s1;
+  logic [FUNC_W-1:0] wr_func_s1;
+  logic [FUNC_W-1:0] clear_func_s1;
+  logic [31:0] cc_new_s1;
+  logic [31:0] aqa_new_s1;
+  logic [BASE_W-1:0] asq_new_s1;
+  logic [BASE_W-1:0] acq_new_s1;
+  logic wr_same_s0;
+  logic clear_hit_s0;
 
   // Per-function registers
   logic [NUM_FUNC-1:0][31:0] cc_q;
@@ -157,16 +198,41 @@ module bnv_regs
     end
   end
 
+  // The function index is also kept one-hot, so no single net selects among all 64 functions
   always_ff @(posedge clk) begin
     if (rx_regs_mmio_valid) begin
       mmio_s0 <= rx_regs_mmio;
+      for (int f = 0; f < NUM_FUNC; f++) begin
+        func_sel_s0[f] <= (rx_regs_mmio.func == FUNC_W'(f));
+      end
     end
+  end
+
+  // Addressed function, an AND-OR select with one balanced OR per bit
+  always_comb begin
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      fn_view[f].flr = life_fn_flr[f];
+      fn_view[f].state = life_fn_state[f];
+      fn_view[f].csts = life_fn_csts[f];
+      fn_view[f].cc = cc_q[f];
+      fn_view[f].aqa = aqa_q[f];
+      fn_view[f].asq = asq_q[f];
+      fn_view[f].acq = acq_q[f];
+    end
+  end
+
+  for (genvar b = 0; b < FN_VIEW_W; b++) begin : g_view_bit
+    logic [NUM_FUNC-1:0] hit;
+    for (genvar f = 0; f < NUM_FUNC; f++) begin : g_func
+      assign hit[f] = func_sel_s0[f] && fn_view[f][b];
+    end
+    assign view_s0[b] = |hit;
   end
 
   // Region decode. Registers stay live through a controller reset, so the host sees RDY until it
   // ends and a CC.EN write reaches the lifecycle unit, and only an FLR or VF disable hides them.
-  assign fn_state_s0 = life_fn_state[mmio_s0.func];
-  assign fn_in_flr_s0 = life_fn_flr[mmio_s0.func];
+  assign fn_state_s0 = view_s0.state;
+  assign fn_in_flr_s0 = view_s0.flr;
   assign fn_db_ok_s0 = (fn_state_s0 == FN_RUN) || (fn_state_s0 == FN_DRAIN);
   assign live_s0 = mmio_valid_s0 && !mmio_s0.bad && !fn_in_flr_s0;
   assign in_ctrl_s0 = (mmio_s0.addr < BAR_DB_BASE);
@@ -179,17 +245,42 @@ module bnv_regs
   assign msix_fwd_s0 = live_s0 && in_msix_s0;
   assign read_s0 = mmio_valid_s0 && !mmio_s0.write;
 
-  // Current values
-  assign cc_old_s0 = cc_q[mmio_s0.func];
-  assign aqa_old_s0 = aqa_q[mmio_s0.func];
-  assign asq_old_s0 = {asq_q[mmio_s0.func], 12'd0};
-  assign acq_old_s0 = {acq_q[mmio_s0.func], 12'd0};
+  // Current values. The write or clear still in stage 1 is forwarded, because the arrays take it
+  // only at the end of that cycle.
+  assign cc_q_s0 = view_s0.cc;
+  assign aqa_q_s0 = view_s0.aqa;
+  assign asq_q_s0 = view_s0.asq;
+  assign acq_q_s0 = view_s0.acq;
+  assign clear_hit_s0 = clear_pend_s1 && (clear_func_s1 == mmio_s0.func);
+  assign wr_same_s0 = (wr_func_s1 == mmio_s0.func) && !clear_hit_s0;
+
+  always_comb begin
+    cc_old_s0  = cc_q_s0;
+    aqa_old_s0 = aqa_q_s0;
+    asq_old_s0 = {asq_q_s0, 12'd0};
+    acq_old_s0 = {acq_q_s0, 12'd0};
+    if (clear_hit_s0) begin
+      cc_old_s0  = '0;
+      aqa_old_s0 = '0;
+      asq_old_s0 = '0;
+      acq_old_s0 = '0;
+    end
+    if (wr_same_s0 && cc_pend_s1) begin
+      cc_old_s0 = cc_new_s1;
+    end
+    if (wr_same_s0 && aqa_pend_s1) begin
+      aqa_old_s0 = aqa_new_s1;
+    end
+    if (wr_same_s0 && asq_pend_s1) begin
+      asq_old_s0 = {asq_new_s1, 12'd0};
+    end
+    if (wr_same_s0 && acq_pend_s1) begin
+      acq_old_s0 = {acq_new_s1, 12'd0};
+    end
+  end
+
   assign csts_s0 = {
-    28'd0,
-    life_fn_csts[mmio_s0.func].shst_done,
-    life_fn_csts[mmio_s0.func].shst_busy,
-    life_fn_csts[mmio_s0.func].cfs,
-    life_fn_csts[mmio_s0.func].rdy
+    28'd0, view_s0.csts.shst_done, view_s0.csts.shst_busy, view_s0.csts.cfs, view_s0.csts.rdy
   };
 
   always_comb begin
@@ -230,7 +321,52 @@ module bnv_regs
     merge_dword(acq_old_s0[31:0], mmio_s0.data[31:0], mmio_s0.byte_en[3:0])
   };
 
-  // Register state, a clear from the lifecycle unit wins over a write
+  // Stage 1 write enables, one-hot by function. A clear from the lifecycle unit in the same cycle
+  // wins over a write, and it takes the same stage, so writes and clears keep their order.
+  assign wr_any_s0 = (cc_wr_s0 || aqa_wr_s0 || asq_wr_s0 || acq_wr_s0) && !clear_same_s0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cc_wr_s1 <= '0;
+      aqa_wr_s1 <= '0;
+      asq_wr_s1 <= '0;
+      acq_wr_s1 <= '0;
+      clear_s1 <= '0;
+      cc_pend_s1 <= 1'b0;
+      aqa_pend_s1 <= 1'b0;
+      asq_pend_s1 <= 1'b0;
+      acq_pend_s1 <= 1'b0;
+      clear_pend_s1 <= 1'b0;
+    end else begin
+      for (int f = 0; f < NUM_FUNC; f++) begin
+        cc_wr_s1[f]  <= cc_wr_s0 && !clear_same_s0 && func_sel_s0[f];
+        aqa_wr_s1[f] <= aqa_wr_s0 && !clear_same_s0 && func_sel_s0[f];
+        asq_wr_s1[f] <= asq_wr_s0 && !clear_same_s0 && func_sel_s0[f];
+        acq_wr_s1[f] <= acq_wr_s0 && !clear_same_s0 && func_sel_s0[f];
+        clear_s1[f]  <= life_regs_clear_valid && (life_regs_clear_func == FUNC_W'(f));
+      end
+      cc_pend_s1 <= cc_wr_s0 && !clear_same_s0;
+      aqa_pend_s1 <= aqa_wr_s0 && !clear_same_s0;
+      asq_pend_s1 <= asq_wr_s0 && !clear_same_s0;
+      acq_pend_s1 <= acq_wr_s0 && !clear_same_s0;
+      clear_pend_s1 <= life_regs_clear_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_any_s0) begin
+      wr_func_s1 <= mmio_s0.func;
+      cc_new_s1  <= cc_new_s0;
+      aqa_new_s1 <= aqa_new_s0;
+      asq_new_s1 <= asq_new_s0[63:12];
+      acq_new_s1 <= acq_new_s0[63:12];
+    end
+    if (life_regs_clear_valid) begin
+      clear_func_s1 <= life_regs_clear_func;
+    end
+  end
+
+  // Register state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cc_q  <= '0;
@@ -238,23 +374,26 @@ module bnv_regs
       asq_q <= '0;
       acq_q <= '0;
     end else begin
-      if (cc_wr_s0 && !clear_same_s0) begin
-        cc_q[mmio_s0.func] <= cc_new_s0;
-      end
-      if (aqa_wr_s0 && !clear_same_s0) begin
-        aqa_q[mmio_s0.func] <= aqa_new_s0;
-      end
-      if (asq_wr_s0 && !clear_same_s0) begin
-        asq_q[mmio_s0.func] <= asq_new_s0[63:12];
-      end
-      if (acq_wr_s0 && !clear_same_s0) begin
-        acq_q[mmio_s0.func] <= acq_new_s0[63:12];
-      end
-      if (life_regs_clear_valid) begin
-        cc_q[life_regs_clear_func]  <= '0;
-        aqa_q[life_regs_clear_func] <= '0;
-        asq_q[life_regs_clear_func] <= '0;
-        acq_q[life_regs_clear_func] <= '0;
+      for (int f = 0; f < NUM_FUNC; f++) begin
+        if (clear_s1[f]) begin
+          cc_q[f]  <= '0;
+          aqa_q[f] <= '0;
+          asq_q[f] <= '0;
+          acq_q[f] <= '0;
+        end else begin
+          if (cc_wr_s1[f]) begin
+            cc_q[f] <= cc_new_s1;
+          end
+          if (aqa_wr_s1[f]) begin
+            aqa_q[f] <= aqa_new_s1;
+          end
+          if (asq_wr_s1[f]) begin
+            asq_q[f] <= asq_new_s1;
+          end
+          if (acq_wr_s1[f]) begin
+            acq_q[f] <= acq_new_s1;
+          end
+        end
       end
     end
   end

@@ -17,6 +17,11 @@ module bnv_regs_sva
     input cc_event_t regs_life_cc,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [NUM_FUNC-1:0][31:0] regs_fn_cc,
+    input logic [NUM_FUNC-1:0] cc_wr_s1,
+    input logic [NUM_FUNC-1:0] aqa_wr_s1,
+    input logic [NUM_FUNC-1:0] asq_wr_s1,
+    input logic [NUM_FUNC-1:0] acq_wr_s1,
+    input logic [NUM_FUNC-1:0] clear_s1,
     input logic read_push_s1,
     input logic rq_push_ready,
     input logic rq_pop_valid,
@@ -69,6 +74,19 @@ module bnv_regs_sva
     assert property (@(posedge clk) disable iff (!rst_n) (regs_fn_cc[f] & ~CC_RW_MASK) == '0);
   end
 
+  // One register qword of one function is written per cycle, and never the function being cleared
+  a_write_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      cc_wr_s1 | aqa_wr_s1 | asq_wr_s1 | acq_wr_s1
+  ));
+
+  a_clear_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(clear_s1));
+
+  a_clear_not_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (clear_s1 & (cc_wr_s1 | aqa_wr_s1 | asq_wr_s1 | acq_wr_s1)) == '0);
+
   a_cc_event_live_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
                    regs_life_cc_valid && regs_life_cc.cc_old[0] |->
@@ -76,8 +94,7 @@ module bnv_regs_sva
 
   // Nothing leaves while in reset
   a_no_valid_in_reset :
-  assert property (@(posedge clk) !rst_n && reset_seen |->
-                   !regs_tx_valid && !regs_life_cc_valid);
+  assert property (@(posedge clk) !rst_n && reset_seen |-> !regs_tx_valid && !regs_life_cc_valid);
 
 endmodule
 
@@ -94,6 +111,11 @@ bind bnv_regs bnv_regs_sva #(
     .regs_life_cc_valid(regs_life_cc_valid),
     .regs_life_cc(regs_life_cc),
     .regs_fn_cc(regs_fn_cc),
+    .cc_wr_s1(cc_wr_s1),
+    .aqa_wr_s1(aqa_wr_s1),
+    .asq_wr_s1(asq_wr_s1),
+    .acq_wr_s1(acq_wr_s1),
+    .clear_s1(clear_s1),
     .read_push_s1(read_push_s1),
     .rq_push_ready(rq_push_ready),
     .rq_pop_valid(rq_pop_valid),
