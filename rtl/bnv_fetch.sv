@@ -246,12 +246,8 @@ module bnv_fetch
 
   // Busy counters
   logic [NUM_FUNC-1:0][BUSY_W-1:0] fn_busy_count_q;
-  logic free_a_en;
-  logic [FUNC_W-1:0] free_a_func;
-  logic free_b_en;
-  logic [FUNC_W-1:0] free_b_func;
-  logic free_c_en;
-  logic [FUNC_W-1:0] free_c_func;
+  logic discard_leave_en;
+  logic [FUNC_W-1:0] discard_leave_func;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -870,13 +866,11 @@ module bnv_fetch
 
   assign fetch_cpl_sqhd = sqhd_fwd_q ? sqhd_fwd_data_q : sqhd_rd_data;
 
-  // Busy per function, quarantined slots and SQEs on their way to the tracker included
-  assign free_a_en = fin_valid_q && fin_discard_q && !fin_quar;
-  assign free_a_func = slot_func_q[fin_slot_q];
-  assign free_b_en = x_hdr_quar_end && (x_state == SLOT_QUAR);
-  assign free_b_func = slot_func_q[x_slot];
-  assign free_c_en = sweep_quar_end && (slot_state_q[sweep_slot_s1] == SLOT_QUAR);
-  assign free_c_func = slot_func_q[sweep_slot_s1];
+  // Busy per function, SQEs on their way to the tracker included. A discarded slot leaves the
+  // count when it is released, even if it stays quarantined. It takes no data and drops its late
+  // completion, and holding the function's reset for it could take QUARANTINE_TIMEOUT cycles.
+  assign discard_leave_en = fin_valid_q && fin_discard_q;
+  assign discard_leave_func = slot_func_q[fin_slot_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -885,9 +879,7 @@ module bnv_fetch
       for (int f = 0; f < NUM_FUNC; f++) begin
         fn_busy_count_q[f] <= fn_busy_count_q[f] +
             BUSY_W'(alloc_en && (arb_fetch_grant.func == FUNC_W'(f))) -
-            BUSY_W'(free_a_en && (free_a_func == FUNC_W'(f))) -
-            BUSY_W'(free_b_en && (free_b_func == FUNC_W'(f))) -
-            BUSY_W'(free_c_en && (free_c_func == FUNC_W'(f))) -
+            BUSY_W'(discard_leave_en && (discard_leave_func == FUNC_W'(f))) -
             BUSY_W'(rel_leave_valid && (rel_leave_func == FUNC_W'(f)));
       end
     end

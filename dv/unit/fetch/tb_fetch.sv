@@ -642,6 +642,29 @@ module tb_fetch;
     end
   endtask
 
+  // One read on every tag at once, completions held until all 64 MRds have left
+  task automatic every_tag_in_use(input string when);
+    int unsigned mrd_start;
+    int unsigned start;
+    mrd_start = mrd_total;
+    for (int k = 0; k < 64; k++) begin
+      int unsigned f;
+      f = k % NUM_FUNC;
+      while (!make_grant(f, NUM_FUNC + f * 4 + (k / NUM_FUNC) % 4, 1)) @(posedge clk);
+      recs[recs.size()-1].hold_cpl = 1;
+    end
+    start = cycle;
+    while (mrd_total - mrd_start < 64 && cycle - start < 3000) @(posedge clk);
+    if (mrd_total - mrd_start != 64)
+      fail($sformatf("%0d of 64 tags in use %s", mrd_total - mrd_start, when));
+    for (int i = 0; i < held_cpl.size(); i++) begin
+      held_cpl[i].due = cycle;
+      cpl_pool.push_back(held_cpl[i]);
+    end
+    held_cpl.delete();
+    wait_idle(20000);
+  endtask
+
   task automatic check_end();
     for (int q = 0; q < NUM_QUEUE; q++) begin
       if (done_q[q].size() != 0)
@@ -1054,6 +1077,10 @@ module tb_fetch;
         if (rx_lat_max > 5) fail($sformatf("completion to SQE took %0d cycles", rx_lat_max));
       end
       "fetch_quar_timer": begin
+        // The quarantined tag leaves its function idle and is not reused while its timer runs,
+        // which the TX sink checks. Once the timer has ended every tag can be in use at once.
+        int unsigned quar_tag;
+        int unsigned timeout_cycle;
         fw_glb_cfg.read_timeout = 24'd1000;
         fw_glb_cfg.quarantine_timeout = 24'd3000;
         fatal_ok = 4'b1000;
@@ -1061,14 +1088,70 @@ module tb_fetch;
         recs[recs.size()-1].hold_cpl = 1;
         recs[recs.size()-1].must_deliver = 0;
         recs[recs.size()-1].must_discard = 1;
+        while (fatal_seen[3] == 0 && cycle < 20000) @(posedge clk);
+        timeout_cycle = cycle;
         wait_idle(20000);
-        if (!fetch_fn_busy[3]) fail("quarantined tag not counted as busy");
-        repeat (3500) @(posedge clk);
-        if (fetch_fn_busy[3]) fail("quarantine did not end on its timer");
-        slot_busy[held_cpl[0].tag] = 0;
+        quar_tag = held_cpl[0].tag;
+        if (fetch_fn_busy[3]) fail("quarantined tag keeps its function busy");
+        while (cycle < timeout_cycle + 2000) begin
+          run_traffic(10);
+          wait_idle(2000);
+        end
+        while (cycle < timeout_cycle + 3200) @(posedge clk);
+        slot_busy[quar_tag] = 0;
         held_cpl.delete();
-        run_traffic(200);
+        every_tag_in_use("after the quarantine timer");
+        run_traffic(100);
         wait_idle(50000);
+      end
+      "fetch_quar_reset": begin
+        // Function 3 is reset while one of its reads is quarantined. The reset must not wait for
+        // the quarantine, and the late completion, carrying other data, must not reach the new
+        // generation's fetches of the same SQ.
+        int unsigned held_id;
+        int unsigned grant_cycle;
+        int unsigned idle_cycle;
+        fw_glb_cfg.read_timeout = 24'd1000;
+        fatal_ok = 4'b1000;
+        cpl_delay_max = 100;
+        grant_cycle = cycle;
+        void'(make_grant(3, NUM_FUNC + 13, 4));
+        held_id = recs.size() - 1;
+        recs[held_id].hold_cpl = 1;
+        recs[held_id].must_deliver = 0;
+        recs[held_id].must_discard = 1;
+        quiet_func[3] = 1'b1;
+        run_traffic(60);
+        while (fetch_fn_busy[3] && cycle < grant_cycle + 20000) @(posedge clk);
+        idle_cycle = cycle;
+        $display("fetch: function 3 idle %0d cycles after the grant, read timeout 1000",
+                 idle_cycle - grant_cycle);
+        if (fetch_fn_busy[3] || idle_cycle - grant_cycle > 1500)
+          fail("function busy while only a quarantined read is held");
+        if (fatal_seen[3] != 1) fail("read timeout did not raise fatal once");
+        wait_idle(20000);
+        if (held_cpl.size() == 0) fail("no completion was held back");
+
+        // Reset of function 3, then its new generation fetches the same SQ while the late
+        // completion arrives
+        life_fn_gen[3] = life_fn_gen[3] + 1'b1;
+        quiet_func[3]  = 1'b0;
+        for (int k = 0; k < 6; k++) begin
+          while (!make_grant(3, NUM_FUNC + 13, 1 + k)) @(posedge clk);
+        end
+        repeat (20) @(posedge clk);
+        for (int i = 0; i < held_cpl.size(); i++) begin
+          held_cpl[i].due = cycle;
+          for (int j = 0; j < 8; j++) held_cpl[i].data[j] = {16{32'hdead_beef}};
+          cpl_pool.push_back(held_cpl[i]);
+        end
+        held_cpl.delete();
+        run_traffic(100);
+        wait_idle(50000);
+        if (recs[held_id].delivered != 0) fail("SQE of the quarantined read was delivered");
+        every_tag_in_use("after the late completion");
+        if (fatal_seen[0] + fatal_seen[1] + fatal_seen[2] != 0)
+          fail("fatal leaked to another function");
       end
       default: begin
         $display("TEST FAILED: %s: unknown test", test_name);
