@@ -154,7 +154,8 @@ module bnv_fetch
   logic [SLOT_W-1:0] rsp_in_slot;
   logic rsp_valid_q;
   atc_rsp_t rsp_q;
-  logic [FUNC_W-1:0] rsp_func_q;
+  logic [NUM_FUNC-1:0] rsp_func_sel_q;
+  logic [NUM_FUNC-1:0] rsp_gen_moved;
   logic [GEN_W-1:0] rsp_gen_q;
   logic rsp_en;
   logic [SLOT_W-1:0] rsp_slot;
@@ -222,12 +223,14 @@ module bnv_fetch
   logic sweep_quar_end;
 
   // Release engine
-  logic [SLOT_W-1:0] rel_slot;
+  logic [SLOT_W-1:0] rel_pick_slot;
   logic rel_finish_valid;
   logic [SLOT_W-1:0] rel_finish_slot;
+  logic [FUNC_W-1:0] rel_finish_func;
   logic rel_finish_discard;
   logic fin_valid_q;
   logic [SLOT_W-1:0] fin_slot_q;
+  logic [FUNC_W-1:0] fin_func_q;
   logic fin_discard_q;
   logic rel_leave_valid;
   logic [FUNC_W-1:0] rel_leave_func;
@@ -372,9 +375,10 @@ module bnv_fetch
   assign g1_head_sum = {1'b0, g1_grant_q.head} + (QPTR_W + 1)'(g1_grant_q.count);
   assign g1_head_next = (g1_head_sum > {1'b0, g1_grant_q.size}) ? '0 : g1_head_sum[QPTR_W-1:0];
 
-  // Translation response. The slot's function and generation are looked up in a register stage
-  // of their own and compared with the current generation in the next cycle, for timing. A slot
-  // waits in SLOT_XLATE until its one response, so the lookup cannot go stale in between.
+  // Translation response. The slot's function (one-hot) and generation are looked up in a register
+  // stage of their own and compared with every function's current generation in the next cycle,
+  // for timing. A slot waits in SLOT_XLATE until its one response, so the lookup cannot go stale
+  // in between.
   assign rsp_in_slot = atc_fetch_rsp.id[SLOT_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -388,14 +392,22 @@ module bnv_fetch
   always_ff @(posedge clk) begin
     if (atc_fetch_rsp_valid) begin
       rsp_q <= atc_fetch_rsp;
-      rsp_func_q <= slot_func_q[rsp_in_slot];
       rsp_gen_q <= slot_gen_q[rsp_in_slot];
+      for (int f = 0; f < NUM_FUNC; f++) begin
+        rsp_func_sel_q[f] <= (slot_func_q[rsp_in_slot] == FUNC_W'(f));
+      end
     end
   end
 
   assign rsp_slot = rsp_q.id[SLOT_W-1:0];
   assign rsp_en = rsp_valid_q;
-  assign rsp_stale = rsp_gen_q != life_fn_gen[rsp_func_q];
+  always_comb begin
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      rsp_gen_moved[f] = (life_fn_gen[f] != rsp_gen_q);
+    end
+  end
+
+  assign rsp_stale = |(rsp_func_sel_q & rsp_gen_moved);
   assign rsp_issue = rsp_en && rsp_q.ok && !rsp_stale;
 
   // Issue queue, one entry per translated slot
@@ -588,11 +600,13 @@ module bnv_fetch
     if (!rst_n) begin
       fin_valid_q <= 1'b0;
       fin_slot_q <= '0;
+      fin_func_q <= '0;
       fin_discard_q <= 1'b0;
     end else begin
       fin_valid_q <= rel_finish_valid;
       if (rel_finish_valid) begin
         fin_slot_q <= rel_finish_slot;
+        fin_func_q <= rel_finish_func;
         fin_discard_q <= rel_finish_discard;
       end
     end
@@ -768,17 +782,18 @@ module bnv_fetch
       .rst_n(rst_n),
       .rel_hold(init_rel_hold),
       .rel_cand(rel_cand),
-      .rel_slot(rel_slot),
-      .rel_slot_func(slot_func_q[rel_slot]),
-      .rel_slot_gen(slot_gen_q[rel_slot]),
-      .rel_slot_sqid(slot_sqid_q[rel_slot]),
-      .rel_slot_count(slot_count_q[rel_slot]),
-      .rel_slot_err(slot_err_q[rel_slot]),
-      .rel_slot_cut(slot_cut_q[rel_slot]),
-      .rel_slot_epoch_held(slot_epoch_held_q[rel_slot]),
-      .rel_slot_epoch(slot_epoch_q[rel_slot]),
+      .rel_pick_slot(rel_pick_slot),
+      .rel_pick_func(slot_func_q[rel_pick_slot]),
+      .rel_pick_gen(slot_gen_q[rel_pick_slot]),
+      .rel_pick_sqid(slot_sqid_q[rel_pick_slot]),
+      .rel_pick_count(slot_count_q[rel_pick_slot]),
+      .rel_pick_err(slot_err_q[rel_pick_slot]),
+      .rel_pick_cut(slot_cut_q[rel_pick_slot]),
+      .rel_pick_epoch_held(slot_epoch_held_q[rel_pick_slot]),
+      .rel_pick_epoch(slot_epoch_q[rel_pick_slot]),
       .rel_finish_valid(rel_finish_valid),
       .rel_finish_slot(rel_finish_slot),
+      .rel_finish_func(rel_finish_func),
       .rel_finish_discard(rel_finish_discard),
       .rel_leave_valid(rel_leave_valid),
       .rel_leave_func(rel_leave_func),
@@ -870,7 +885,7 @@ module bnv_fetch
   // count when it is released, even if it stays quarantined. It takes no data and drops its late
   // completion, and holding the function's reset for it could take QUARANTINE_TIMEOUT cycles.
   assign discard_leave_en = fin_valid_q && fin_discard_q;
-  assign discard_leave_func = slot_func_q[fin_slot_q];
+  assign discard_leave_func = fin_func_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
