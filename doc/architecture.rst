@@ -131,9 +131,10 @@ FLR, VF disable, CC.EN cleared and abrupt shutdown share one sequence in ``bnv_l
 the function's grants and doorbells, bumps the generation, asks the tracker to send ABORT and wait
 for ABORT_ACK, and then waits for every unit's busy flag for that function to drop. Each unit
 raises its flag while it holds anything of the function (tracker entries, fetch slots, transfer
-contexts, data and list read tags, MSHRs and epoch counts, held CQEs). A quarantined data or list
-read does not count, because it holds no buffer space and drops its late completion, and waiting
-for it could take ``QUARANTINE_TIMEOUT`` cycles. A transfer context that was stopped in the middle
+contexts, data and list read tags, MSHRs and epoch counts, held CQEs). A quarantined SQ fetch,
+data or list read does not count, because it takes no data and drops its late completion, and
+waiting for it could take ``QUARANTINE_TIMEOUT`` cycles. Its tag stays out of use until then, so
+the late completion can never reach the function's new generation. A transfer context that was stopped in the middle
 of a PRP list walk must still see its chunk closed, so the list prefetcher never reads a block for
 an old generation and ends the walk with an error segment instead. Then the function's queues are
 deleted one per init event, its translations are dropped by a cache generation bump, and for FLR

@@ -188,12 +188,6 @@ Checks
 Weaknesses
 ----------
 
-* A function reset waits for SQ fetch slots of the function (``bnv_fetch``) that are quarantined
-  after a read timeout or a bad completion, because they still count in the function's busy
-  flag. Such a reset can take up to ``QUARANTINE_TIMEOUT`` cycles (1,000,000 at reset) instead of
-  finishing within the specification's 20,000 cycles of ABORT_ACK. Quarantined data reads and
-  PRP list reads were the same and no longer count. This was found by reading the code, and no
-  test reaches it yet.
 * An SQ is granted again only while fewer than 32 of its SQEs are in fetch, so one SQ gets at
   most about 32 commands per host round trip. With weight 1 and ``QSCALE`` 1 each grant carries
   one or two SQEs, so such a function spends a fetch slot and a read header on every command or
