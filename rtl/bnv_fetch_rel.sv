@@ -102,15 +102,15 @@ module bnv_fetch_rel
 
   rel_phase_e phase_q;
   logic [SLOT_W-1:0] slot_q;
-  logic [FUNC_W-1:0] slot_func_q;
-  logic [NUM_FUNC-1:0] slot_func_sel_q;
-  logic [GEN_W-1:0] slot_gen_q;
-  logic [QID_W-1:0] slot_sqid_q;
-  logic [GRANT_W-1:0] slot_count_q;
-  logic slot_err_q;
-  logic slot_cut_q;
-  logic slot_epoch_held_q;
-  logic [EPOCH_W-1:0] slot_epoch_q;
+  logic [FUNC_W-1:0] rel_slot_func;
+  logic [NUM_FUNC-1:0] rel_slot_func_sel;
+  logic [GEN_W-1:0] rel_slot_gen;
+  logic [QID_W-1:0] rel_slot_sqid;
+  logic [GRANT_W-1:0] rel_slot_count;
+  logic rel_slot_err;
+  logic rel_slot_cut;
+  logic rel_slot_epoch_held;
+  logic [EPOCH_W-1:0] rel_slot_epoch;
   logic [NUM_FUNC-1:0] fn_gen_moved;
   logic [NUM_FUNC-1:0] fn_active;
   logic [SLOT_W-1:0] last_pick_q;
@@ -185,16 +185,16 @@ module bnv_fetch_rel
   // Fields of the picked slot. A finished slot's fields stay put until it is released.
   always_ff @(posedge clk) begin
     if (pick_en) begin
-      slot_func_q <= rel_pick_func;
-      slot_gen_q <= rel_pick_gen;
-      slot_sqid_q <= rel_pick_sqid;
-      slot_count_q <= rel_pick_count;
-      slot_err_q <= rel_pick_err;
-      slot_cut_q <= rel_pick_cut;
-      slot_epoch_held_q <= rel_pick_epoch_held;
-      slot_epoch_q <= rel_pick_epoch;
+      rel_slot_func <= rel_pick_func;
+      rel_slot_gen <= rel_pick_gen;
+      rel_slot_sqid <= rel_pick_sqid;
+      rel_slot_count <= rel_pick_count;
+      rel_slot_err <= rel_pick_err;
+      rel_slot_cut <= rel_pick_cut;
+      rel_slot_epoch_held <= rel_pick_epoch_held;
+      rel_slot_epoch <= rel_pick_epoch;
       for (int f = 0; f < NUM_FUNC; f++) begin
-        slot_func_sel_q[f] <= (rel_pick_func == FUNC_W'(f));
+        rel_slot_func_sel[f] <= (rel_pick_func == FUNC_W'(f));
       end
     end
   end
@@ -202,20 +202,20 @@ module bnv_fetch_rel
   // Discard decision
   always_comb begin
     for (int f = 0; f < NUM_FUNC; f++) begin
-      fn_gen_moved[f] = (life_fn_gen[f] != slot_gen_q);
+      fn_gen_moved[f] = (life_fn_gen[f] != rel_slot_gen);
       fn_active[f] = (life_fn_state[f] == FN_RUN) || (life_fn_state[f] == FN_DRAIN);
     end
   end
 
-  assign stale = |(slot_func_sel_q & fn_gen_moved);
-  assign fn_running = |(slot_func_sel_q & fn_active);
-  assign discard = slot_err_q || slot_cut_q || stale || !fn_running;
+  assign stale = |(rel_slot_func_sel & fn_gen_moved);
+  assign fn_running = |(rel_slot_func_sel & fn_active);
+  assign discard = rel_slot_err || rel_slot_cut || stale || !fn_running;
 
   // Stream the SQEs of one slot
   // The first line is read in the information cycle already
   assign stream_rd_en = ((phase_q == REL_STREAM) || ((phase_q == REL_INFO) && !discard)) &&
       ((32'(sqe_count) + 32'(rd_pending_q)) < SQE_FIFO_DEPTH);
-  assign stream_last = (32'(line_q) + 1) == 32'(slot_count_q);
+  assign stream_last = (32'(line_q) + 1) == 32'(rel_slot_count);
 
   // A discarded slot waits until every streamed slot has sent its done, so
   // dones keep issue order per SQ
@@ -225,14 +225,14 @@ module bnv_fetch_rel
   assign finish = done_direct || (stream_rd_en && stream_last);
   assign rel_finish_valid = finish;
   assign rel_finish_slot = slot_q;
-  assign rel_finish_func = slot_func_q;
+  assign rel_finish_func = rel_slot_func;
   assign rel_finish_discard = done_direct;
 
   // Streamed slots send their done when the last SQE reaches the tracker
   assign sqe_pop_fire = sqe_pop_valid && fetch_track_sqe_ready;
   assign done_push = done_direct || (sqe_pop_fire && sqe_pop_entry.last);
-  assign done_push_data.sqid = done_direct ? slot_sqid_q : sqe_pop_entry.msg.sqid;
-  assign done_push_data.count = done_direct ? slot_count_q : sqe_pop_entry.count;
+  assign done_push_data.sqid = done_direct ? rel_slot_sqid : sqe_pop_entry.msg.sqid;
+  assign done_push_data.count = done_direct ? rel_slot_count : sqe_pop_entry.count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -291,14 +291,14 @@ module bnv_fetch_rel
   // SQE metadata for the slot being streamed
   always_ff @(posedge clk) begin
     if (phase_q == REL_INFO) begin
-      meta_q.func <= slot_func_q;
-      meta_q.gen <= slot_gen_q;
-      meta_q.sqid <= slot_sqid_q;
+      meta_q.func <= rel_slot_func;
+      meta_q.gen <= rel_slot_gen;
+      meta_q.sqid <= rel_slot_sqid;
       meta_q.host_sqid <= info_rd.host_sqid;
       meta_q.cqid <= info_rd.cqid;
       head_q <= info_rd.head;
       head_next_q <= info_rd.head_next;
-      meta_count_q <= slot_count_q;
+      meta_count_q <= rel_slot_count;
     end
   end
 
@@ -327,14 +327,14 @@ module bnv_fetch_rel
       fetch_life_fatal_func <= '0;
     end else begin
       fetch_arb_credit_valid <= done_direct;
-      fetch_atc_rel_valid <= (phase_q == REL_INFO) && !discard_wait && slot_epoch_held_q;
-      fetch_life_fatal_valid <= done_direct && slot_err_q && !stale;
+      fetch_atc_rel_valid <= (phase_q == REL_INFO) && !discard_wait && rel_slot_epoch_held;
+      fetch_life_fatal_valid <= done_direct && rel_slot_err && !stale;
       if (phase_q == REL_INFO) begin
-        fetch_arb_credit.func <= slot_func_q;
-        fetch_arb_credit.count <= slot_count_q;
-        fetch_atc_rel.func <= slot_func_q;
-        fetch_atc_rel.epoch <= slot_epoch_q;
-        fetch_life_fatal_func <= slot_func_q;
+        fetch_arb_credit.func <= rel_slot_func;
+        fetch_arb_credit.count <= rel_slot_count;
+        fetch_atc_rel.func <= rel_slot_func;
+        fetch_atc_rel.epoch <= rel_slot_epoch;
+        fetch_life_fatal_func <= rel_slot_func;
       end
     end
   end
