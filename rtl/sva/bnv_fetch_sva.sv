@@ -41,6 +41,9 @@ module bnv_fetch_sva
     input logic rel_finish_valid,
     input logic [SLOT_W-1:0] rel_finish_slot,
     input logic [QID_W-1:0] rel_finish_sqid,
+    input logic [FUNC_W-1:0] rel_finish_func,
+    input logic [FUNC_W-1:0] rel_finish_slot_func,
+    input logic [NUM_FUNC-1:0][SLOT_W:0] fn_busy_count,
     input logic sqe_push,
     input logic sqe_push_ready,
     input logic done_push,
@@ -158,6 +161,17 @@ module bnv_fetch_sva
     rel_finish_valid |->
       (slot_order_q[rel_finish_slot] == release_count_q[rel_finish_sqid[QADDR_W-1:0]]));
 
+  // The release engine's copy of the slot's function matches the slot table
+  a_finish_func :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rel_finish_valid |-> rel_finish_func == rel_finish_slot_func);
+
+  // A busy count never passes the number of slots, which an unmatched decrement would do
+  for (genvar f = 0; f < NUM_FUNC; f++) begin : g_busy
+    a_busy_count_range :
+    assert property (@(posedge clk) disable iff (!rst_n) fn_busy_count[f] <= (SLOT_W + 1)'(NUM_SLOT));
+  end
+
 endmodule
 
 bind bnv_fetch bnv_fetch_sva #(
@@ -196,6 +210,9 @@ bind bnv_fetch bnv_fetch_sva #(
     .rel_finish_valid(rel_finish_valid),
     .rel_finish_slot(rel_finish_slot),
     .rel_finish_sqid(slot_sqid_q[rel_finish_slot]),
+    .rel_finish_func(rel_finish_func),
+    .rel_finish_slot_func(slot_func_q[rel_finish_slot]),
+    .fn_busy_count(fn_busy_count_q),
     .sqe_push(u_rel.rd_pending_q),
     .sqe_push_ready(u_rel.sqe_push_ready),
     .done_push(u_rel.done_push),
