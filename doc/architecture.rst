@@ -53,6 +53,14 @@ queue's size and existence, and sends a doorbell event to the arbiter. The regis
 no tail or head array. Doorbells travel as events to the one unit that owns each copy, which is
 what lets the block take a doorbell every cycle from every function at once.
 
+The controller registers (CC, AQA, ASQ and ACQ of all 64 functions) are flops in ``bnv_regs``.
+We keep the decoded function one-hot, read the addressed function through an AND-OR tree, and
+write one cycle after the decode from a registered one-hot enable, so no single net reaches every
+function's registers. The write still pending in that cycle, or a lifecycle clear, is forwarded
+to the next access, so a read or a CC event right after a write sees the new value. Only the
+``regs_fn_cc`` copy that other units read moves one cycle later, and they use it only long after
+the CC write (AMS, MPS and the queue entry sizes are fixed while CC.EN is set).
+
 ``bnv_arb`` owns the SQ tail copy and fetch head. Doorbell events, grant results and fetch
 completions for an SQ all pass one read-modify-write stage with forwarding, so a wake-up can
 never be lost between them. An SQ that has entries, is not already listed and has fewer than 32
