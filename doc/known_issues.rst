@@ -99,9 +99,13 @@ Targets
   - ``bnv_track`` -182 ps (total -12.6 ns) with ``make synth-unit``, all in the wait lists'
     function pick, which still takes the function that the entry pipeline's second stage reads
     from RAM.
-  - ``bnv_regs`` -4,883 ps at full size without buffering, of which 4,210 ps is one OR3 driving
-    1,272 loads, the decode of the function index into the 64-entry CC, AQA, ASQ and ACQ flop
-    arrays. It needs a buffered or registered index.
+  - ``bnv_regs`` +691 ps with ``make synth-unit`` (17,226 square microns), from the pool range
+    input (``fw_fn_cfg``) through the doorbell's pool index to the size RAM read enable. The CC,
+    AQA, ASQ and ACQ arrays now have a one-hot read select and a registered one-hot write enable,
+    and none of their endpoints is among the worst 200, which all have at least +1,056 ps. Before
+    that change the same flow gave +722 ps on the same input path, with the CC array at +978 ps,
+    and +242 ps when timed without the buffering step. So the -4,883 ps decode path of an earlier
+    probe (one OR3 driving 1,272 loads) no longer appears in the flow's netlist.
   - ``bnv_arb_fn`` -942 ps register to register at 16 functions (generation compare through the
     candidate vector to a pop strobe with an unbuffered fanout of 306). A registered pick brought
     it to -18 ps, but that change failed the top-level ``rr_sqs`` on a shared credit assertion
@@ -111,8 +115,15 @@ Targets
     independently of the plan, but have not been probed again.
   - ``bnv_prp`` -885 ps (-637 ps after repair_design) from ``fn_bme`` through the list fetch's
     context choice to its TX header output, which a registered header would remove.
-  - ``bnv_fetch`` -479 ps, ``bnv_pcie_tx`` +562 ps, ``bnv_fw_regs`` +605 ps and ``bnv_pcie_rx``
-    +1,439 ps from earlier probes without buffering.
+  - ``bnv_fetch`` +612 ps with ``make synth-unit`` (31,500 square microns), from the read timeout
+    input (``fw_glb_cfg``) through the sweep's timeout compare to the slot time stamps. Before the
+    release engine took the slot's fields at pick time and compared generations one-hot, and
+    before quarantined slots left the busy counts at release, the same flow gave +558 ps (the
+    quarantine timer compare into the busy counts), and -533 ps when timed without the buffering
+    step, with every failing endpoint in the release engine's pick and generation check (the
+    reassembly buffer read enable and the finish registers) or in the busy counts.
+  - ``bnv_pcie_tx`` +562 ps, ``bnv_fw_regs`` +605 ps and ``bnv_pcie_rx`` +1,439 ps from earlier
+    probes without buffering.
   - ``bnv_cpl``, ``bnv_cpl_msix``, ``bnv_atc``, ``bnv_life``, ``bnv_dma_h2c`` and
     ``bnv_dma_queue`` have not been timed. The flow's mapping of ``bnv_cpl`` was stopped after
     105 minutes, still in ``bnv_cpl_msix``, and of ``bnv_atc`` after 40 minutes.

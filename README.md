@@ -173,6 +173,8 @@ listed has not been timed at its current RTL.
 | Unit | Worst slack | Worst path | Make target |
 | --- | --- | --- | --- |
 | `bnv_track` | -182 ps (-368 ps before the wait-list change below) | Entry RAM row select through the second stage's function compare and the wait lists' function pick to the link RAM read address | `make synth-unit UNIT=bnv_track` |
+| `bnv_regs` | +691 ps | Pool range input through the doorbell's pool index to the size RAM read enable | `make synth-unit UNIT=bnv_regs` |
+| `bnv_fetch` | +612 ps | Read timeout input through the sweep's timeout compare to the slot time stamps | `make synth-unit UNIT=bnv_fetch` |
 | `bnv_pcie_rx` | +1,439 ps | Ready flop to `pcie_rx_ready` | Netlist of `make synth-unit UNIT=bnv_pcie_rx`, timed before the buffering step was added |
 
 `bnv_track` has 122,023 cells in 94,645 square microns, of which 288 are register-file macros
