@@ -121,11 +121,13 @@ Targets
     before quarantined slots left the busy counts at release, the same flow gave +558 ps (the
     quarantine timer compare into the busy counts), and -533 ps when timed without the buffering
     step, with every failing endpoint in the release engine's pick and generation check (the
-    reassembly buffer read enable and the finish registers) or in the busy counts.
+    reassembly buffer read enable and the finish registers) or in the busy counts. The changed
+    design has not been timed without the buffering step.
   - ``bnv_pcie_tx`` +562 ps, ``bnv_fw_regs`` +605 ps and ``bnv_pcie_rx`` +1,439 ps from earlier
     probes without buffering.
-  - ``bnv_cpl``, ``bnv_cpl_msix``, ``bnv_atc``, ``bnv_life``, ``bnv_dma_h2c`` and
-    ``bnv_dma_queue`` have not been timed. The flow's mapping of ``bnv_cpl`` was stopped after
+  - ``bnv_cpl``, ``bnv_cpl_msix``, ``bnv_atc``, ``bnv_life``, ``bnv_dma_h2c``,
+    ``bnv_dma_queue`` and ``bnv_qctx`` have not been timed. A ``make synth-unit`` of ``bnv_qctx``
+    waited 98 minutes for a synthesis slot on the shared machine and was stopped before it began. The flow's mapping of ``bnv_cpl`` was stopped after
     105 minutes, still in ``bnv_cpl_msix``, and of ``bnv_atc`` after 40 minutes.
 * ``make pnr`` of the reduced-size configuration has not produced a layout. A run started on the
   design with the DMA TLP queue in RAM passed the flow's memory check, but on the shared
