@@ -102,9 +102,13 @@ Targets
   - ``bnv_track`` -182 ps (total -12.6 ns) with ``make synth-unit``, all in the wait lists'
     function pick, which still takes the function that the entry pipeline's second stage reads
     from RAM.
-  - ``bnv_regs`` -4,883 ps at full size without buffering, of which 4,210 ps is one OR3 driving
-    1,272 loads, the decode of the function index into the 64-entry CC, AQA, ASQ and ACQ flop
-    arrays. It needs a buffered or registered index.
+  - ``bnv_regs`` +691 ps with ``make synth-unit`` (17,226 square microns), from the pool range
+    input (``fw_fn_cfg``) through the doorbell's pool index to the size RAM read enable. The CC,
+    AQA, ASQ and ACQ arrays now have a one-hot read select and a registered one-hot write enable,
+    and none of their endpoints is among the worst 200, which all have at least +1,056 ps. Before
+    that change the same flow gave +722 ps on the same input path, with the CC array at +978 ps,
+    and +242 ps when timed without the buffering step. So the -4,883 ps decode path of an earlier
+    probe (one OR3 driving 1,272 loads) no longer appears in the flow's netlist.
   - ``bnv_arb_fn`` -942 ps register to register at 16 functions (generation compare through the
     candidate vector to a pop strobe with an unbuffered fanout of 306). A registered pick brought
     it to -18 ps, but that change failed the top-level ``rr_sqs`` on a shared credit assertion
@@ -114,10 +118,19 @@ Targets
     independently of the plan, but have not been probed again.
   - ``bnv_prp`` -885 ps (-637 ps after repair_design) from ``fn_bme`` through the list fetch's
     context choice to its TX header output, which a registered header would remove.
-  - ``bnv_fetch`` -479 ps, ``bnv_pcie_tx`` +562 ps, ``bnv_fw_regs`` +605 ps and ``bnv_pcie_rx``
-    +1,439 ps from earlier probes without buffering.
-  - ``bnv_cpl``, ``bnv_cpl_msix``, ``bnv_atc``, ``bnv_life``, ``bnv_dma_h2c`` and
-    ``bnv_dma_queue`` have not been timed. The flow's mapping of ``bnv_cpl`` was stopped after
+  - ``bnv_fetch`` +612 ps with ``make synth-unit`` (31,500 square microns), from the read timeout
+    input (``fw_glb_cfg``) through the sweep's timeout compare to the slot time stamps. Before the
+    release engine took the slot's fields at pick time and compared generations one-hot, and
+    before quarantined slots left the busy counts at release, the same flow gave +558 ps (the
+    quarantine timer compare into the busy counts), and -533 ps when timed without the buffering
+    step, with every failing endpoint in the release engine's pick and generation check (the
+    reassembly buffer read enable and the finish registers) or in the busy counts. The changed
+    design has not been timed without the buffering step.
+  - ``bnv_pcie_tx`` +562 ps, ``bnv_fw_regs`` +605 ps and ``bnv_pcie_rx`` +1,439 ps from earlier
+    probes without buffering.
+  - ``bnv_cpl``, ``bnv_cpl_msix``, ``bnv_atc``, ``bnv_life``, ``bnv_dma_h2c``,
+    ``bnv_dma_queue`` and ``bnv_qctx`` have not been timed. A ``make synth-unit`` of ``bnv_qctx``
+    waited 98 minutes for a synthesis slot on the shared machine and was stopped before it began. The flow's mapping of ``bnv_cpl`` was stopped after
     105 minutes, still in ``bnv_cpl_msix``, and of ``bnv_atc`` after 40 minutes.
 * ``make pnr`` of the reduced-size configuration has not produced a layout. A run started on the
   design with the DMA TLP queue in RAM passed the flow's memory check, but on the shared
@@ -210,12 +223,6 @@ Checks
 Weaknesses
 ----------
 
-* A function reset waits for SQ fetch slots of the function (``bnv_fetch``) that are quarantined
-  after a read timeout or a bad completion, because they still count in the function's busy
-  flag. Such a reset can take up to ``QUARANTINE_TIMEOUT`` cycles (1,000,000 at reset) instead of
-  finishing within the specification's 20,000 cycles of ABORT_ACK. Quarantined data reads and
-  PRP list reads were the same and no longer count. This was found by reading the code, and no
-  test reaches it yet.
 * An SQ is granted again only while fewer than 32 of its SQEs are in fetch, so one SQ gets at
   most about 32 commands per host round trip. With weight 1 and ``QSCALE`` 1 each grant carries
   one or two SQEs, so such a function spends a fetch slot and a read header on every command or

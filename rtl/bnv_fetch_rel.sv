@@ -3,6 +3,8 @@
 // tracker one per cycle or discards them (error, stale generation, function
 // not running, read cut by bus master off) with the credits returned. Every slot ends with one fetch-done
 // to the arbiter, and a slot that delivered its SQEs moves the SQ head.
+// The slot's fields are registered when it is picked, with its function also one-hot, so the
+// discard decision compares against every function's state at once instead of selecting it.
 module bnv_fetch_rel
   import bnv_pkg::*;
 #(
@@ -18,17 +20,18 @@ module bnv_fetch_rel
     // Candidates and the chosen slot
     input logic rel_hold,
     input logic [NUM_SLOT-1:0] rel_cand,
-    output logic [SLOT_W-1:0] rel_slot,
-    input logic [FUNC_W-1:0] rel_slot_func,
-    input logic [GEN_W-1:0] rel_slot_gen,
-    input logic [QID_W-1:0] rel_slot_sqid,
-    input logic [GRANT_W-1:0] rel_slot_count,
-    input logic rel_slot_err,
-    input logic rel_slot_cut,
-    input logic rel_slot_epoch_held,
-    input logic [EPOCH_W-1:0] rel_slot_epoch,
+    output logic [SLOT_W-1:0] rel_pick_slot,
+    input logic [FUNC_W-1:0] rel_pick_func,
+    input logic [GEN_W-1:0] rel_pick_gen,
+    input logic [QID_W-1:0] rel_pick_sqid,
+    input logic [GRANT_W-1:0] rel_pick_count,
+    input logic rel_pick_err,
+    input logic rel_pick_cut,
+    input logic rel_pick_epoch_held,
+    input logic [EPOCH_W-1:0] rel_pick_epoch,
     output logic rel_finish_valid,
     output logic [SLOT_W-1:0] rel_finish_slot,
+    output logic [FUNC_W-1:0] rel_finish_func,
     output logic rel_finish_discard,
     output logic rel_leave_valid,
     output logic [FUNC_W-1:0] rel_leave_func,
@@ -99,6 +102,17 @@ module bnv_fetch_rel
 
   rel_phase_e phase_q;
   logic [SLOT_W-1:0] slot_q;
+  logic [FUNC_W-1:0] rel_slot_func;
+  logic [NUM_FUNC-1:0] rel_slot_func_sel;
+  logic [GEN_W-1:0] rel_slot_gen;
+  logic [QID_W-1:0] rel_slot_sqid;
+  logic [GRANT_W-1:0] rel_slot_count;
+  logic rel_slot_err;
+  logic rel_slot_cut;
+  logic rel_slot_epoch_held;
+  logic [EPOCH_W-1:0] rel_slot_epoch;
+  logic [NUM_FUNC-1:0] fn_gen_moved;
+  logic [NUM_FUNC-1:0] fn_active;
   logic [SLOT_W-1:0] last_pick_q;
   logic [LINE_W-1:0] line_q;
   logic rd_pending_q;
@@ -166,12 +180,35 @@ module bnv_fetch_rel
         ((32'(done_count) + 32'(done_owed_q)) < DONE_FIFO_DEPTH);
   end
 
-  assign rel_slot = slot_q;
+  assign rel_pick_slot = pick_slot;
+
+  // Fields of the picked slot. A finished slot's fields stay put until it is released.
+  always_ff @(posedge clk) begin
+    if (pick_en) begin
+      rel_slot_func <= rel_pick_func;
+      rel_slot_gen <= rel_pick_gen;
+      rel_slot_sqid <= rel_pick_sqid;
+      rel_slot_count <= rel_pick_count;
+      rel_slot_err <= rel_pick_err;
+      rel_slot_cut <= rel_pick_cut;
+      rel_slot_epoch_held <= rel_pick_epoch_held;
+      rel_slot_epoch <= rel_pick_epoch;
+      for (int f = 0; f < NUM_FUNC; f++) begin
+        rel_slot_func_sel[f] <= (rel_pick_func == FUNC_W'(f));
+      end
+    end
+  end
 
   // Discard decision
-  assign stale = (rel_slot_gen != life_fn_gen[rel_slot_func]);
-  assign fn_running = (life_fn_state[rel_slot_func] == FN_RUN) ||
-      (life_fn_state[rel_slot_func] == FN_DRAIN);
+  always_comb begin
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      fn_gen_moved[f] = (life_fn_gen[f] != rel_slot_gen);
+      fn_active[f] = (life_fn_state[f] == FN_RUN) || (life_fn_state[f] == FN_DRAIN);
+    end
+  end
+
+  assign stale = |(rel_slot_func_sel & fn_gen_moved);
+  assign fn_running = |(rel_slot_func_sel & fn_active);
   assign discard = rel_slot_err || rel_slot_cut || stale || !fn_running;
 
   // Stream the SQEs of one slot
@@ -188,6 +225,7 @@ module bnv_fetch_rel
   assign finish = done_direct || (stream_rd_en && stream_last);
   assign rel_finish_valid = finish;
   assign rel_finish_slot = slot_q;
+  assign rel_finish_func = rel_slot_func;
   assign rel_finish_discard = done_direct;
 
   // Streamed slots send their done when the last SQE reaches the tracker
