@@ -25,5 +25,6 @@ package tb_pkg;
   `include "tb_tests_iso.svh"
   `include "tb_tests_path.svh"
   `include "tb_tests_cov.svh"
+  `include "tb_tests_state.svh"
   `include "tb_suite.svh"
 endpackage
