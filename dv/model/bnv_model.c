@@ -320,6 +320,7 @@ typedef struct model_fn {
   uint32_t owed[NUM_VECTORS];
   uint32_t soft[NUM_VECTORS];
   uint32_t uncovered[NUM_VECTORS];
+  uint32_t spill[NUM_VECTORS];
 
   model_sq *sq[MAX_HQID];
   model_cq *cq[MAX_HQID];
@@ -335,6 +336,7 @@ typedef struct model_fn {
   int abort_seen;
   int abort_unacked;
   int abort_acked;
+  int late_abort_ok;
   int flr_pending;
 } model_fn;
 
@@ -706,6 +708,7 @@ static void msix_clear(model_fn *fn) {
   memset(fn->owed, 0, sizeof(fn->owed));
   memset(fn->soft, 0, sizeof(fn->soft));
   memset(fn->uncovered, 0, sizeof(fn->uncovered));
+  memset(fn->spill, 0, sizeof(fn->spill));
 }
 
 static void start_reset(model_fn *fn, int func, int kind) {
@@ -747,8 +750,9 @@ static void start_reset(model_fn *fn, int func, int kind) {
   }
   for (v = 0; v < NUM_VECTORS; v++) {
     msix_soften(fn, v);
-    fn->soft[v] += fn->uncovered[v];
+    fn->soft[v] += fn->uncovered[v] + fn->spill[v];
     fn->uncovered[v] = 0;
+    fn->spill[v] = 0;
   }
 }
 
@@ -758,6 +762,7 @@ static void enable(model_fn *fn, int func);
 static void finish_reset(model_fn *fn, int func) {
   unsigned q;
   int dispatched = 0;
+  int unseen_end;
   note(1, "function %d: reset done", func);
   for (q = 0; q < MAX_HQID; q++) {
     model_cmd *cmd;
@@ -765,11 +770,15 @@ static void finish_reset(model_fn *fn, int func) {
     for (cmd = fn->sq[q]->head; cmd; cmd = cmd->next)
       if (cmd->dispatched && !cmd->complete_seen) dispatched++;
   }
+  /* A CC.EN reset that began before RDY was seen ends, for the model, at the first CSTS read of
+     zero, which may come before the block has sent or had acknowledged its ABORT */
+  unseen_end = fn->reset_kind == RESET_CC && (fn->reset_ignore & CSTS_RDY) && !fn->flr_pending;
   if (dispatched && !fn->abort_seen)
     fail("function %d: reset ended with %d dispatched commands and no ABORT on the back end",
          func, dispatched);
-  else if (fn->abort_unacked)
+  else if (fn->abort_unacked && !unseen_end)
     fail("function %d: reset ended before the back end acknowledged its ABORT", func);
+  fn->late_abort_ok = unseen_end && !fn->abort_seen;
   fn_clear_queues(fn);
   if (fn->reset_kind == RESET_FLR || fn->reset_kind == RESET_VF_DISABLE) {
     fn->cc = 0;
@@ -783,12 +792,13 @@ static void finish_reset(model_fn *fn, int func) {
       fn->owed[v] = 0;
       fn->soft[v] = 0;
       fn->uncovered[v] = 0;
+      fn->spill[v] = 0;
     }
   }
   fn->state = FN_OFF;
   fn->resets_started = 0;
   fn->abort_seen = 0;
-  fn->abort_unacked = 0;
+  if (!unseen_end) fn->abort_unacked = 0;
   fn->abort_acked = 0;
   fn->flr_pending = 0;
   csts_restart(fn);
@@ -827,6 +837,7 @@ static void enable(model_fn *fn, int func) {
     return;
   }
   fn_clear_queues(fn);
+  fn->late_abort_ok = 0;
   sq_create(fn, 0, fn->asq, asqs + 1, 0);
   cq_create(fn, 0, fn->acq, acqs + 1, 1, 0);
   fn->ao_sq_exists[0] = 1;
@@ -857,9 +868,10 @@ static void apply_cc(model_fn *fn, int func, uint32_t value) {
     enable(fn, func);
   } else if ((old & CC_EN) && !(next & CC_EN)) {
     start_reset(fn, func, RESET_CC);
-  } else if ((next & CC_EN) && !(old & CC_SHN_MASK) &&
-             ((next & CC_SHN_MASK) == 0x8000u ||
-              ((next & CC_SHN_MASK) && (fn->state == FN_FATAL || fn->state == FN_ENABLE_FAIL)))) {
+  } else if ((next & CC_EN) &&
+             (((next & CC_SHN_MASK) == 0x8000u && (old & CC_SHN_MASK) != 0x8000u) ||
+              (!(old & CC_SHN_MASK) && (next & CC_SHN_MASK) &&
+               (fn->state == FN_FATAL || fn->state == FN_ENABLE_FAIL)))) {
     if (fn->state != FN_OFF && fn->state != FN_SHUTDOWN) start_reset(fn, func, RESET_ABRUPT);
   } else if ((next & CC_EN) && !(old & CC_SHN_MASK) && (next & CC_SHN_MASK)) {
     if (fn->state == FN_RUN || fn->state == FN_ENABLING) {
@@ -1396,9 +1408,18 @@ static int cqe_check(model_fn *fn, int func, model_cq *cq, uint64_t addr, const 
   /* interrupt */
   if (cq->ien && fn->msix_en) {
     unsigned vector = cq->vector;
-    if (cq->qid != 0 && vector_coalesced(fn, vector))
+    if (cq->qid != 0 && vector_coalesced(fn, vector)) {
+      /* Without a time limit the CQE that reaches the count releases the batch. Later CQEs start
+         the next batch even when they reach TX ahead of its message. */
       fn->uncovered[vector]++;
-    else if (vector_masked(fn, vector))
+      if (!fn->coal_time && fn->coal_count && fn->uncovered[vector] >= fn->coal_count) {
+        fn->uncovered[vector] = 0;
+        if (vector_masked(fn, vector))
+          fn->pba[vector] = 1;
+        else
+          fn->owed[vector]++;
+      }
+    } else if (vector_masked(fn, vector))
       fn->pba[vector] = 1;
     else
       fn->owed[vector]++;
@@ -1419,14 +1440,21 @@ static int msix_check(model_fn *fn, int func, uint64_t addr, uint32_t value, int
       fn->owed[v]--;
     } else if (fn->soft[v]) {
       fn->soft[v]--;
-    } else if (fn->uncovered[v] && !vector_masked(fn, v)) {
-      if (vector_coalesced(fn, v) && fn->coal_count && !fn->coal_time &&
-          fn->uncovered[v] < fn->coal_count) {
+    } else if ((fn->uncovered[v] || fn->spill[v]) && !vector_masked(fn, v)) {
+      /* A timed release covers the CQEs counted up to a moment the model does not see, so all
+         but one of the CQEs it may cover can still be waiting for the next message */
+      if (vector_coalesced(fn, v) && fn->coal_time) {
+        fn->spill[v] = fn->spill[v] + fn->uncovered[v] - 1u;
+        fn->uncovered[v] = 0;
+      } else if (fn->spill[v]) {
+        fn->spill[v]--;
+      } else if (vector_coalesced(fn, v) && fn->coal_count) {
         *matched = 1;
         return fail("function %d: MSI-X message on vector %u after %u CQEs, below the count %u", func,
                     v, fn->uncovered[v], fn->coal_count);
+      } else {
+        fn->uncovered[v] = 0;
       }
-      fn->uncovered[v] = 0;
     } else {
       continue;
     }
@@ -1617,7 +1645,9 @@ void bnv_model_fn_sideband(int func, int bme, int vf_en, int msix_en, int msix_m
   if (fn->bme && !bme &&
       (fn->state == FN_RUN || fn->state == FN_DRAIN || fn->state == FN_ENABLING)) {
     note(1, "function %d: bus master off while ready, fatal", func);
-    csts_push(fn, csts_last(fn) | CSTS_CFS, ACT_NONE);
+    /* An enable that has not shown RDY yet may finish or not */
+    csts_push_masked(fn, csts_last(fn) | CSTS_CFS, fn->state == FN_ENABLING ? CSTS_RDY : 0,
+                     ACT_NONE);
     fn->state = FN_FATAL;
   }
   fn->bme = bme;
@@ -1948,7 +1978,8 @@ int bnv_model_mmio_read(int func, int offset, int byte_en, unsigned long long da
     } else if (reg == 0x5000) {
       unsigned v;
       for (v = 0; v < NUM_VECTORS; v++)
-        if (((seen & mask) >> v) & 1u && !fn->pba[v] && !fn->soft[v] && !fn->uncovered[v])
+        if (((seen & mask) >> v) & 1u && !fn->pba[v] && !fn->soft[v] && !fn->uncovered[v] &&
+            !fn->spill[v])
           errors += fail("function %d: PBA bit %u set with no masked interrupt pending", func, v);
     } else {
       uint32_t expect = register_value(fn, reg);
@@ -2184,7 +2215,9 @@ int bnv_model_be_abort(int func, int abort_sq, int sqid, int seq) {
   entry = &model.abort[seq];
   if (entry->valid && !entry->acked)
     return fail("function %d: ABORT reuses sequence %d still outstanding", func, seq);
-  if (!abort_sq) {
+  if (!abort_sq && fn->late_abort_ok && fn->state != FN_RESETTING) {
+    fn->late_abort_ok = 0;
+  } else if (!abort_sq) {
     if (fn->state != FN_RESETTING || fn->abort_seen >= fn->resets_started)
       return fail("function %d: function ABORT with no reset in progress", func);
     fn->abort_seen++;

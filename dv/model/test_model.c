@@ -1056,6 +1056,18 @@ static void scenario_coalescing(void) {
   expect_ok(msi(2, MSI_ADDR1, msi_data(2, 1)), "message at the count");
   cq_release(2, 1, &cq);
 
+  /* A CQE counted after the release may reach TX ahead of the message and starts the next batch */
+  flush_cqe(2, &sq, &cq, 0x64, 54);
+  flush_cqe(2, &sq, &cq, 0x65, 55);
+  flush_cqe(2, &sq, &cq, 0x66, 56);
+  expect_ok(msi(2, MSI_ADDR1, msi_data(2, 1)), "message after a CQE of the next batch");
+  expect_reject(msi(2, MSI_ADDR1, msi_data(2, 1)), "second message for one CQE below the count");
+  bnv_model_apb_write(0x1000 + 0x40 * 2 + 0x24, 3u << 16);
+  expect_ok(msi(2, MSI_ADDR1, msi_data(2, 1)), "timed release of the CQE left over");
+  expect_reject(msi(2, MSI_ADDR1, msi_data(2, 1)), "timed message with nothing counted");
+  bnv_model_apb_write(0x1000 + 0x40 * 2 + 0x24, 2);
+  cq_release(2, 1, &cq);
+
   make_sqe(sqe, 0x09, 0x62, 0, 0, 7, 0);
   sq_post(2, &asq, sqe);
   sq_ring(2, 0, &asq);
