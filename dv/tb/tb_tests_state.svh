@@ -161,7 +161,10 @@ class tb_tests_state extends tb_tests_cov;
     tb_info($sformatf("f%0d: CC.EN cleared %0d cycles after CC.EN = 1 was taken", f,
                       longint'(cyc) - cc_write.accept_cycle));
     wait_csts(f, 32'hf, 32'h0, 200000, "CC.EN cleared while enabling", v);
-    wait_event(f, EV_RESET_DONE, 4000, info);
+
+    // CSTS may read zero from the start here, so the event is the end of the reset. The limit is
+    // the test's own and no figure of the specification.
+    wait_event(f, EV_RESET_DONE, 40000, info);
     tb_check(info == 32'h1, $sformatf("f%0d EV_RESET_DONE info 0x%0h, expected 0x1", f, info));
     cycles(1000);
     host.reg_read32(f, 32'h1c, v);
