@@ -52,12 +52,18 @@ Failing tests
   1.83 million cycles. In the last run of ``make test`` it reached its 1,500-second wall-clock
   limit after 869 CPU-seconds, before its first window closed, so the figure is not measured.
   At the simulation rate of that run it needs about 2,000 CPU-seconds.
-* ``top:top:coal_vector``: the reference model rejects an MSI-X message of function 3 on
-  vector 1 at cycle 14,452 because no CQE is pending on that vector, so the vector's interrupt
-  was sent twice for one batch of CQEs or before its CQE. The test passes on builds without the
-  arbiter's SQE fetch limit and express grant cap and fails on the three builds with them, so
-  the changed order of commands likely exposes it. The cause (the completion engine's
-  per-vector coalescing or the model) has not been found.
+* ``top:top:flr_fetch_timeout``: function 6 has four commands held in the back end, and the SQE
+  fetch of its SQ 2 gets its completion 150,000 cycles after the MRd (``READ_TIMEOUT`` 4,000,
+  ``QUARANTINE_TIMEOUT`` 200,000). The fetch times out and sets CSTS.CFS, and an FLR about 500
+  cycles later finishes 145,556 cycles after its ABORT_ACK, right after the late completion
+  arrives, against the specification's 20,000. The quarantined fetch slot still holds the reset
+  (see Weaknesses).
+* ``top:top:flr_fetch_badcpl``: the same with a fetch completion whose byte count is 4 too large.
+  The FLR finishes 199,610 cycles after its ABORT_ACK, when the quarantine timer expires.
+* ``top:top:bme_table_clear``: ``fn_bme`` of function 12 falls 141 cycles after its CC.EN = 1 was
+  taken, while the enable waits for the queue table clear that follows ``rst_n``. CSTS reads
+  0000_0001h 20,000 cycles later and no EV_FATAL is raised. This is the fault of
+  ``bme_enabling`` with a window of hundreds of cycles instead of a few.
 
 Targets
 -------
@@ -132,12 +138,15 @@ Checks
   the tightness of the proved bound is open. The three prove tasks pass by k-induction.
 * ``coverage:cover_points``: ``make coverage`` on the data of the last run of ``make test`` hit
   91 of the test plan's 100 cover points, with 97.6% of lines and 95.8% of branches. A failing
-  test leaves no data. The misses are resets in less common function states: abrupt shutdown
+  test leaves no data. The misses were resets in less common function states: abrupt shutdown
   while shutting down or fatal, CC.EN cleared while enabling, resetting or shutting down, FLR
   and VF disable while disabled, VF disable while fatal, and bus master cleared while enabling.
-  The last is reached only by the failing ``bme_enabling``. Which of the others the tests that
-  failed in that run (``random_err`` on three seeds, ``cc_clear_xfer`` and the two walks with a
-  transfer open) would reach has not been checked. Command Abort
+  The state tests added since (``shutdown_to_abrupt``, ``fatal_shutdown``,
+  ``cc_clear_enabling``, ``cc_clear_resetting``, ``cc_clear_shutdown``, ``flr_disabled``,
+  ``vf_disable_disabled`` and ``vf_disable_fatal``) pass and hit the first eight on their own
+  coverage data. Bus master cleared while enabling is reached only by ``bme_enabling`` and
+  ``bme_table_clear``, which fail, so it stays a miss until the lifecycle fault is fixed.
+  ``make coverage`` over the whole list has not been run since. Command Abort
   Requested is counted on XFER_DONE with the other XFER_DONE statuses, because the block never
   writes it into a CQE (an aborted command completes with Command Aborted due to SQ Deletion, or
   with no CQE when its function is reset).
@@ -192,8 +201,8 @@ Weaknesses
   after a read timeout or a bad completion, because they still count in the function's busy
   flag. Such a reset can take up to ``QUARANTINE_TIMEOUT`` cycles (1,000,000 at reset) instead of
   finishing within the specification's 20,000 cycles of ABORT_ACK. Quarantined data reads and
-  PRP list reads were the same and no longer count. This was found by reading the code, and no
-  test reaches it yet.
+  PRP list reads were the same and no longer count. ``flr_fetch_timeout`` and
+  ``flr_fetch_badcpl`` reach it (see Failing tests).
 * An SQ is granted again only while fewer than 32 of its SQEs are in fetch, so one SQ gets at
   most about 32 commands per host round trip. With weight 1 and ``QSCALE`` 1 each grant carries
   one or two SQEs, so such a function spends a fetch slot and a read header on every command or
