@@ -181,8 +181,8 @@ Checks
 * The last run of ``.ci/run`` on a clean clone (six jobs on the 8-core development machine,
   shared with other work) stopped after ``make test`` because three tests failed that were not
   listed: ``bme_cutoff`` on two seeds, from a reference model that still allowed only four fetch
-  reads per SQ (corrected since), and ``coal_vector`` (now listed). So that run measured no
-  coverage, formal or mutants. Its top-level build took 817 seconds (765 CPU-seconds), the
+  reads per SQ, and ``coal_vector``, from the model's rule for coalescing by count. Both model
+  rules are corrected. So that run measured no coverage, formal or mutants. Its top-level build took 817 seconds (765 CPU-seconds), the
   top-level tests 5,527 CPU-seconds with the longest at its 1,500-second limit
   (``fairness_link``), and the unit benches 1,746 CPU-seconds to build and 62 to run. The runner
   estimates 52 minutes on two cores for the top-level list and 17 for the unit list. With
