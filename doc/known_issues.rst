@@ -55,12 +55,10 @@ Failing tests
   and stay flat above it. Every SQ stayed backlogged, and the link moved one 4 KiB read every 104
   cycles. Whether the tracker caps, which give each function its 32 reserved slots plus a shared
   part in proportion to its weight, or the scheduler set this has not been found.
-* ``top:top:coal_vector``: the reference model rejects an MSI-X message of function 3 on
-  vector 1 at cycle 14,452 because no CQE is pending on that vector, so the vector's interrupt
-  was sent twice for one batch of CQEs or before its CQE. The test passes on builds without the
-  arbiter's SQE fetch limit and express grant cap and fails on the three builds with them, so
-  the changed order of commands likely exposes it. The cause (the completion engine's
-  per-vector coalescing or the model) has not been found.
+* ``top:top:bme_table_clear``: ``fn_bme`` of function 12 falls 141 cycles after its CC.EN = 1 was
+  taken, while the enable waits for the queue table clear that follows ``rst_n``. CSTS reads
+  0000_0001h 20,000 cycles later and no EV_FATAL is raised. This is the fault of
+  ``bme_enabling`` with a window of hundreds of cycles instead of a few.
 
 Targets
 -------
@@ -148,12 +146,15 @@ Checks
   the tightness of the proved bound is open. The three prove tasks pass by k-induction.
 * ``coverage:cover_points``: ``make coverage`` on the data of the last run of ``make test`` hit
   91 of the test plan's 100 cover points, with 97.6% of lines and 95.8% of branches. A failing
-  test leaves no data. The misses are resets in less common function states: abrupt shutdown
+  test leaves no data. The misses were resets in less common function states: abrupt shutdown
   while shutting down or fatal, CC.EN cleared while enabling, resetting or shutting down, FLR
   and VF disable while disabled, VF disable while fatal, and bus master cleared while enabling.
-  The last is reached only by the failing ``bme_enabling``. Which of the others the tests that
-  failed in that run (``random_err`` on three seeds, ``cc_clear_xfer`` and the two walks with a
-  transfer open) would reach has not been checked. Command Abort
+  The state tests added since (``shutdown_to_abrupt``, ``fatal_shutdown``,
+  ``cc_clear_enabling``, ``cc_clear_resetting``, ``cc_clear_shutdown``, ``flr_disabled``,
+  ``vf_disable_disabled`` and ``vf_disable_fatal``) pass and hit the first eight on their own
+  coverage data. Bus master cleared while enabling is reached only by ``bme_enabling`` and
+  ``bme_table_clear``, which fail, so it stays a miss until the lifecycle fault is fixed.
+  ``make coverage`` over the whole list has not been run since. Command Abort
   Requested is counted on XFER_DONE with the other XFER_DONE statuses, because the block never
   writes it into a CQE (an aborted command completes with Command Aborted due to SQ Deletion, or
   with no CQE when its function is reset).
@@ -188,8 +189,8 @@ Checks
 * The last run of ``.ci/run`` on a clean clone (six jobs on the 8-core development machine,
   shared with other work) stopped after ``make test`` because three tests failed that were not
   listed: ``bme_cutoff`` on two seeds, from a reference model that still allowed only four fetch
-  reads per SQ (corrected since), and ``coal_vector`` (now listed). So that run measured no
-  coverage, formal or mutants. Its top-level build took 817 seconds (765 CPU-seconds), the
+  reads per SQ, and ``coal_vector``, from the model's rule for coalescing by count. Both model
+  rules are corrected. So that run measured no coverage, formal or mutants. Its top-level build took 817 seconds (765 CPU-seconds), the
   top-level tests 5,527 CPU-seconds with the longest at its 1,500-second limit
   (``fairness_link``), and the unit benches 1,746 CPU-seconds to build and 62 to run. The runner
   estimates 52 minutes on two cores for the top-level list and 17 for the unit list. With
