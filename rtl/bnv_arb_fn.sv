@@ -4,6 +4,8 @@
 // a positive deficit, and when none has deficit left every function gets its quantum at once. A
 // function that wakes from idle may take one express grant per round, charged to its deficit. Budgets
 // are reserved at the pop and the unused part is refunded when the pipeline resolves the grant.
+// The admin SQ has TAG_ADMIN_PER_FUNC credits of its own, drawn from the shared pool but outside
+// the function's reserved and SHARED_CAP credits, so the I/O SQs keep their full share.
 module bnv_arb_fn
   import bnv_pkg::*;
   import bnv_arb_pkg::*;
@@ -57,6 +59,7 @@ module bnv_arb_fn
   localparam int unsigned BKT_FRAC = 8;
   localparam int unsigned CRD_W = TAG_W + 2;
   localparam int unsigned RSV_W = 6;
+  localparam int unsigned ADM_W = $clog2(TAG_ADMIN_PER_FUNC + 1);
   localparam int unsigned WRR_W = 9;
   localparam int unsigned SHARED_TAGS = NUM_TAG - TAG_RSV_PER_FUNC * NUM_FUNC;
   localparam logic signed [BKT_W-1:0] BKT_MIN = -(BKT_W'(1) <<< (BKT_W - 2));
@@ -89,6 +92,7 @@ module bnv_arb_fn
   logic [NUM_FUNC-1:0][CRD_W-1:0] shr_used;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_FUNC-1:0][CRD_W-1:0] ret_acc;
+  logic [NUM_FUNC-1:0][CRD_W-1:0] adm_ret_acc;
 
   // Global state
   logic [CRD_W-1:0] shr_total_q;
@@ -119,13 +123,13 @@ module bnv_arb_fn
 
   // Credit moves. Each function works out its own amounts from its own flops, and the pick only
   // selects which function applies them, so no arithmetic waits behind the 64-way pick.
-  logic [NUM_FUNC-1:0][CRD_W-1:0] fn_take_shr;
-  logic [NUM_FUNC-1:0][CRD_W-1:0] fn_give_shr;
-  logic [CRD_W-1:0] take_shr;
+  logic [NUM_FUNC-1:0][CRD_W-1:0] fn_take_pool;
+  logic [NUM_FUNC-1:0][CRD_W-1:0] fn_give_pool;
+  logic [CRD_W-1:0] take_pool;
   logic [63:0] ret_vec;
   logic ret_any;
   logic [FUNC_W-1:0] ret_pick;
-  logic [CRD_W-1:0] give_shr;
+  logic [CRD_W-1:0] give_pool;
 
   always_comb begin
     for (int unsigned f = 0; f < NUM_FUNC; f++) begin
@@ -169,17 +173,17 @@ module bnv_arb_fn
   assign pop_budget = pick_budget;
   assign pop_fn_class = fn_class;
 
-  // Shared credits taken by the pick and given back by the return pick
-  assign take_shr = fn_take_shr[pick];
+  // Pool credits taken by the pick and given back by the return pick
+  assign take_pool = fn_take_pool[pick];
 
   always_comb begin
     ret_vec = '0;
     for (int unsigned f = 0; f < NUM_FUNC; f++) begin
-      ret_vec[f] = (ret_acc[f] != '0);
+      ret_vec[f] = (ret_acc[f] != '0) || (adm_ret_acc[f] != '0);
     end
-    ret_any  = (ret_vec != '0);
-    ret_pick = rr_first(ret_vec, ret_ptr_q);
-    give_shr = fn_give_shr[ret_pick];
+    ret_any   = (ret_vec != '0);
+    ret_pick  = rr_first(ret_vec, ret_ptr_q);
+    give_pool = fn_give_pool[ret_pick];
   end
 
   // Input registers
@@ -226,7 +230,7 @@ module bnv_arb_fn
       if (ret_any) begin
         ret_ptr_q <= (ret_pick == FUNC_W'(NUM_FUNC - 1)) ? '0 : ret_pick + 1'b1;
       end
-      shr_total_q <= shr_total_q + (pop_fire ? take_shr : '0) - (ret_any ? give_shr : '0);
+      shr_total_q <= shr_total_q + (pop_fire ? take_pool : '0) - (ret_any ? give_pool : '0);
     end
   end
 
@@ -238,6 +242,9 @@ module bnv_arb_fn
     logic [RSV_W-1:0] rsv_used_q;
     logic [CRD_W-1:0] shr_used_q;
     logic [CRD_W-1:0] ret_acc_q;
+    logic [ADM_W-1:0] adm_own_q;
+    logic [CRD_W-1:0] adm_reg_q;
+    logic [CRD_W-1:0] adm_ret_q;
     logic [1:0] inflight_q;
     logic [2:0][WRR_W:0] wrr_count_q;
     logic [2:0][WRR_W:0] wrr_count_d;
@@ -247,6 +254,8 @@ module bnv_arb_fn
     logic express_used_q;
     logic active_q;
     logic ok_q;
+    logic adm_ok_q;
+    logic adm_own_ok_q;
     logic [BUDGET_W-1:0] lim_stat_q;
     logic [BUDGET_W-1:0] lim_def_q;
     logic [BUDGET_W-1:0] lim_ref_q;
@@ -259,10 +268,20 @@ module bnv_arb_fn
     logic signed [BKT_W-1:0] iops_d;
     logic signed [BKT_W-1:0] bw_d;
     logic [CRD_W-1:0] ret_in;
+    logic [CRD_W-1:0] adm_in;
     logic [BUDGET_W-1:0] lim_d;
+    logic avail_pos;
+    logic pool_free;
+    logic buckets_ok;
+    logic adm_class;
     logic [BUDGET_W-1:0] budget;
     logic [RSV_W-1:0] take_rsv;
+    logic [CRD_W-1:0] take_shr;
+    logic take_own;
     logic [RSV_W-1:0] give_rsv;
+    logic [CRD_W-1:0] give_shr;
+    logic [CRD_W-1:0] adm_give_reg;
+    logic [ADM_W-1:0] adm_give_own;
     logic [3:0] weight;
     logic [7:0] scale;
 
@@ -278,13 +297,16 @@ module bnv_arb_fn
     assign fn_active[f] = fn_any[f] || (inflight_q != '0);
     assign fn_def_pos[f] = (deficit_q > 0);
     assign fn_def_free[f] = (deficit_q >= 0);
-    assign fn_ok[f] = ok_q;
+    assign adm_class = (fn_class[f] == CLASS_ADMIN) && fn_class_ready[f];
+    assign fn_ok[f] = adm_class ? adm_ok_q : ok_q;
     assign fn_armed[f] = armed_q;
-    assign lim_stat[f] = lim_stat_q;
-    assign lim_def[f] = lim_def_q;
-    assign lim_ref[f] = lim_ref_q;
+    assign lim_stat[f] = adm_class ? BUDGET_W'(1) : lim_stat_q;
+    assign lim_def[f] = adm_class ? BUDGET_W'(1) : lim_def_q;
+    assign lim_ref[f] = adm_class ? BUDGET_W'(1) : lim_ref_q;
 
-    // Budget if this function is the pick, reserved entries taken first
+    // Budget if this function is the pick. An admin grant carries one command and takes an admin
+    // credit while one is free, else a regular one. Regular credits come from the reserved
+    // entries first.
     always_comb begin
       logic [RSV_W-1:0] rsv_room;
       case (mode)
@@ -292,18 +314,29 @@ module bnv_arb_fn
         MODE_REFILL: budget = lim_ref_q;
         default: budget = lim_def_q;
       endcase
+      if (adm_class) budget = BUDGET_W'(1);
+      take_own = adm_class && adm_own_ok_q;
       rsv_room = RSV_W'(TAG_RSV_PER_FUNC) - rsv_used_q;
       take_rsv = (RSV_W'(budget) < rsv_room) ? RSV_W'(budget) : rsv_room;
-      fn_take_shr[f] = CRD_W'(budget) - CRD_W'(take_rsv);
+      if (take_own) take_rsv = '0;
+      take_shr = take_own ? '0 : (CRD_W'(budget) - CRD_W'(take_rsv));
+      fn_take_pool[f] = take_own ? CRD_W'(1) : take_shr;
     end
 
-    // Credits given back if this function is the return pick, shared entries first
+    // Credits given back if this function is the return pick. Admin credits go back to the
+    // regular count first, so the I/O SQs get their full share again as early as possible.
+    // Regular credits go back to the shared entries first.
     always_comb begin
-      fn_give_shr[f] = (ret_acc_q < shr_used_q) ? ret_acc_q : shr_used_q;
-      give_rsv = RSV_W'(ret_acc_q - fn_give_shr[f]);
+      logic [CRD_W-1:0] reg_back;
+      adm_give_reg = (adm_ret_q < adm_reg_q) ? adm_ret_q : adm_reg_q;
+      adm_give_own = ADM_W'(adm_ret_q - adm_give_reg);
+      reg_back = ret_acc_q + adm_give_reg;
+      give_shr = (reg_back < shr_used_q) ? reg_back : shr_used_q;
+      give_rsv = RSV_W'(reg_back - give_shr);
       if (give_rsv > rsv_used_q) begin
         give_rsv = rsv_used_q;
       end
+      fn_give_pool[f] = give_shr + CRD_W'(adm_give_own);
     end
 
     // Class to serve next. A class whose SQ is still in the pipeline counts as occupied, so a
@@ -329,7 +362,7 @@ module bnv_arb_fn
       fn_class[f] = CLASS_ADMIN;
       idx = '0;
       if (regs_fn_cc[f][13:11] == AMS_WRR) begin
-        if (occ[0]) begin
+        if (occ[0] && adm_ok_q) begin
           fn_class[f] = CLASS_ADMIN;
         end else if (occ[1]) begin
           fn_class[f] = CLASS_URGENT;
@@ -347,8 +380,9 @@ module bnv_arb_fn
           fn_class[f] = CLASS_HIGH + CLASS_W'(idx);
         end
       end else begin
+        // The admin SQ has a list of its own and goes first while it has a credit
         for (int i = NUM_CLASS - 1; i >= 0; i--) begin
-          if (ne[i]) fn_class[f] = CLASS_W'(i);
+          if (ne[i] && ((i != 0) || adm_ok_q)) fn_class[f] = CLASS_W'(i);
         end
       end
       fn_class_ready[f] = ne[fn_class[f]];
@@ -371,6 +405,7 @@ module bnv_arb_fn
     assign rsv_used[f] = rsv_used_q;
     assign shr_used[f] = shr_used_q;
     assign ret_acc[f]  = ret_acc_q;
+    assign adm_ret_acc[f] = adm_ret_q;
 
     // Deficit: refill, charge at the pop, refund at resolve
     always_comb begin
@@ -420,13 +455,19 @@ module bnv_arb_fn
     // Credits released to this function, applied later one function per cycle
     always_comb begin
       ret_in = '0;
+      adm_in = '0;
       if (fetch_credit_valid_q && (fetch_credit_q.func == FUNC_W'(unsigned'(f)))) begin
-        ret_in = ret_in + CRD_W'(fetch_credit_q.count);
+        if (fetch_credit_q.admin) adm_in = adm_in + CRD_W'(fetch_credit_q.count);
+        else ret_in = ret_in + CRD_W'(fetch_credit_q.count);
       end
       if (track_credit_valid_q && (track_credit_q.func == FUNC_W'(unsigned'(f)))) begin
-        ret_in = ret_in + CRD_W'(track_credit_q.count);
+        if (track_credit_q.admin) adm_in = adm_in + CRD_W'(track_credit_q.count);
+        else ret_in = ret_in + CRD_W'(track_credit_q.count);
       end
-      if (resolved) ret_in = ret_in + CRD_W'(res_refund);
+      if (resolved) begin
+        if (res_class == CLASS_ADMIN) adm_in = adm_in + CRD_W'(res_refund);
+        else ret_in = ret_in + CRD_W'(res_refund);
+      end
     end
 
     // Budget limit for the next pop, from the state now in the flops
@@ -447,7 +488,12 @@ module bnv_arb_fn
       lim_d = (avail > signed'((CRD_W + 2)'(MAX_GRANT))) ? BUDGET_W'(MAX_GRANT) : BUDGET_W'(avail);
       lim_d = min_grant(lim_d, burst_lim);
       lim_d = min_grant(lim_d, mrrs_lim);
+      avail_pos = (avail > 0);
+      pool_free = (pool_room > 0);
     end
+
+    assign buckets_ok = ((fw_fn_cfg[f].iops_rate == '0) || (iops_bucket_q >= 0)) &&
+        ((fw_fn_cfg[f].bw_rate == '0) || (bw_bucket_q >= 0));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -457,6 +503,9 @@ module bnv_arb_fn
         rsv_used_q <= '0;
         shr_used_q <= '0;
         ret_acc_q <= '0;
+        adm_own_q <= '0;
+        adm_reg_q <= '0;
+        adm_ret_q <= '0;
         inflight_q <= '0;
         wrr_count_q <= '0;
         quantum_q <= DEF_W'(1);
@@ -464,6 +513,8 @@ module bnv_arb_fn
         express_used_q <= 1'b0;
         active_q <= 1'b0;
         ok_q <= 1'b0;
+        adm_ok_q <= 1'b0;
+        adm_own_ok_q <= 1'b0;
         lim_stat_q <= '0;
         lim_def_q <= '0;
         lim_ref_q <= '0;
@@ -473,8 +524,12 @@ module bnv_arb_fn
         iops_bucket_q <= iops_d;
         bw_bucket_q <= bw_d;
         rsv_used_q <= rsv_used_q + (popped ? take_rsv : '0) - (returned ? give_rsv : '0);
-        shr_used_q <= shr_used_q + (popped ? fn_take_shr[f] : '0) - (returned ? fn_give_shr[f] : '0);
+        shr_used_q <= shr_used_q + (popped ? take_shr : '0) - (returned ? give_shr : '0);
         ret_acc_q <= (returned ? '0 : ret_acc_q) + ret_in;
+        adm_own_q <= adm_own_q + ADM_W'(popped && take_own) - (returned ? adm_give_own : '0);
+        adm_reg_q <= adm_reg_q + CRD_W'(popped && adm_class && !take_own) -
+            (returned ? adm_give_reg : '0);
+        adm_ret_q <= (returned ? '0 : adm_ret_q) + adm_in;
         inflight_q <= inflight_q + (popped ? 2'd1 : 2'd0) - (resolved ? 2'd1 : 2'd0);
         active_q <= fn_active[f];
         gen_q <= life_fn_gen[f];
@@ -486,8 +541,9 @@ module bnv_arb_fn
         lim_ref_q <= ((deficit_q + signed'(quantum_q)) >= signed'(DEF_W'(lim_d))) ? lim_d :
             (((deficit_q + signed'(quantum_q)) > 0) ? BUDGET_W'(deficit_q + signed'(quantum_q)) :
              4'd1);
-        ok_q <= (lim_d != '0) && ((fw_fn_cfg[f].iops_rate == '0) || (iops_bucket_q >= 0)) &&
-            ((fw_fn_cfg[f].bw_rate == '0) || (bw_bucket_q >= 0));
+        ok_q <= (lim_d != '0) && buckets_ok;
+        adm_own_ok_q <= (adm_own_q < ADM_W'(TAG_ADMIN_PER_FUNC)) && pool_free;
+        adm_ok_q <= buckets_ok && (((adm_own_q < ADM_W'(TAG_ADMIN_PER_FUNC)) && pool_free) || avail_pos);
 
         // Function reset clears scheduling state, credits return as entries drain
         if (fn_reset[f]) begin

@@ -320,8 +320,10 @@ module bnv_arb_sq
     stale = (cfg_eff.gen != life_fn_gen[cfg_eff.func]);
     sq_class = (b_op_q.sqid < QID_W'(NUM_FUNC)) ? CLASS_ADMIN :
         (CLASS_URGENT + CLASS_W'(cfg_eff.prio));
-    if (regs_fn_cc[cfg_eff.func][13:11] != AMS_WRR) begin
-      sq_class = CLASS_ADMIN;
+    // Round robin keeps the admin SQ on a list of its own, so I/O SQs that are out of tracker
+    // credit never stand in front of it
+    if ((regs_fn_cc[cfg_eff.func][13:11] != AMS_WRR) && (b_op_q.sqid >= QID_W'(NUM_FUNC))) begin
+      sq_class = CLASS_URGENT;
     end
     sq_list = LIST_W'(cfg_eff.func) * LIST_W'(NUM_CLASS) + LIST_W'(sq_class);
     pop_list = LIST_W'(b_op_q.func) * LIST_W'(NUM_CLASS) + LIST_W'(b_op_q.list_class);

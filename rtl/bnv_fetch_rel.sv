@@ -293,6 +293,7 @@ module bnv_fetch_rel
       fetch_life_fatal_valid <= done_direct && rel_slot_err && !stale;
       if (phase_q == REL_INFO) begin
         fetch_arb_credit.func <= rel_slot_func;
+        fetch_arb_credit.admin <= (rel_slot_sqid < QID_W'(NUM_FUNC));
         fetch_arb_credit.count <= rel_slot_count;
         fetch_atc_rel.func <= rel_slot_func;
         fetch_atc_rel.epoch <= rel_slot_epoch;

@@ -11,6 +11,7 @@ package bnv_pkg;
   localparam int unsigned FULL_NUM_TAG = 4096;
   localparam int unsigned TAG_W = 12;
   localparam int unsigned TAG_RSV_PER_FUNC = 32;
+  localparam int unsigned TAG_ADMIN_PER_FUNC = 4;
   localparam int unsigned GEN_W = 8;
   localparam int unsigned NUM_VEC = 32;
   localparam int unsigned VEC_W = 5;
@@ -236,6 +237,7 @@ package bnv_pkg;
   // Credit release to the arbiter
   typedef struct packed {
     logic [FUNC_W-1:0] func;
+    logic admin;
     logic [GRANT_W-1:0] count;
   } credit_rel_t;
 

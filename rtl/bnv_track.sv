@@ -252,6 +252,7 @@ module bnv_track
   logic evq_push_ready;
   logic credit_en;
   logic [FUNC_W-1:0] credit_func;
+  logic credit_admin;
   logic count_inc;
   logic count_dec;
   logic abort_pulse;
@@ -563,6 +564,7 @@ module bnv_track
     evq_push = 1'b0;
     credit_en = 1'b0;
     credit_func = info_cur.func;
+    credit_admin = (info_cur.sqid < QID_W'(NUM_FUNC));
     count_inc = 1'b0;
     abort_pulse = 1'b0;
     ack_valid = 1'b0;
@@ -582,6 +584,7 @@ module bnv_track
           if (e1_alloc_stale_q) begin
             credit_en   = 1'b1;
             credit_func = e1_sqe_q.func;
+            credit_admin = (e1_sqe_q.sqid < QID_W'(NUM_FUNC));
           end else begin
             info_wr_en = 1'b1;
             dyn_wr_en = 1'b1;
@@ -1108,6 +1111,7 @@ module bnv_track
       track_arb_credit_valid <= credit_en;
       if (credit_en) begin
         track_arb_credit.func  <= credit_func;
+        track_arb_credit.admin <= credit_admin;
         track_arb_credit.count <= GRANT_W'(1);
       end
       track_dma_abort_valid <= abort_pulse;

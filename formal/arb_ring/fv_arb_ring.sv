@@ -128,6 +128,7 @@ module fv_arb_ring
   assign fetch_arb_done.sqid = SQ;
   assign fetch_arb_done.count = done_fifo_q[0];
   assign credit.func = '0;
+  assign credit.admin = 1'b0;
   assign credit.count = done_fifo_q[0];
 
   // Doorbells only after setup; the host never passes its own head

@@ -56,7 +56,7 @@ module fv_arb_share
   // Every function backlogged in one class, no buckets, commands finish at once
   always_comb begin
     for (int unsigned f = 0; f < NUM_FUNC; f++) begin
-      fn_nonempty[f] = 5'b00001;
+      fn_nonempty[f] = 5'b00010;
       life_fn_state[f] = FN_RUN;
       life_fn_gen[f] = '0;
       regs_fn_cc[f] = '0;
@@ -81,6 +81,7 @@ module fv_arb_share
   assign refund = (res_short_q[1] < res_budget_q[1]) ? res_short_q[1] : res_budget_q[1] - 1'b1;
   assign granted = res_budget_q[1] - refund;
   assign credit.func = res_func_q[1];
+  assign credit.admin = 1'b0;
   assign credit.count = GRANT_W'(granted);
 
   bnv_arb_fn #(
@@ -100,7 +101,7 @@ module fv_arb_share
       .pop_fn_class(),
       .res_valid(res_valid_q[1]),
       .res_func(res_func_q[1]),
-      .res_class('0),
+      .res_class(CLASS_URGENT),
       .res_refund(refund),
       .fetch_arb_credit_valid(1'b0),
       .fetch_arb_credit('0),

@@ -129,6 +129,7 @@ module tb_arb;
   longint cq_last_ring[NUM_QUEUE];
   int cq_batch;
   int fn_credits[NUM_FUNC];
+  int fn_admin_credits[NUM_FUNC];
   longint fn_cmds[NUM_FUNC];
   longint total_cmds;
   longint total_grants;
@@ -156,6 +157,7 @@ module tb_arb;
 
   typedef struct {
     int func;
+    bit admin;
     int count;
     longint due;
   } credit_rec_t;
@@ -187,6 +189,7 @@ module tb_arb;
       regs_fn_cc[f] = '0;
       fn_mrrs[f] = 3'd2;
       fn_credits[f] = 0;
+      fn_admin_credits[f] = 0;
       fn_cmds[f] = 0;
     end
     for (int q = 0; q < NUM_QUEUE; q++) begin
@@ -438,16 +441,23 @@ module tb_arb;
         sq_granted[s] += g.count;
         cq_used[sq_cq[s]] += g.count;
         fn_credits[g.func] += g.count;
+        if (s < NUM_FUNC) begin
+          if (g.count != 1) fail($sformatf("admin SQ %0d granted %0d commands at once", s, g.count));
+          fn_admin_credits[g.func] += g.count;
+        end
+        // The admin SQ's own credits sit outside the reserved and SHARED_CAP ones, and admin
+        // commands past them count as regular ones
         begin
-          int shared_used;
-          shared_used = 0;
-          for (int f = 0; f < NUM_FUNC; f++) begin
-            if (fn_credits[f] > TAG_RSV_PER_FUNC) shared_used += fn_credits[f] - TAG_RSV_PER_FUNC;
-          end
-          if (fn_credits[g.func] > TAG_RSV_PER_FUNC + fw_fn_cfg[g.func].shared_cap) begin
+          int total_used;
+          int regular;
+          total_used = 0;
+          for (int f = 0; f < NUM_FUNC; f++) total_used += fn_credits[f];
+          regular = fn_credits[g.func] - ((fn_admin_credits[g.func] < TAG_ADMIN_PER_FUNC) ?
+                                          fn_admin_credits[g.func] : TAG_ADMIN_PER_FUNC);
+          if (regular > TAG_RSV_PER_FUNC + fw_fn_cfg[g.func].shared_cap) begin
             fail($sformatf("function %0d over its tracker credits", g.func));
           end
-          if (shared_used > SHARED_TAGS) fail("shared tracker pool over-committed");
+          if (total_used > NUM_TAG) fail("tracker over-committed");
         end
         fn_cmds[g.func] += g.count;
         total_cmds += g.count;
@@ -474,6 +484,7 @@ module tb_arb;
         end
         cq_completed[sq_cq[d.sqid]] += d.count;
         c.func  = d.func;
+        c.admin = (d.sqid < NUM_FUNC);
         c.count = d.count;
         c.due   = cycle + credit_latency;
         credit_queue.push_back(c);
@@ -503,14 +514,18 @@ module tb_arb;
         c = credit_queue.pop_front();
         track_arb_credit_valid <= 1'b1;
         track_arb_credit.func  <= FUNC_W'(c.func);
+        track_arb_credit.admin <= c.admin;
         track_arb_credit.count <= GRANT_W'(c.count);
         fn_credits[c.func] -= c.count;
+        if (c.admin) fn_admin_credits[c.func] -= c.count;
         if ((credit_queue.size() != 0) && (credit_queue[0].due <= cycle)) begin
           c = credit_queue.pop_front();
           fetch_arb_credit_valid <= 1'b1;
           fetch_arb_credit.func  <= FUNC_W'(c.func);
+          fetch_arb_credit.admin <= c.admin;
           fetch_arb_credit.count <= GRANT_W'(c.count);
           fn_credits[c.func] -= c.count;
+          if (c.admin) fn_admin_credits[c.func] -= c.count;
         end
       end
 
@@ -1140,7 +1155,10 @@ module tb_arb;
     fetch_arb_done_valid = 1'b0;
     track_arb_slot_valid = 1'b0;
     set_defaults();
-    for (int f = 0; f < NUM_FUNC; f++) fn_credits[f] = 0;
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      fn_credits[f] = 0;
+      fn_admin_credits[f] = 0;
+    end
     @(negedge clk);
     rst_n = 1'b1;
     regs_arb_db = '0;
@@ -1472,6 +1490,105 @@ module tb_arb;
     if (aer_waiting[0] != 0) fail("slot request not served under load");
   endtask
 
+  // Admin SQ fetched while the I/O SQs hold every tracker credit they may
+  task automatic test_admin_slot();
+    int io_cap;
+    int io_granted;
+    int waited;
+    io_cap = TAG_RSV_PER_FUNC + int'(fw_fn_cfg[2].shared_cap);
+    create_cq(2, 2, 15);
+    create_sq(2, 2, 2, 15, 0);
+    create_cq(NUM_FUNC, 2, 255);
+    create_sq(NUM_FUNC + 1, 2, NUM_FUNC, 255, 2);
+    create_sq(NUM_FUNC + 2, 2, NUM_FUNC, 255, 3);
+    cq_auto[NUM_FUNC] = 1'b1;
+
+    // Back end keeps every command
+    credit_latency = 10_000_000;
+    post_sq(NUM_FUNC + 1, 60);
+    post_sq(NUM_FUNC + 2, 60);
+    wait_grants_settle(4000);
+    io_granted = sq_granted[NUM_FUNC+1] + sq_granted[NUM_FUNC+2];
+    if (io_granted != io_cap) fail($sformatf("I/O SQs granted %0d, expected %0d", io_granted, io_cap));
+
+    // Admin commands take the admin credits, then wait
+    post_sq(2, TAG_ADMIN_PER_FUNC + 2);
+    waited = 0;
+    while (sq_granted[2] == 0) begin
+      @(negedge clk);
+      if (++waited > 400) fail("admin SQ not granted with the I/O SQs at their cap");
+    end
+    wait_grants_settle(4000);
+    if (sq_granted[2] != TAG_ADMIN_PER_FUNC) begin
+      fail($sformatf("admin SQ granted %0d, expected %0d", sq_granted[2], TAG_ADMIN_PER_FUNC));
+    end
+    if (fn_credits[2] != io_cap + TAG_ADMIN_PER_FUNC) begin
+      fail($sformatf("function holds %0d credits", fn_credits[2]));
+    end
+    io_granted = sq_granted[NUM_FUNC+1] + sq_granted[NUM_FUNC+2];
+    if (io_granted != io_cap) fail("I/O SQ granted beyond its credits");
+
+    // Back end lets go, and every entry is served
+    for (int i = 0; i < credit_queue.size(); i++) credit_queue[i].due = cycle + 1;
+    credit_latency = 5;
+    wait_idle(20000);
+    check_all_granted("admin slot");
+  endtask
+
+  // Admin commands past the admin credits use regular ones, and the I/O SQs get theirs back
+  task automatic test_admin_spill();
+    int waited;
+    create_cq(2, 2, 31);
+    create_sq(2, 2, 2, 31, 0);
+    create_cq(NUM_FUNC, 2, 255);
+    create_sq(NUM_FUNC + 1, 2, NUM_FUNC, 255, 2);
+    cq_auto[NUM_FUNC] = 1'b1;
+
+    // Admin commands held, more than the admin credits
+    credit_latency = 10_000_000;
+    post_sq(2, TAG_ADMIN_PER_FUNC + 6);
+    wait_grants_settle(4000);
+    if (sq_granted[2] != TAG_ADMIN_PER_FUNC + 6) begin
+      fail($sformatf("admin SQ granted %0d of %0d", sq_granted[2], TAG_ADMIN_PER_FUNC + 6));
+    end
+
+    // I/O fills what is left of the regular credits
+    post_sq(NUM_FUNC + 1, 100);
+    wait_grants_settle(4000);
+    if (sq_granted[NUM_FUNC+1] != TAG_RSV_PER_FUNC + int'(fw_fn_cfg[2].shared_cap) - 6) begin
+      fail($sformatf("I/O SQ granted %0d with 6 admin commands on regular credits",
+                     sq_granted[NUM_FUNC+1]));
+    end
+
+    // Six admin commands come back, and the I/O SQ takes their credits
+    for (int i = 0; i < 6; i++) credit_queue[i].due = cycle + 1;
+    waited = 0;
+    while (sq_granted[NUM_FUNC+1] != TAG_RSV_PER_FUNC + int'(fw_fn_cfg[2].shared_cap)) begin
+      @(negedge clk);
+      if (++waited > 2000) fail("I/O SQ did not get back the credits the admin commands left");
+    end
+    wait_grants_settle(4000);
+    if (sq_granted[NUM_FUNC+1] != TAG_RSV_PER_FUNC + int'(fw_fn_cfg[2].shared_cap)) begin
+      fail("I/O SQ granted beyond its credits");
+    end
+
+    for (int i = 0; i < credit_queue.size(); i++) credit_queue[i].due = cycle + 1;
+    credit_latency = 5;
+    wait_idle(20000);
+    check_all_granted("admin spill");
+  endtask
+
+  // Wait until no grant has been seen for 200 cycles, and for at least 200 cycles
+  task automatic wait_grants_settle(input int max_cycles);
+    int waited;
+    waited = 0;
+    do begin
+      @(negedge clk);
+      if (++waited > max_cycles) fail("grants did not settle");
+    end while ((waited < 200) || ((cycle - last_grant_cycle) < 200) || (db_queue.size() != 0) ||
+               (done_queue.size() != 0));
+  endtask
+
   // An SQ stopped at its fetch limit is listed again by the fetch done that frees it
   task automatic test_fetch_limit();
     create_cq(NUM_FUNC, 0, 255);
@@ -1559,6 +1676,8 @@ module tb_arb;
       "fn_busy": test_fn_busy();
       "grant_rate": test_grant_rate();
       "fetch_limit": test_fetch_limit();
+      "admin_slot": test_admin_slot();
+      "admin_spill": test_admin_spill();
       default: fail("unknown test");
     endcase
     if (baddb_count != 0) fail("unexpected invalid doorbell report");
