@@ -769,8 +769,8 @@ invalidation of a CQ page therefore waits no longer than that for the completion
 Arbitration
 -----------
 
-Inside a function, CC.AMS selects round robin over all of its SQs (000b, and any value other
-than 001b), or weighted round robin with urgent class (001b), in which the admin SQ and the urgent class are served first by
+Inside a function, CC.AMS selects round robin over its I/O SQs with the admin SQ served first
+(000b, and any value other than 001b), or weighted round robin with urgent class (001b), in which the admin SQ and the urgent class are served first by
 strict priority and the high, medium and low classes share commands by the weights in the
 firmware register ``WRR`` (each plus one). In each round a class may take its weight in
 commands. A grant may run past what is left of the weight, and the excess is charged to the
@@ -806,7 +806,19 @@ Doorbell writes to one queue that arrive while an earlier one still waits in the
 merged, and only the last value is checked against the fetch head.
 
 Each function has 32 command slots reserved and may use up to ``SHARED_CAP`` slots of the shared
-pool of NUM_TAG - 32 x NUM_FUNC.
+pool of NUM_TAG - 32 x NUM_FUNC. On top of these, each function may hold up to 4 admin commands
+on slots of their own, taken from the shared pool but never counted against the function's 32 +
+``SHARED_CAP``. So the I/O SQs of a function can always reach 32 + ``SHARED_CAP`` commands, and a
+Delete I/O SQ posted while the back end keeps all of them is still fetched. A fifth admin command
+in flight uses one of the function's other slots, and admin commands give those back first when
+they complete. A grant of the admin SQ carries one command, and the admin SQ is passed over while
+it has no slot, so it never holds up the I/O SQs of its function.
+
+For example, with ``SHARED_CAP`` = 32 and the back end keeping every command, a function has 64
+I/O commands dispatched, and a Delete I/O SQ posted then is fetched, aborts the commands of its
+SQ and completes. Because the admin slots come from the shared pool, an admin command waits while
+every shared slot is held (at the reset values, when every function holds 32 + ``SHARED_CAP``
+commands) until any of them is freed.
 
 Function resets
 ---------------
@@ -849,7 +861,10 @@ Controller fatal status
 
 CSTS.CFS is set when ``fn_bme`` is cleared while the function is enabled, when an SQ fetch or
 CQE write fails (translation failure or a completion error or timeout), or when an enable check
-fails. The function then fetches no more commands, its transfers end at the next TLP boundary
+fails. A function counts as enabled from the cycle in which the sop beat of its CC.EN = 1 write is
+taken on RX, so a fall of ``fn_bme`` after that cycle and before the admin queues are set up is
+fatal too. It is reported when the setup finishes, and CSTS then reads RDY and CFS both set. A
+``fn_bme`` that is already low when the write is taken is not a fall. The function then fetches no more commands, its transfers end at the next TLP boundary
 with Data Transfer Error, and its CQEs and MSI-X messages are held inside the block until the host
 resets the function, which discards them. ``EV_FATAL`` is raised for firmware.
 
