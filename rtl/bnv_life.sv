@@ -109,6 +109,7 @@ module bnv_life
     logic [CAUSE_W-1:0] pend_cause;
     logic en_held;
     logic en_held_ok;
+    logic en_bme_lost;
     logic abort_done;
     logic [2:0] ev_pend;
     logic [CAUSE_W-1:0] fatal_info;
@@ -297,6 +298,11 @@ module bnv_life
         ctx_d.abort_done = 1'b1;
       end
 
+      // Bus master cleared while enabling, taken as fatal once the admin queues are up
+      if (bme_fall && ((ctx_q[f].step == STEP_EN_QCTX) || (ctx_q[f].step == STEP_EN_WAIT))) begin
+        ctx_d.en_bme_lost = 1'b1;
+      end
+
       // Step progress
       case (ctx_q[f].step)
         STEP_EN_QCTX: begin
@@ -307,6 +313,12 @@ module bnv_life
             ctx_d.step = STEP_IDLE;
             if (ctx_q[f].pend_cause != '0) begin
               start_reset = ctx_q[f].pend_cause;
+            end else if (qctx_life_done_ok && ctx_q[f].en_bme_lost) begin
+              ctx_d.state = FN_FATAL;
+              ctx_d.csts.rdy = 1'b1;
+              ctx_d.csts.cfs = 1'b1;
+              ctx_d.ev_pend[EVP_FATAL] = 1'b1;
+              ctx_d.fatal_info = CAUSE_W'(1 << CAUSE_BME);
             end else if (qctx_life_done_ok) begin
               ctx_d.state = FN_RUN;
               ctx_d.csts.rdy = 1'b1;
@@ -354,6 +366,7 @@ module bnv_life
               ctx_d.csts = '0;
               if (ctx_q[f].en_held_ok) begin
                 ctx_d.step = STEP_EN_QCTX;
+                ctx_d.en_bme_lost = 1'b0;
               end else begin
                 ctx_d.state = FN_FATAL;
                 ctx_d.csts.cfs = 1'b1;
@@ -444,7 +457,10 @@ module bnv_life
                      (start_reset == '0)) begin
           ctx_d.csts = '0;
           if (cc_check_ok) begin
+            // The write reaches us a few cycles after RX took it, so a fall in between is seen
+            // as bus mastering on at the write and off now
             ctx_d.step = STEP_EN_QCTX;
+            ctx_d.en_bme_lost = regs_life_cc.bme && !fn_bme[f];
           end else begin
             ctx_d.state = FN_FATAL;
             ctx_d.csts.cfs = 1'b1;

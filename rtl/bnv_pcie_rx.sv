@@ -18,6 +18,7 @@ module bnv_pcie_rx
     input logic [TLP_DW-1:0] pcie_rx_dw_en,
     input logic [FUNC_W-1:0] pcie_rx_func,
     input logic [2:0] pcie_rx_bar,
+    input logic [NUM_FUNC-1:0] fn_bme,
     output logic rx_regs_mmio_valid,
     output mmio_req_t rx_regs_mmio,
     output logic rx_fetch_cpl_valid,
@@ -61,6 +62,9 @@ module bnv_pcie_rx
   logic beat_eop_s0;
   logic [TLP_DW-1:0] beat_dw_en_s0;
   logic [FUNC_W-1:0] beat_func_s0;
+  // Bus master enable as the beat was taken, so the lifecycle can order a CC write against it
+  logic [(1<<FUNC_W)-1:0] fn_bme_wide;
+  logic beat_bme_s0;
   logic [2:0] beat_bar_s0;
   logic beat_take;
 
@@ -135,8 +139,11 @@ module bnv_pcie_rx
       beat_dw_en_s0 <= pcie_rx_dw_en;
       beat_func_s0  <= pcie_rx_func;
       beat_bar_s0   <= pcie_rx_bar;
+      beat_bme_s0   <= fn_bme_wide[pcie_rx_func];
     end
   end
+
+  assign fn_bme_wide = (1 << FUNC_W)'(fn_bme);
 
   // Header decode
   assign hdr_dw0 = beat_data_s0[31:0];
@@ -174,6 +181,7 @@ module bnv_pcie_rx
   always_comb begin
     hdr_mmio = '0;
     hdr_mmio.func = beat_func_s0;
+    hdr_mmio.bme = beat_bme_s0;
     hdr_mmio.write = hdr_is_mwr;
     hdr_mmio.addr = {hdr_addr_lo[BAR_ADDR_W-1:2], 2'b00};
     hdr_mmio.byte_en = hdr_len_ok ? hdr_byte_en : 8'd0;

@@ -137,6 +137,7 @@ package bnv_pkg;
     logic [2:0] tc;
     logic [1:0] attr;
     logic bad;
+    logic bme;
   } mmio_req_t;
 
   // Completion beat delivered to the owner of a read tag
@@ -426,6 +427,7 @@ package bnv_pkg;
     logic [31:0] aqa;
     logic [ADDR_W-1:0] asq;
     logic [ADDR_W-1:0] acq;
+    logic bme;
   } cc_event_t;
 
   // Controller status per function

@@ -278,6 +278,7 @@ module bnv_regs
       regs_life_cc.aqa <= aqa_old_s0;
       regs_life_cc.asq <= asq_old_s0;
       regs_life_cc.acq <= acq_old_s0;
+      regs_life_cc.bme <= mmio_s0.bme;
     end
   end
 

@@ -14,7 +14,10 @@ module bnv_regs_db
     input logic clk,
     input logic rst_n,
     input logic db_req_valid_s0,
+    // The access's bus master flag is for the lifecycle only
+    /* verilator lint_off UNUSEDSIGNAL */
     input mmio_req_t db_req_s0,
+    /* verilator lint_on UNUSEDSIGNAL */
     input fn_cfg_t [NUM_FUNC-1:0] fw_fn_cfg,
     input logic qctx_init_valid,
     input q_init_t qctx_init,

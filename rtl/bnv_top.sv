@@ -336,6 +336,7 @@ module bnv_top
       .pcie_rx_dw_en(pcie_rx_dw_en),
       .pcie_rx_func(pcie_rx_func),
       .pcie_rx_bar(pcie_rx_bar),
+      .fn_bme(fn_bme),
       .rx_regs_mmio_valid(rx_regs_mmio_valid),
       .rx_regs_mmio(rx_regs_mmio),
       .rx_fetch_cpl_valid(rx_fetch_cpl_valid),

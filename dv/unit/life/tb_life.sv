@@ -370,10 +370,13 @@ module tb_life;
   end
 
   // Host and sideband drivers
-  task automatic cc_write(input int unsigned f, input logic [31:0] cc_new);
+  // The register target passes on bus mastering as RX saw it when it took the write, which is the
+  // present level unless the caller gives another
+  task automatic cc_write(input int unsigned f, input logic [31:0] cc_new, input int bme_at_rx = -1);
     @(negedge clk);
     regs_life_cc_valid = 1'b1;
     regs_life_cc.func = FUNC_W'(f);
+    regs_life_cc.bme = (bme_at_rx < 0) ? fn_bme[f] : bme_at_rx[0];
     regs_life_cc.cc_old = cc_cur[f];
     regs_life_cc.cc_new = cc_new;
     regs_life_cc.aqa = aqa_cur[f];
@@ -641,6 +644,44 @@ module tb_life;
     fn_bme[2] = 1'b1;
   endtask
 
+  // Bus master cleared at every point of the enable is fatal, whether the fall comes before or
+  // after the admin queues are up. Bus mastering already off at the write is not a fall.
+  task automatic test_bme_enable();
+    int unsigned f = 1;
+    aqa_cur[f] = {4'd0, 12'd15, 4'd0, 12'd31};
+    for (int offset = 0; offset < 40; offset += 3) begin
+      cc_write(f, 32'h0046_0001);
+      repeat (offset) @(negedge clk);
+      fn_bme[f] = 1'b0;
+      `WAIT_FOR(life_fn_csts[f].cfs, 2000, $sformatf("no CFS for a fall %0d cycles into the enable", offset))
+      check(life_fn_state[f] == FN_FATAL, $sformatf("not fatal after a fall at %0d", offset));
+      check(life_fn_csts[f].rdy, $sformatf("CSTS.RDY clear with CFS after a fall at %0d", offset));
+      expect_event(f, EV_FATAL, CAUSE_BME);
+      fn_bme[f] = 1'b1;
+      cc_write(f, 32'h0046_0000);
+      finish_reset(f);
+      expect_event(f, EV_RESET_DONE, CAUSE_CC_EN);
+    end
+
+    // Fall after RX took the write and before it reached the lifecycle
+    fn_bme[f] = 1'b0;
+    cc_write(f, 32'h0046_0001, 1);
+    `WAIT_FOR(life_fn_csts[f].cfs, 2000, "no CFS for a fall ahead of the write's arrival")
+    expect_event(f, EV_FATAL, CAUSE_BME);
+    fn_bme[f] = 1'b1;
+    cc_write(f, 32'h0046_0000);
+    finish_reset(f);
+    expect_event(f, EV_RESET_DONE, CAUSE_CC_EN);
+
+    // Off before the write
+    fn_bme[f] = 1'b0;
+    repeat (2) @(negedge clk);
+    enable(f);
+    repeat (50) @(negedge clk);
+    check(!life_fn_csts[f].cfs && life_fn_state[f] == FN_RUN, "CFS with bus mastering off at the write");
+    fn_bme[f] = 1'b1;
+  endtask
+
   task automatic test_en_held();
     int unsigned requests_before;
     enable(3);
@@ -889,6 +930,7 @@ module tb_life;
       "reset_mid": test_reset_mid();
       "merge": test_merge();
       "flr_flag": test_flr_flag();
+      "bme_enable": test_bme_enable();
       "all": begin
         test_enable();
         reset_dut();

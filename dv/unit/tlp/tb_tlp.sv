@@ -59,6 +59,7 @@ module tb_tlp;
       .pcie_rx_dw_en(pcie_rx_dw_en),
       .pcie_rx_func(pcie_rx_func),
       .pcie_rx_bar(pcie_rx_bar),
+      .fn_bme(fn_bme),
       .rx_regs_mmio_valid(rx_regs_mmio_valid),
       .rx_regs_mmio(rx_regs_mmio),
       .rx_fetch_cpl_valid(rx_fetch_cpl_valid),
@@ -564,6 +565,8 @@ module tb_tlp;
     m.tag = tag;
     m.tc = h[22:20];
     m.attr = h[13:12];
+    // Bus mastering stays on in the RX tests
+    m.bme = 1'b1;
     if (ok) begin
       if (len == 2) m.byte_en = {lbe, fbe};
       else m.byte_en = addr[2] ? {fbe, 4'd0} : {4'd0, fbe};
