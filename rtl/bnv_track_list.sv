@@ -2,6 +2,8 @@
 // an event request completion that cannot ask for its CQ slot yet, is appended to its function's
 // list of that kind. Lists are linked through one RAM by tag, with head and tail in flops, and a
 // registered pick offers the head of a list whose function has room again to the entry pipeline.
+// A head taken by the pipeline reaches its second stage in the next cycle, where it is popped or
+// left in place, and we keep its list here so the pick never waits for the entry RAM.
 module bnv_track_list
   import bnv_pkg::*;
 #(
@@ -12,19 +14,12 @@ module bnv_track_list
     input logic clk,
     input logic rst_n,
 
-    // Appends and pops, both from the second pipeline stage
+    // Appends, and the pop or stop of the head in the second pipeline stage
     input logic list_append,
     input logic list_append_aer,
     input logic [FUNC_W-1:0] list_append_func,
     input logic [TAG_W-1:0] list_append_tag,
     input logic list_pop,
-    input logic list_pop_aer,
-    input logic [FUNC_W-1:0] list_pop_func,
-
-    // The list whose head is in the second stage is left out of the next pick
-    input logic list_busy,
-    input logic list_busy_aer,
-    input logic [FUNC_W-1:0] list_busy_func,
 
     // Room per function, and function resets that drain both lists regardless of room
     input logic [NUM_FUNC-1:0] cqe_room,
@@ -32,7 +27,6 @@ module bnv_track_list
     input logic flush_valid,
     input logic [FUNC_W-1:0] flush_func,
     input logic flush_stop,
-    input logic [FUNC_W-1:0] flush_stop_func,
 
     // Head offered to the entry pipeline
     output logic list_valid,
@@ -69,6 +63,9 @@ module bnv_track_list
   logic [FUNC_W-1:0] pick_func_q;
   logic pick_taken;
   logic [TADDR_W-1:0] pick_tag_q;
+  logic stage_valid_q;
+  logic stage_aer_q;
+  logic [FUNC_W-1:0] stage_func_q;
   logic next_pending_q;
   logic next_fwd_q;
   logic [TADDR_W-1:0] next_fwd_data_q;
@@ -92,10 +89,10 @@ module bnv_track_list
   always_comb begin
     for (int f = 0; f < NUM_FUNC; f++) begin
       cqe_cand[f] = cqe_valid_q[f] && (cqe_room[f] || flush_q[f]) &&
-          !(list_busy && !list_busy_aer && (list_busy_func == FUNC_W'(f))) &&
+          !(stage_valid_q && !stage_aer_q && (stage_func_q == FUNC_W'(f))) &&
           !(pick_valid_q && !pick_aer_q && (pick_func_q == FUNC_W'(f)));
       aer_cand[f] = aer_valid_q[f] && (aer_room[f] || flush_q[f]) &&
-          !(list_busy && list_busy_aer && (list_busy_func == FUNC_W'(f))) &&
+          !(stage_valid_q && stage_aer_q && (stage_func_q == FUNC_W'(f))) &&
           !(pick_valid_q && pick_aer_q && (pick_func_q == FUNC_W'(f)));
     end
   end
@@ -135,7 +132,15 @@ module bnv_track_list
       pick_tag_q <= '0;
       pick_func_q <= '0;
       prefer_aer_q <= 1'b0;
+      stage_valid_q <= 1'b0;
+      stage_aer_q <= 1'b0;
+      stage_func_q <= '0;
     end else begin
+      stage_valid_q <= pick_taken;
+      if (pick_taken) begin
+        stage_aer_q  <= pick_aer_q;
+        stage_func_q <= pick_func_q;
+      end
       if (pick_load) begin
         pick_valid_q <= 1'b1;
         pick_aer_q <= pick_aer;
@@ -205,12 +210,12 @@ module bnv_track_list
       flush_q <= '0;
     end else begin
       if (list_pop) begin
-        if (list_pop_aer) begin
-          if (aer_head_q[list_pop_func] == aer_tail_q[list_pop_func]) begin
-            aer_valid_q[list_pop_func] <= 1'b0;
+        if (stage_aer_q) begin
+          if (aer_head_q[stage_func_q] == aer_tail_q[stage_func_q]) begin
+            aer_valid_q[stage_func_q] <= 1'b0;
           end
-        end else if (cqe_head_q[list_pop_func] == cqe_tail_q[list_pop_func]) begin
-          cqe_valid_q[list_pop_func] <= 1'b0;
+        end else if (cqe_head_q[stage_func_q] == cqe_tail_q[stage_func_q]) begin
+          cqe_valid_q[stage_func_q] <= 1'b0;
         end
       end
       if (list_append) begin
@@ -227,7 +232,7 @@ module bnv_track_list
         end
       end
       if (flush_stop) begin
-        flush_q[flush_stop_func] <= 1'b0;
+        flush_q[stage_func_q] <= 1'b0;
       end
       if (flush_valid) begin
         flush_q[flush_func] <= 1'b1;
@@ -237,10 +242,10 @@ module bnv_track_list
 
   always_ff @(posedge clk) begin
     if (list_pop) begin
-      if (list_pop_aer) begin
-        aer_head_q[list_pop_func] <= pop_next_q;
+      if (stage_aer_q) begin
+        aer_head_q[stage_func_q] <= pop_next_q;
       end else begin
-        cqe_head_q[list_pop_func] <= pop_next_q;
+        cqe_head_q[stage_func_q] <= pop_next_q;
       end
     end
     if (list_append) begin
