@@ -25,6 +25,7 @@ module bnv_life
     output logic life_qctx_req_valid,
     input logic life_qctx_req_ready,
     output life_q_req_t life_qctx_req,
+    output logic life_qctx_req_pend,
     input logic qctx_life_done_valid,
     input logic qctx_life_done_ok,
     output logic life_track_abort_valid,
@@ -581,6 +582,11 @@ module bnv_life
 
   assign life_qctx_req_valid = (qe_state_q == QE_REQ);
   assign life_qctx_req = qe_req_q;
+
+  // More requests are coming. The queue context store holds off hardware admin commands while
+  // this is set, because a Delete I/O SQ keeps it busy for a whole abort, and a function reset
+  // that queued behind one per turn took several tracker sweep laps longer.
+  assign life_qctx_req_pend = (qctx_want != '0) || (qe_state_q == QE_LOAD);
 
   // Reset finish
   bnv_rr_pick #(

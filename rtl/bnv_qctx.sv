@@ -14,6 +14,7 @@ module bnv_qctx
     input logic life_qctx_req_valid,
     output logic life_qctx_req_ready,
     input life_q_req_t life_qctx_req,
+    input logic life_qctx_req_pend,
     output logic qctx_life_done_valid,
     output logic qctx_life_done_ok,
     input logic track_qctx_cmd_valid,
@@ -200,7 +201,8 @@ module bnv_qctx
 
   // Requests are taken from the first cycle after reset
   assign life_take = run_q && (state_q == M_IDLE) && life_qctx_req_valid;
-  assign cmd_take = run_q && (state_q == M_IDLE) && !life_qctx_req_valid && track_qctx_cmd_valid;
+  assign cmd_take = run_q && (state_q == M_IDLE) && !life_qctx_req_valid && !life_qctx_req_pend &&
+      track_qctx_cmd_valid;
   assign life_qctx_req_ready = life_take;
   assign track_qctx_cmd_ready = cmd_take;
 

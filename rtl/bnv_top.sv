@@ -141,6 +141,7 @@ module bnv_top
   logic life_qctx_req_valid;
   logic life_qctx_req_ready;
   life_q_req_t life_qctx_req;
+  logic life_qctx_req_pend;
   logic qctx_life_done_valid;
   logic qctx_life_done_ok;
   logic life_track_abort_valid;
@@ -403,6 +404,7 @@ module bnv_top
       .life_regs_clear_func(life_regs_clear_func),
       .life_qctx_req_valid(life_qctx_req_valid),
       .life_qctx_req_ready(life_qctx_req_ready),
+      .life_qctx_req_pend(life_qctx_req_pend),
       .life_qctx_req(life_qctx_req),
       .qctx_life_done_valid(qctx_life_done_valid),
       .qctx_life_done_ok(qctx_life_done_ok),
@@ -442,6 +444,7 @@ module bnv_top
       .rst_n(rst_sync_n),
       .life_qctx_req_valid(life_qctx_req_valid),
       .life_qctx_req_ready(life_qctx_req_ready),
+      .life_qctx_req_pend(life_qctx_req_pend),
       .life_qctx_req(life_qctx_req),
       .qctx_life_done_valid(qctx_life_done_valid),
       .qctx_life_done_ok(qctx_life_done_ok),

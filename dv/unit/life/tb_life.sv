@@ -91,6 +91,7 @@ module tb_life;
       .life_regs_clear_func(life_regs_clear_func),
       .life_qctx_req_valid(life_qctx_req_valid),
       .life_qctx_req_ready(life_qctx_req_ready),
+      .life_qctx_req_pend(),
       .life_qctx_req(life_qctx_req),
       .qctx_life_done_valid(qctx_life_done_valid),
       .qctx_life_done_ok(qctx_life_done_ok),

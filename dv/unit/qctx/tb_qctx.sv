@@ -45,6 +45,7 @@ module tb_qctx;
       .rst_n(rst_n),
       .life_qctx_req_valid(life_qctx_req_valid),
       .life_qctx_req_ready(life_qctx_req_ready),
+      .life_qctx_req_pend(1'b0),
       .life_qctx_req(life_qctx_req),
       .qctx_life_done_valid(qctx_life_done_valid),
       .qctx_life_done_ok(qctx_life_done_ok),
