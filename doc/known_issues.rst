@@ -13,30 +13,24 @@ Failing tests
 * ``top:top:random_err``: all six seeds pass on the shipped design, but one earlier run of
   ``seed_gentle_rain`` hung a CC.EN reset of function 43 (CSTS still 1h 60,000 cycles after the
   write, with an SQ fetch MRd leaving after the function's ABORT). It did not reproduce on later
-  builds and its cause is unknown, so the test stays listed until it is found. The CC.EN resets
+  builds and its cause is unknown, so the test stays listed until it is found. Reading the
+  lifecycle's reset sequence and the fetch engine found one window. An MRd that the fetch engine
+  loads into its output register in the last cycle before the function enters its reset stays
+  offered under the handshake rule, and ABORT needs at least four more cycles to reach the back
+  end, so under a TX stall the MRd leaves after ABORT. This is allowed, and its completion is
+  dropped when it arrives and frees the slot one host round trip later, so the window does not
+  explain the hang. Function 43 had no faulty completions in that test, so a quarantined fetch
+  slot (see Weaknesses) is not the cause either. The CC.EN resets
   after a normal shutdown that hung on ``seed_amber_hill``, ``seed_quiet_brook`` and
   ``seed_tidal_reed`` came from quarantined read tags that still counted as busy, and they no
   longer count.
-* ``top:top:flr_crowd``: the FLR, the two other FLRs, the VF disable and the CC.EN reset all
-  finish, but none of function 8's 16 Delete I/O SQ commands is fetched, so the test never
-  measures the FLR time. Function 8 has 64 commands held in the back end, which is its 32
-  reserved tracker slots plus its ``SHARED_CAP`` of 32. ``delete_at_cap`` shows the same stall
-  with one function alone.
-* ``top:top:delete_at_cap``: function 3 has 64 commands held in the back end, its 32 reserved
-  tracker slots plus its ``SHARED_CAP`` of 32, and then deletes SQ 1. The Delete I/O SQ command
-  is never fetched, because its grant waits for a tracker slot of the function, so the commands
-  it would abort stay in flight until the function is reset. With 63 commands held
-  (``delete_near_cap``) the deletion completes in 6,691 cycles. The specification does not make
-  an admin command wait for a free tracker slot of its function. A fix that kept the last free
-  slot of a function for its admin SQ made the deletion pass, but it also cut every function to
-  63 I/O commands in flight, so ``flr_containment``, ``flr_containment_full`` and
-  ``throughput_read_128k`` (64 commands per function) failed, and it was taken out. A slot for
-  admin commands outside the function's 64 is the likely fix.
-* ``top:top:bme_enabling``: ``fn_bme`` cleared 1, 9 and 17 cycles after CC.EN = 1 was taken on RX
-  leaves the function ready, with CSTS reading 0000_0001h 20,000 cycles later and no EV_FATAL.
-  A fall 49 cycles after the write is caught. The specification makes clearing ``fn_bme`` while
-  the function is enabled a fatal error, and the reference model expects CSTS.CFS in every case,
-  so the lifecycle loses a fall of ``fn_bme`` inside its enable sequence.
+* ``top:top:flr_crowd``: the FLR of function 9 finishes 49,217 cycles after its ABORT_ACK
+  against the specification's 20,000 (run on a build with the admin tracker slots and without the
+  change below). The five function resets finished 8,192 cycles apart, two tracker sweep laps,
+  because the queue context store took one of function 8's 16 queued Delete I/O SQ commands
+  between two lifecycle requests, and each deletion holds the store for its whole SQ abort. The
+  store now holds off admin commands while the lifecycle has requests coming, but no top-level
+  build with that change has run this test yet.
 * ``top:top:wrr_classes``: with CC.AMS = 001b and WRR weights 32, 16 and 8, the high, medium and
   low classes each got about a third of 3,000 commands. The cause was found by reading the
   design, not by a probe. The test gives each class two SQs, and with the function short of
@@ -113,7 +107,10 @@ Targets
     context choice to its TX header output, which a registered header would remove.
   - ``bnv_fetch`` -479 ps, ``bnv_pcie_tx`` +562 ps, ``bnv_fw_regs`` +605 ps and ``bnv_pcie_rx``
     +1,439 ps from earlier probes without buffering.
-  - ``bnv_cpl``, ``bnv_cpl_msix``, ``bnv_atc``, ``bnv_life``, ``bnv_dma_h2c`` and
+  - ``bnv_life`` +792 ps with ``make synth-unit``, on the lifecycle before it took a fall of
+    ``fn_bme`` during an enable as fatal. The worst path runs from a function's step through the
+    reset finish pick to the function state.
+  - ``bnv_cpl``, ``bnv_cpl_msix``, ``bnv_atc``, ``bnv_dma_h2c`` and
     ``bnv_dma_queue`` have not been timed. The flow's mapping of ``bnv_cpl`` was stopped after
     105 minutes, still in ``bnv_cpl_msix``, and of ``bnv_atc`` after 40 minutes.
 * ``make pnr`` of the reduced-size configuration has not produced a layout. A run started on the
@@ -135,7 +132,7 @@ Checks
   test leaves no data. The misses are resets in less common function states: abrupt shutdown
   while shutting down or fatal, CC.EN cleared while enabling, resetting or shutting down, FLR
   and VF disable while disabled, VF disable while fatal, and bus master cleared while enabling.
-  The last is reached only by the failing ``bme_enabling``. Which of the others the tests that
+  The last is reached only by ``bme_enabling``, which failed in that run and passes now. Which of the others the tests that
   failed in that run (``random_err`` on three seeds, ``cc_clear_xfer`` and the two walks with a
   transfer open) would reach has not been checked. Command Abort
   Requested is counted on XFER_DONE with the other XFER_DONE statuses, because the block never
@@ -211,5 +208,13 @@ Weaknesses
 * Every 4,096-entry array is 32 register-file macros deep whatever its width, so the tracker's
   free list, wait-list links and sweep copy (12 to 34 bits wide) leave most of their 64-bit
   macro words unused. The tracker holds 288 macros.
+* Each function's four admin tracker slots come from the shared pool, so while every shared slot
+  is held (every function at 32 + ``SHARED_CAP``, at the reset values) an admin command waits
+  until any function frees one. A fifth admin command in flight, for example a fifth
+  Asynchronous Event Request, takes one of the function's I/O slots until an admin command
+  completes.
+* Hardware admin commands wait while function resets or enables use the queue context store, so a
+  stream of resets of other functions delays a Create or Delete by one queue clear per reset. The
+  length of such a delay has not been measured.
 * The fetch engine takes 7 cycles from grant to MRd (5 before its timing stages), and idle
   doorbell-to-dispatch latency went from 30 to 32 controller cycles.

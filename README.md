@@ -173,6 +173,7 @@ listed has not been timed at its current RTL.
 | Unit | Worst slack | Worst path | Make target |
 | --- | --- | --- | --- |
 | `bnv_track` | -182 ps (-368 ps before the wait-list change below) | Entry RAM row select through the second stage's function compare and the wait lists' function pick to the link RAM read address | `make synth-unit UNIT=bnv_track` |
+| `bnv_life` | +792 ps | A function's reset step through the reset finish pick to the function state | `make synth-unit UNIT=bnv_life`, before the bus master fall during an enable was added |
 | `bnv_pcie_rx` | +1,439 ps | Ready flop to `pcie_rx_ready` | Netlist of `make synth-unit UNIT=bnv_pcie_rx`, timed before the buffering step was added |
 
 `bnv_track` has 122,023 cells in 94,645 square microns, of which 288 are register-file macros
