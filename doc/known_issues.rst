@@ -24,13 +24,6 @@ Failing tests
   after a normal shutdown that hung on ``seed_amber_hill``, ``seed_quiet_brook`` and
   ``seed_tidal_reed`` came from quarantined read tags that still counted as busy, and they no
   longer count.
-* ``top:top:flr_crowd``: the FLR of function 9 finishes 49,217 cycles after its ABORT_ACK
-  against the specification's 20,000 (run on a build with the admin tracker slots and without the
-  change below). The five function resets finished 8,192 cycles apart, two tracker sweep laps,
-  because the queue context store took one of function 8's 16 queued Delete I/O SQ commands
-  between two lifecycle requests, and each deletion holds the store for its whole SQ abort. The
-  store now holds off admin commands while the lifecycle has requests coming, but no top-level
-  build with that change has run this test yet.
 * ``top:top:wrr_classes``: with CC.AMS = 001b and WRR weights 32, 16 and 8, the high, medium and
   low classes each got about a third of 3,000 commands. The cause was found by reading the
   design, not by a probe. The test gives each class two SQs, and with the function short of
@@ -82,7 +75,9 @@ Targets
   2.17% over 300,000-cycle windows) and with 8 loaded functions (``flr_containment``). A
   function gets only about 16 commands in a 100,000-cycle window at full load, so the full-size
   test uses 300,000-cycle windows to resolve 5% per function. The many-resets case of review row
-  R14 (``flr_crowd``) misses the target (see Failing tests).
+  R14 (``flr_crowd``) is met, 8,646 cycles after ABORT_ACK in one run of that test alone on the
+  current design, since function resets go ahead of queued Delete I/O SQ commands in the queue
+  context store (49,217 cycles before).
 * 400 MHz on ASAP7: not shown for the full-size design, which has no whole-chip cell count, area
   or timing. The one full-size ``make synth`` of this round was started before the DMA TLP queue
   moved to RAM and stopped at the flow's memory check on that queue after 67 minutes of wall
