@@ -63,9 +63,9 @@ linked lists in RAM, so picking the next SQ is a pop. The function-level schedul
 eligible function by deficit round robin, the function's own NVMe arbitration pops an SQ, and a
 grant of up to eight SQEs goes to the fetch engine. Before granting, the arbiter reserves
 tracker credits for the commands and slots in the SQ's CQ, which is the trick that keeps a full
-CQ from stalling anybody but its own SQs. The admin SQ gets four tracker credits of its own per function,
-outside the 32 reserved and the ``SHARED_CAP`` ones, so a Delete I/O SQ is still fetched when the
-back end sits on every I/O command of the function.
+CQ from stalling anybody but its own SQs. The admin SQ gets four tracker credits of its own per
+function, outside the 32 reserved and the ``SHARED_CAP`` ones, so a Delete I/O SQ is still fetched
+when the back end sits on every I/O command of the function.
 
 ``bnv_fetch`` takes a slot and a read tag, translates the SQ's page through ``bnv_atc`` and
 sends one MRd. Completions may come back split and in any order. Each slot reassembles its own

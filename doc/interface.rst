@@ -808,8 +808,9 @@ merged, and only the last value is checked against the fetch head.
 Each function has 32 command slots reserved and may use up to ``SHARED_CAP`` slots of the shared
 pool of NUM_TAG - 32 x NUM_FUNC. On top of these, each function may hold up to 4 admin commands
 on slots of their own, taken from the shared pool but never counted against the function's 32 +
-``SHARED_CAP``. So the I/O SQs of a function can always reach 32 + ``SHARED_CAP`` commands, and a
-Delete I/O SQ posted while the back end keeps all of them is still fetched. A fifth admin command
+``SHARED_CAP``. So the I/O SQs of a function can reach 32 + ``SHARED_CAP`` commands beside up to
+four admin commands, and a Delete I/O SQ posted while the back end keeps all of them is still
+fetched. A fifth admin command
 in flight uses one of the function's other slots, and admin commands give those back first when
 they complete. A grant of the admin SQ carries one command, and the admin SQ is passed over while
 it has no slot, so it never holds up the I/O SQs of its function.
@@ -861,12 +862,14 @@ Controller fatal status
 
 CSTS.CFS is set when ``fn_bme`` is cleared while the function is enabled, when an SQ fetch or
 CQE write fails (translation failure or a completion error or timeout), or when an enable check
-fails. A function counts as enabled from the cycle in which the sop beat of its CC.EN = 1 write is
-taken on RX, so a fall of ``fn_bme`` after that cycle and before the admin queues are set up is
-fatal too. It is reported when the setup finishes, and CSTS then reads RDY and CFS both set. A
-``fn_bme`` that is already low when the write is taken is not a fall. The function then fetches no more commands, its transfers end at the next TLP boundary
+fails. The function then fetches no more commands, its transfers end at the next TLP boundary
 with Data Transfer Error, and its CQEs and MSI-X messages are held inside the block until the host
 resets the function, which discards them. ``EV_FATAL`` is raised for firmware.
+
+A function counts as enabled from the cycle in which the sop beat of its CC.EN = 1 write is taken
+on RX, so a fall of ``fn_bme`` after that cycle and before the admin queues are set up is fatal
+too. It is reported when the setup finishes, and CSTS then reads RDY and CFS both set. A
+``fn_bme`` that is already low when the write is taken is not a fall.
 
 Status codes
 ------------
