@@ -86,8 +86,10 @@ Targets
   and info RAMs). The unit figures, all before placement at the slow corner:
 
   - ``bnv_track`` -182 ps (total -12.6 ns) with ``make synth-unit``, all in the wait lists'
-    function pick, which still takes the function that the entry pipeline's second stage reads
-    from RAM.
+    function pick, which took the function that the entry pipeline's second stage reads from
+    RAM. The wait lists now keep that function in a register of their own, set when the pipeline
+    takes the head, but the tracker has not been synthesized since, because no synthesis slot of
+    the shared machine came free in time.
   - ``bnv_regs`` -4,883 ps at full size without buffering, of which 4,210 ps is one OR3 driving
     1,272 loads, the decode of the function index into the 64-entry CC, AQA, ASQ and ACQ flop
     arrays. It needs a buffered or registered index.

@@ -180,9 +180,10 @@ listed has not been timed at its current RTL.
 (79,300 square microns). Its worst 40 endpoints were all in the wait lists, where the entry
 pipeline's source pick fed the function pick and the link RAM read. The wait lists now leave the
 offered list out of the pick whether or not it is taken, which picks the same, and that brings
-the total negative slack from -80 ns to -12.6 ns. Every endpoint still failing is in the wait
-lists, which still take the second stage's function (read from the entry RAM) to leave the
-popped list out of the pick.
+the total negative slack from -80 ns to -12.6 ns. Every endpoint still failing was in the wait
+lists, which took the second stage's function from the entry RAM read to leave the popped list
+out of the pick. They now register the list of the head that the pipeline takes and use that
+instead, which removes the RAM read from the pick, but that design has not been synthesized yet.
 
 ## Known issues
 
