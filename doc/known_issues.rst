@@ -10,7 +10,10 @@ A formal task is named as ``formal:harness/file:task`` and a coverage figure as
 Failing tests
 -------------
 
-* ``top:top:random_err``: all six seeds pass on the shipped design, but one earlier run of
+* ``top:top:random_err``: all six seeds pass on the shipped design, and again each on one build
+  with the admin tracker slots, the bus master check during an enable and the reset priority in
+  the queue context store (run with twice the list's wall-clock limit on a loaded machine, 41 to
+  62 CPU-seconds each), but one earlier run of
   ``seed_gentle_rain`` hung a CC.EN reset of function 43 (CSTS still 1h 60,000 cycles after the
   write, with an SQ fetch MRd leaving after the function's ABORT). It did not reproduce on later
   builds and its cause is unknown, so the test stays listed until it is found. Reading the
