@@ -132,8 +132,8 @@ Checks
   test leaves no data. The misses are resets in less common function states: abrupt shutdown
   while shutting down or fatal, CC.EN cleared while enabling, resetting or shutting down, FLR
   and VF disable while disabled, VF disable while fatal, and bus master cleared while enabling.
-  The last is reached only by ``bme_enabling``, which failed in that run and passes now. Which of the others the tests that
-  failed in that run (``random_err`` on three seeds, ``cc_clear_xfer`` and the two walks with a
+  The last is reached only by ``bme_enabling``, which failed in that run and passes now. Which
+  of the others the tests that failed in that run (``random_err`` on three seeds, ``cc_clear_xfer`` and the two walks with a
   transfer open) would reach has not been checked. Command Abort
   Requested is counted on XFER_DONE with the other XFER_DONE statuses, because the block never
   writes it into a CQE (an aborted command completes with Command Aborted due to SQ Deletion, or
