@@ -25,6 +25,7 @@ module bnv_life
     output logic life_qctx_req_valid,
     input logic life_qctx_req_ready,
     output life_q_req_t life_qctx_req,
+    output logic life_qctx_req_pend,
     input logic qctx_life_done_valid,
     input logic qctx_life_done_ok,
     output logic life_track_abort_valid,
@@ -109,6 +110,7 @@ module bnv_life
     logic [CAUSE_W-1:0] pend_cause;
     logic en_held;
     logic en_held_ok;
+    logic en_bme_lost;
     logic abort_done;
     logic [2:0] ev_pend;
     logic [CAUSE_W-1:0] fatal_info;
@@ -297,6 +299,11 @@ module bnv_life
         ctx_d.abort_done = 1'b1;
       end
 
+      // Bus master cleared while enabling, taken as fatal once the admin queues are up
+      if (bme_fall && ((ctx_q[f].step == STEP_EN_QCTX) || (ctx_q[f].step == STEP_EN_WAIT))) begin
+        ctx_d.en_bme_lost = 1'b1;
+      end
+
       // Step progress
       case (ctx_q[f].step)
         STEP_EN_QCTX: begin
@@ -307,6 +314,12 @@ module bnv_life
             ctx_d.step = STEP_IDLE;
             if (ctx_q[f].pend_cause != '0) begin
               start_reset = ctx_q[f].pend_cause;
+            end else if (qctx_life_done_ok && ctx_q[f].en_bme_lost) begin
+              ctx_d.state = FN_FATAL;
+              ctx_d.csts.rdy = 1'b1;
+              ctx_d.csts.cfs = 1'b1;
+              ctx_d.ev_pend[EVP_FATAL] = 1'b1;
+              ctx_d.fatal_info = CAUSE_W'(1 << CAUSE_BME);
             end else if (qctx_life_done_ok) begin
               ctx_d.state = FN_RUN;
               ctx_d.csts.rdy = 1'b1;
@@ -354,6 +367,7 @@ module bnv_life
               ctx_d.csts = '0;
               if (ctx_q[f].en_held_ok) begin
                 ctx_d.step = STEP_EN_QCTX;
+                ctx_d.en_bme_lost = 1'b0;
               end else begin
                 ctx_d.state = FN_FATAL;
                 ctx_d.csts.cfs = 1'b1;
@@ -444,7 +458,10 @@ module bnv_life
                      (start_reset == '0)) begin
           ctx_d.csts = '0;
           if (cc_check_ok) begin
+            // The write reaches us a few cycles after RX took it, so a fall in between is seen
+            // as bus mastering on at the write and off now
             ctx_d.step = STEP_EN_QCTX;
+            ctx_d.en_bme_lost = regs_life_cc.bme && !fn_bme[f];
           end else begin
             ctx_d.state = FN_FATAL;
             ctx_d.csts.cfs = 1'b1;
@@ -565,6 +582,11 @@ module bnv_life
 
   assign life_qctx_req_valid = (qe_state_q == QE_REQ);
   assign life_qctx_req = qe_req_q;
+
+  // More requests are coming. The queue context store holds off hardware admin commands while
+  // this is set, because a Delete I/O SQ keeps it busy for a whole abort, and a function reset
+  // that queued behind one per turn took several tracker sweep laps longer.
+  assign life_qctx_req_pend = (qctx_want != '0) || (qe_state_q == QE_LOAD);
 
   // Reset finish
   bnv_rr_pick #(

@@ -252,6 +252,7 @@ module bnv_track
   logic evq_push_ready;
   logic credit_en;
   logic [FUNC_W-1:0] credit_func;
+  logic credit_admin;
   logic count_inc;
   logic count_dec;
   logic abort_pulse;
@@ -563,6 +564,7 @@ module bnv_track
     evq_push = 1'b0;
     credit_en = 1'b0;
     credit_func = info_cur.func;
+    credit_admin = (info_cur.sqid < QID_W'(NUM_FUNC));
     count_inc = 1'b0;
     abort_pulse = 1'b0;
     ack_valid = 1'b0;
@@ -582,6 +584,7 @@ module bnv_track
           if (e1_alloc_stale_q) begin
             credit_en   = 1'b1;
             credit_func = e1_sqe_q.func;
+            credit_admin = (e1_sqe_q.sqid < QID_W'(NUM_FUNC));
           end else begin
             info_wr_en = 1'b1;
             dyn_wr_en = 1'b1;
@@ -1022,17 +1025,11 @@ module bnv_track
       .list_append_func(info_use.func),
       .list_append_tag(e1_tag_q),
       .list_pop(list_pop),
-      .list_pop_aer(e1_list_aer_q),
-      .list_pop_func(info_cur.func),
-      .list_busy(e1_valid_q && (e1_src_q == SRC_LIST)),
-      .list_busy_aer(e1_list_aer_q),
-      .list_busy_func(info_cur.func),
       .cqe_room(list_cqe_room),
       .aer_room(list_aer_room),
       .flush_valid(life_track_abort_valid),
       .flush_func(life_track_abort_func),
       .flush_stop(list_stop),
-      .flush_stop_func(info_cur.func),
       .list_valid(list_valid),
       .list_ready(!free_now && src_any && (src_pick == SRC_LIST)),
       .list_aer(list_aer),
@@ -1108,6 +1105,7 @@ module bnv_track
       track_arb_credit_valid <= credit_en;
       if (credit_en) begin
         track_arb_credit.func  <= credit_func;
+        track_arb_credit.admin <= credit_admin;
         track_arb_credit.count <= GRANT_W'(1);
       end
       track_dma_abort_valid <= abort_pulse;

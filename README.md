@@ -185,15 +185,17 @@ listed has not been timed at its current RTL.
 | `bnv_track` | -182 ps (-368 ps before the wait-list change below) | Entry RAM row select through the second stage's function compare and the wait lists' function pick to the link RAM read address | `make synth-unit UNIT=bnv_track` |
 | `bnv_regs` | +691 ps | Pool range input through the doorbell's pool index to the size RAM read enable | `make synth-unit UNIT=bnv_regs` |
 | `bnv_fetch` | +612 ps | Read timeout input through the sweep's timeout compare to the slot time stamps | `make synth-unit UNIT=bnv_fetch` |
+| `bnv_life` | +792 ps | A function's reset step through the reset finish pick to the function state | `make synth-unit UNIT=bnv_life`, before the bus master fall during an enable was added |
 | `bnv_pcie_rx` | +1,439 ps | Ready flop to `pcie_rx_ready` | Netlist of `make synth-unit UNIT=bnv_pcie_rx`, timed before the buffering step was added |
 
 `bnv_track` has 122,023 cells in 94,645 square microns, of which 288 are register-file macros
 (79,300 square microns). Its worst 40 endpoints were all in the wait lists, where the entry
 pipeline's source pick fed the function pick and the link RAM read. The wait lists now leave the
 offered list out of the pick whether or not it is taken, which picks the same, and that brings
-the total negative slack from -80 ns to -12.6 ns. Every endpoint still failing is in the wait
-lists, which still take the second stage's function (read from the entry RAM) to leave the
-popped list out of the pick.
+the total negative slack from -80 ns to -12.6 ns. Every endpoint still failing was in the wait
+lists, which took the second stage's function from the entry RAM read to leave the popped list
+out of the pick. They now register the list of the head that the pipeline takes and use that
+instead, which removes the RAM read from the pick, but that design has not been synthesized yet.
 
 ## Known issues
 
