@@ -130,6 +130,11 @@ module bnv_arb_sva
   a_relist_room :
   assert property (@(posedge clk) disable iff (!rst_n) relist_push |-> relist_push_ready);
 
+  // Stage C holds an operation only in the cycle after stage B held it, the first cycle after
+  // reset included
+  a_stage_c_follows_b :
+  assert property (@(posedge clk) disable iff (!rst_n) c_valid == $past(b_valid));
+
   // Grants
   a_grant_count :
   assert property (@(posedge clk) disable iff (!rst_n)

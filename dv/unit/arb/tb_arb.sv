@@ -1183,6 +1183,59 @@ module tb_arb;
     check_all_granted("after block reset");
   endtask
 
+  // A queue init and a doorbell offered in the first cycle after the reset that the bench started
+  // with. The init is taken at once and the doorbell in the second cycle. The doorbell's SQ does
+  // not exist yet, so it grants nothing.
+  task automatic test_first_access();
+    q_init_t ev;
+    bit first_ready;
+    bit second_ready;
+    int waited;
+    ev = '0;
+    ev.is_cq = 1'b1;
+    ev.qid = QID_W'(NUM_FUNC);
+    ev.host_qid = HQID_W'(1);
+    ev.size = QPTR_W'(63);
+    cq_size[NUM_FUNC] = 63;
+    cq_used[NUM_FUNC] = 0;
+    cq_host_head[NUM_FUNC] = 0;
+    cq_completed[NUM_FUNC] = 0;
+    grants_at_reset = total_grants;
+
+    @(negedge clk);
+    rst_n = 1'b1;
+    qctx_init_valid = 1'b1;
+    qctx_init = ev;
+    regs_arb_db = '0;
+    regs_arb_db.qid = QID_W'(NUM_FUNC + 1);
+    regs_arb_db.value = 16'd3;
+    regs_arb_db_valid = 1'b1;
+    db_queue.push_back(regs_arb_db);
+    #1;
+    first_ready = regs_arb_db_ready;
+    @(negedge clk);
+    qctx_init_valid = 1'b0;
+    #1;
+    second_ready = regs_arb_db_ready;
+    if (first_ready) fail("doorbell ready in the first cycle after reset");
+    if (!second_ready) fail("doorbell not taken in the second cycle after reset");
+
+    waited = 0;
+    while (init_done_count == 0) begin
+      @(negedge clk);
+      if (++waited > 2000) fail("no init done for the CQ created in the first cycle");
+    end
+    repeat (20) @(negedge clk);
+    if (init_done_count != 1) fail("init done count wrong");
+    if (total_grants_since_reset() != 0) fail("grant for an SQ that does not exist");
+
+    // The CQ serves an SQ created afterwards
+    create_sq(NUM_FUNC + 1, 0, NUM_FUNC, 31, 2);
+    post_sq(NUM_FUNC + 1, 20);
+    wait_idle(3000);
+    check_all_granted("after an init in the first cycle");
+  endtask
+
   // One function rings its CQ head doorbell every cycle while another runs at queue depth 1
   task automatic test_db_flood();
     int worst;
@@ -1648,7 +1701,7 @@ module tb_arb;
     set_defaults();
     if (test_name == "race") grant_ready_pct = 70;
     repeat (5) @(negedge clk);
-    rst_n = 1'b1;
+    if (test_name != "first_access") rst_n = 1'b1;
     repeat (5) @(negedge clk);
     case (test_name)
       "race": test_race();
@@ -1678,6 +1731,7 @@ module tb_arb;
       "fetch_limit": test_fetch_limit();
       "admin_slot": test_admin_slot();
       "admin_spill": test_admin_spill();
+      "first_access": test_first_access();
       default: fail("unknown test");
     endcase
     if (baddb_count != 0) fail("unexpected invalid doorbell report");
