@@ -105,6 +105,9 @@ module bnv_dma_c2h
   logic [CTX_W-1:0] p1_ctx_q;
   logic [2:0] plan_mps;
   logic [2:0] p1_mps_q;
+  logic [12:0] p1_addr_q;
+  logic [12:0] p1_rem_q;
+  logic [XFER_LEN_W-1:0] p1_pos_q;
   logic [12:0] p1_mps_bytes;
   logic [12:0] p1_to_mps;
   logic [12:0] p1_len;
@@ -215,8 +218,9 @@ module bnv_dma_c2h
   endfunction
 
   // Planner stage 0. A context stays picked until its segment is planned, so its MWr share the
-  // buffer line between them and each buffer line is read once. Picking it again while stage 1
-  // plans it is safe, because stage 1 sees the context after that take one cycle later.
+  // buffer line between them and each buffer line is read once. Stage 0 copies the picked
+  // context's segment for stage 1, and when it picks the context that stage 1 takes in the same
+  // cycle, it copies the segment as that take leaves it.
   always_comb begin
     logic [NUM_CTX-1:0] req;
     req = offer;
@@ -237,6 +241,9 @@ module bnv_dma_c2h
       p1_valid_q <= 1'b0;
       p1_ctx_q <= '0;
       p1_mps_q <= '0;
+      p1_addr_q <= '0;
+      p1_rem_q <= '0;
+      p1_pos_q <= '0;
       stick_q <= 1'b0;
       stick_ctx_q <= '0;
       last_ctx_q <= '0;
@@ -247,7 +254,7 @@ module bnv_dma_c2h
         stick_q <= !p1_desc.rel;
         stick_ctx_q <= p1_ctx_q;
         last_ctx_q <= p1_ctx_q;
-        last_end_q <= ctx_pos[p1_ctx_q] + XFER_LEN_W'(p1_len);
+        last_end_q <= p1_pos_q + XFER_LEN_W'(p1_len);
       end else if (stick_q && !offer[stick_ctx_q] && !(p1_valid_q && (p1_ctx_q == stick_ctx_q))) begin
         stick_q <= 1'b0;
       end
@@ -255,21 +262,29 @@ module bnv_dma_c2h
         p1_ctx_q  <= plan_ctx;
         p1_mps_q  <= (plan_mps > 3'd5) ? 3'd5 : plan_mps;
         plan_rr_q <= plan_ctx + 1'b1;
+        if (p1_take && (plan_ctx == p1_ctx_q)) begin
+          p1_addr_q <= p1_addr_q + p1_len;
+          p1_rem_q  <= p1_rem_q - p1_len;
+          p1_pos_q  <= p1_pos_q + XFER_LEN_W'(p1_len);
+        end else begin
+          p1_addr_q <= ctx_addr[plan_ctx][12:0];
+          p1_rem_q  <= ctx_rem[plan_ctx];
+          p1_pos_q  <= ctx_pos[plan_ctx];
+        end
       end
     end
   end
 
-  // Planner stage 1: TLP length and staging lines. The MPS was looked up in stage 0, so the
-  // function's 64-entry array stays off this path.
+  // Planner stage 1: TLP length and staging lines, from the copy made in stage 0
   always_comb begin
     p1_mps_bytes = 13'd128 << p1_mps_q;
-    p1_to_mps = p1_mps_bytes - (ctx_addr[p1_ctx_q][12:0] & (p1_mps_bytes - 13'd1));
-    p1_len = (ctx_rem[p1_ctx_q] < p1_to_mps) ? ctx_rem[p1_ctx_q] : p1_to_mps;
-    p1_lines = (LINE_W + 1)'((14'(ctx_pos[p1_ctx_q][5:0]) + 14'(p1_len) + 14'd63) >> 6);
+    p1_to_mps = p1_mps_bytes - (p1_addr_q & (p1_mps_bytes - 13'd1));
+    p1_len = (p1_rem_q < p1_to_mps) ? p1_rem_q : p1_to_mps;
+    p1_lines = (LINE_W + 1)'((14'(p1_pos_q[5:0]) + 14'(p1_len) + 14'd63) >> 6);
     // The first line is shared when the context's previous MWr, the last one planned, ends in it.
     // Not while that MWr frees its lines from an empty queue, which would free the shared line.
     p1_share = (used_q != '0) && (last_ctx_q == p1_ctx_q) &&
-        (last_end_q == ctx_pos[p1_ctx_q]) && (ctx_pos[p1_ctx_q][5:0] != 6'd0) &&
+        (last_end_q == p1_pos_q) && (p1_pos_q[5:0] != 6'd0) &&
         !(tlp_done_valid && !txq_valid);
     p1_new_lines = p1_lines - (p1_share ? (LINE_W + 1)'(1) : '0);
     p1_fit = (p1_new_lines <= free_lines) && ((p1_new_lines == '0) || arq_push_ready) &&
@@ -281,15 +296,15 @@ module bnv_dma_c2h
     p1_desc.addr = ctx_addr[p1_ctx_q];
     p1_desc.at = ctx_at[p1_ctx_q];
     p1_desc.epoch = ctx_epoch[p1_ctx_q];
-    p1_desc.rel = (p1_len == ctx_rem[p1_ctx_q]);
+    p1_desc.rel = (p1_len == p1_rem_q);
     p1_desc.len = p1_len;
     p1_desc.base = alloc_q - (p1_share ? LINE_W'(1) : '0);
     p1_desc.lines = p1_lines;
     p1_desc.ar_base = alloc_q;
     p1_desc.ar_lines = p1_new_lines;
-    p1_desc.shift = ctx_pos[p1_ctx_q][5:2];
+    p1_desc.shift = p1_pos_q[5:2];
     p1_desc.axi_addr = ctx_buf[p1_ctx_q] +
-        AXI_ADDR_W'({ctx_pos[p1_ctx_q][XFER_LEN_W-1:6] + (p1_share ? 18'd1 : 18'd0), 6'd0});
+        AXI_ADDR_W'({p1_pos_q[XFER_LEN_W-1:6] + (p1_share ? 18'd1 : 18'd0), 6'd0});
   end
 
   assign take_valid = p1_take;

@@ -83,6 +83,8 @@ module bnv_dma_h2c
   localparam int unsigned CLINE_W = 9;
   localparam int unsigned STAMP_W = 25;
   localparam int unsigned FUNC_IDX_W = (NUM_FUNC > 1) ? $clog2(NUM_FUNC) : 1;
+  localparam int unsigned GROUP_N = 16;
+  localparam int unsigned NUM_GROUP = (NUM_RTAG + GROUP_N - 1) / GROUP_N;
 
   typedef enum logic [2:0] {
     TAG_READ  = 3'd0,
@@ -112,6 +114,7 @@ module bnv_dma_h2c
   logic [NUM_RTAG-1:0][STAMP_W-1:0] tstamp_q;
   logic [NUM_RTAG-1:0][AXI_ADDR_W-1:0] taxi_q;
   logic [STAMP_W-1:0] now_q;
+  logic [NUM_RTAG-1:0] tag_held;
 
   // Planner
   logic [CTX_W-1:0] plan_rr_q;
@@ -121,6 +124,10 @@ module bnv_dma_h2c
   logic [CTX_W-1:0] p1_ctx_q;
   logic [2:0] plan_mrrs;
   logic [2:0] p1_mrrs_q;
+  logic [12:0] p1_addr_q;
+  logic [12:0] p1_rem_q;
+  logic [11:0] p1_buf_offset_q;
+  logic [5:0] p1_pos_q;
   logic [12:0] p1_len;
   logic [6:0] p1_lines;
   logic p1_take;
@@ -144,6 +151,12 @@ module bnv_dma_h2c
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Completion pipeline
+  logic cin_valid_q;
+  logic [RTAG_W-1:0] cin_tag_q;
+  // The tag travels separately and the lower address is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  rx_cpl_t cin_beat_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic c0_hit;
   logic [RTAG_W-1:0] c0_tag;
   logic c0_bad;
@@ -205,6 +218,31 @@ module bnv_dma_h2c
     end
   endfunction
 
+  // Lowest set bit, in groups of 16 so the search stays shallow
+  function automatic logic [RTAG_W-1:0] first_tag(input logic [NUM_RTAG-1:0] bits,
+                                                  output logic found);
+    logic [NUM_GROUP*GROUP_N-1:0] padded;
+    logic [NUM_GROUP-1:0] group_any;
+    logic [NUM_GROUP-1:0][3:0] group_low;
+    padded = (NUM_GROUP * GROUP_N)'(bits);
+    for (int g = 0; g < NUM_GROUP; g++) begin
+      group_any[g] = |padded[g*GROUP_N+:GROUP_N];
+      group_low[g] = '0;
+      for (int i = GROUP_N - 1; i >= 0; i--) begin
+        if (padded[g*GROUP_N+i]) begin
+          group_low[g] = 4'(i);
+        end
+      end
+    end
+    first_tag = '0;
+    for (int g = NUM_GROUP - 1; g >= 0; g--) begin
+      if (group_any[g]) begin
+        first_tag = RTAG_W'(g * GROUP_N) + RTAG_W'(group_low[g]);
+      end
+    end
+    found = |group_any;
+  endfunction
+
   // Planner stage 0
   always_comb begin
     logic [NUM_CTX-1:0] req;
@@ -222,35 +260,42 @@ module bnv_dma_h2c
       p1_valid_q <= 1'b0;
       p1_ctx_q   <= '0;
       p1_mrrs_q  <= '0;
+      p1_addr_q  <= '0;
+      p1_rem_q   <= '0;
+      p1_buf_offset_q <= '0;
+      p1_pos_q   <= '0;
     end else begin
       p1_valid_q <= plan_found;
       if (plan_found) begin
         p1_ctx_q  <= plan_ctx;
         p1_mrrs_q <= (plan_mrrs > 3'd5) ? 3'd5 : plan_mrrs;
+        p1_addr_q <= ctx_addr[plan_ctx][12:0];
+        p1_rem_q  <= ctx_rem[plan_ctx];
+        p1_buf_offset_q <= ctx_buf[plan_ctx][11:0] + ctx_pos[plan_ctx][11:0];
+        p1_pos_q  <= ctx_pos[plan_ctx][5:0];
         plan_rr_q <= plan_ctx + 1'b1;
       end
     end
   end
 
-  // Planner stage 1: read length at MRRS, granule and buffer 4 KiB, then tag and space. The MRRS
-  // was looked up in stage 0, so the function's 64-entry array stays off this path.
+  // Planner stage 1: read length at MRRS, granule and buffer 4 KiB, then tag and space. Stage 0
+  // copies the context's segment, which cannot move before stage 1 because stage 0 never picks the
+  // context that stage 1 holds, so only offer and the ready inputs reach take_valid.
   always_comb begin
     logic [12:0] mrrs_bytes;
     logic [12:0] to_mrrs;
     logic [12:0] to_buf_4k;
-    logic [11:0] buf_offset;
     mrrs_bytes = 13'd128 << p1_mrrs_q;
-    to_mrrs = mrrs_bytes - (ctx_addr[p1_ctx_q][12:0] & (mrrs_bytes - 13'd1));
-    buf_offset = ctx_buf[p1_ctx_q][11:0] + ctx_pos[p1_ctx_q][11:0];
-    to_buf_4k = 13'd4096 - 13'(buf_offset);
-    p1_len = ctx_rem[p1_ctx_q];
+    to_mrrs = mrrs_bytes - (p1_addr_q & (mrrs_bytes - 13'd1));
+    to_buf_4k = 13'd4096 - 13'(p1_buf_offset_q);
+    p1_len = p1_rem_q;
     if (to_mrrs < p1_len) begin
       p1_len = to_mrrs;
     end
     if (to_buf_4k < p1_len) begin
       p1_len = to_buf_4k;
     end
-    p1_lines = 7'((14'(ctx_pos[p1_ctx_q][5:0]) + 14'(p1_len) + 14'd63) >> 6);
+    p1_lines = 7'((14'(p1_pos_q) + 14'(p1_len) + 14'd63) >> 6);
 
     p1_take = p1_valid_q && offer[p1_ctx_q] && tag_found && order_push_ready &&
         ((CLINE_W + 1)'(p1_lines) <= ((CLINE_W + 1)'(CBUF_LINES) - used_q)) &&
@@ -260,14 +305,11 @@ module bnv_dma_h2c
   // Free tag search, a cycle ahead and off the planner's path. The tag taken now is left out, and a
   // tag freed now is found a cycle later.
   always_comb begin
-    tag_next_found = 1'b0;
-    tag_next = '0;
+    logic [NUM_RTAG-1:0] free;
     for (int unsigned t = 0; t < NUM_RTAG; t++) begin
-      if (!tag_next_found && !alloc_q[t] && !(p1_take && (tag_free == RTAG_W'(t)))) begin
-        tag_next_found = 1'b1;
-        tag_next = RTAG_W'(t);
-      end
+      free[t] = !alloc_q[t] && !(p1_take && (tag_free == RTAG_W'(t)));
     end
+    tag_next = first_tag(free, tag_next_found);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -351,28 +393,47 @@ module bnv_dma_h2c
     end
   end
 
+  // Completion input register, so the tag table lookups start from a flop
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cin_valid_q <= 1'b0;
+      cin_tag_q   <= '0;
+    end else begin
+      cin_valid_q <= rx_dma_cpl_valid && (rx_cpl_beat.tag >= 8'(DATA_TAG_BASE));
+      if (rx_dma_cpl_valid) begin
+        cin_tag_q <= RTAG_W'(rx_cpl_beat.tag - 8'(DATA_TAG_BASE));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rx_dma_cpl_valid) begin
+      cin_beat_q <= rx_cpl_beat;
+    end
+  end
+
   // Completion stage 0: check and place the beat
   always_comb begin
     logic [12:0] offset;
-    c0_tag = (rx_cpl_beat.tag >= 8'(DATA_TAG_BASE)) ? rx_cpl_beat.tag - 8'(DATA_TAG_BASE) : '0;
-    c0_hit = rx_dma_cpl_valid && (rx_cpl_beat.tag >= 8'(DATA_TAG_BASE)) && alloc_q[c0_tag];
+    c0_tag = cin_tag_q;
+    c0_hit = cin_valid_q && alloc_q[c0_tag];
     // Raw completion fields: a byte count of 0 is 4,096 and a length of 0 is 1,024 dwords
-    c0_byte_count = (rx_cpl_beat.byte_count == '0) ? 13'd4096 : 13'(rx_cpl_beat.byte_count);
-    c0_len_dw = (rx_cpl_beat.len_dw == '0) ? 11'd1024 : 11'(rx_cpl_beat.len_dw);
-    c0_dw = rx_cpl_beat.first ? c0_len_dw : tdw_q[c0_tag];
+    c0_byte_count = (cin_beat_q.byte_count == '0) ? 13'd4096 : 13'(cin_beat_q.byte_count);
+    c0_len_dw = (cin_beat_q.len_dw == '0) ? 11'd1024 : 11'(cin_beat_q.len_dw);
+    c0_dw = cin_beat_q.first ? c0_len_dw : tdw_q[c0_tag];
     c0_beat_dw = (c0_dw >= 11'd16) ? 5'd16 : 5'(c0_dw);
-    if (!rx_cpl_beat.has_data) begin
+    if (!cin_beat_q.has_data) begin
       c0_beat_dw = '0;
     end
     offset = tlen_q[c0_tag] - c0_byte_count;
-    c0_dst = rx_cpl_beat.first ? 13'(toff_q[c0_tag]) + offset : tdst_q[c0_tag];
-    c0_bad = rx_cpl_beat.first && ((rx_cpl_beat.status != CPL_SC) || !rx_cpl_beat.has_data ||
-                                   (rx_cpl_beat.req_id != fn_rid[tfunc_q[c0_tag]]) ||
+    c0_dst = cin_beat_q.first ? 13'(toff_q[c0_tag]) + offset : tdst_q[c0_tag];
+    c0_bad = cin_beat_q.first && ((cin_beat_q.status != CPL_SC) || !cin_beat_q.has_data ||
+                                   (cin_beat_q.req_id != fn_rid[tfunc_q[c0_tag]]) ||
                                    (c0_byte_count != (tlen_q[c0_tag] - trecv_q[c0_tag])) ||
                                    ({c0_len_dw, 2'b00} > c0_byte_count));
-    c0_final = rx_cpl_beat.last && ((trecv_q[c0_tag] + 13'({c0_beat_dw, 2'b00})) == tlen_q[c0_tag]);
-    c0_tlp_final = rx_cpl_beat.last &&
-        ((rx_cpl_beat.status != CPL_SC) || !rx_cpl_beat.has_data ||
+    c0_final = cin_beat_q.last && ((trecv_q[c0_tag] + 13'({c0_beat_dw, 2'b00})) == tlen_q[c0_tag]);
+    c0_tlp_final = cin_beat_q.last &&
+        ((cin_beat_q.status != CPL_SC) || !cin_beat_q.has_data ||
          (c0_byte_count <= {c0_len_dw, 2'b00}));
     c0_write = c0_hit && (state_q[c0_tag] == TAG_READ) && !c0_bad;
     c0_err_event = c0_hit && (state_q[c0_tag] == TAG_READ) && c0_bad;
@@ -396,7 +457,7 @@ module bnv_dma_h2c
 
   always_ff @(posedge clk) begin
     if (c0_write) begin
-      c1_data_q <= rx_cpl_beat.data;
+      c1_data_q <= cin_beat_q.data;
     end
   end
 
@@ -412,19 +473,21 @@ module bnv_dma_h2c
     end
   end
 
-  // Writer: one finished read at a time, address and data together
+  // Writer: one finished read at a time, address and data together. The round-robin pick looks
+  // at or after the pointer first and then from tag 0, which keeps both searches shallow.
   always_comb begin
-    wr_pick_found = 1'b0;
-    wr_pick = '0;
-    for (int unsigned i = 0; i < NUM_RTAG; i++) begin
-      logic [RTAG_W-1:0] t;
-      t = (32'(wr_rr_q) + i >= NUM_RTAG) ? RTAG_W'(32'(wr_rr_q) + i - NUM_RTAG) :
-          RTAG_W'(32'(wr_rr_q) + i);
-      if (!wr_pick_found && alloc_q[t] && (state_q[t] == TAG_FULL)) begin
-        wr_pick_found = 1'b1;
-        wr_pick = t;
-      end
+    logic [NUM_RTAG-1:0] full;
+    logic [NUM_RTAG-1:0] upper;
+    logic upper_found;
+    logic [RTAG_W-1:0] upper_pick;
+    logic [RTAG_W-1:0] any_pick;
+    for (int unsigned t = 0; t < NUM_RTAG; t++) begin
+      full[t]  = alloc_q[t] && (state_q[t] == TAG_FULL);
+      upper[t] = full[t] && (RTAG_W'(t) >= wr_rr_q);
     end
+    upper_pick = first_tag(upper, upper_found);
+    any_pick = first_tag(full, wr_pick_found);
+    wr_pick = upper_found ? upper_pick : any_pick;
   end
 
   assign axi_awvalid = wr_busy_q && !wr_aw_done_q;
@@ -595,7 +658,7 @@ module bnv_dma_h2c
         tfunc_q[tag_free] <= ctx_func[p1_ctx_q];
         tbase_q[tag_free] <= alloc_ptr_q;
         tlines_q[tag_free] <= p1_lines;
-        toff_q[tag_free] <= ctx_pos[p1_ctx_q][5:0];
+        toff_q[tag_free] <= p1_pos_q;
         tlen_q[tag_free] <= p1_len;
         trecv_q[tag_free] <= '0;
         tstamp_q[tag_free] <= now_q;
@@ -657,12 +720,19 @@ module bnv_dma_h2c
   // drops its late completion, so it does not hold the function's reset, which would otherwise
   // wait up to QUARANTINE_TIMEOUT cycles.
   always_comb begin
-    h2c_fn_busy = '0;
     for (int unsigned t = 0; t < NUM_RTAG; t++) begin
-      if (alloc_q[t] && (state_q[t] != TAG_QUAR)) begin
-        h2c_fn_busy[tfunc_q[t][FUNC_IDX_W-1:0]] = 1'b1;
+      tag_held[t] = alloc_q[t] && (state_q[t] != TAG_QUAR);
+    end
+  end
+
+  for (genvar f = 0; f < NUM_FUNC; f++) begin : g_busy
+    logic [NUM_RTAG-1:0] mine;
+    always_comb begin
+      for (int unsigned t = 0; t < NUM_RTAG; t++) begin
+        mine[t] = tag_held[t] && (tfunc_q[t][FUNC_IDX_W-1:0] == FUNC_IDX_W'(f));
       end
     end
+    assign h2c_fn_busy[f] = |mine;
   end
 
 endmodule

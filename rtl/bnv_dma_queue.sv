@@ -58,6 +58,7 @@ module bnv_dma_queue
   logic [FUNC_IDX_W-1:0] turn_q;
   deficit_t [NUM_FUNC-1:0] deficit_q;
   logic [NUM_FUNC-1:0] eligible;
+  logic [NUM_FUNC-1:0] after;
   logic pick_found;
   logic [FUNC_IDX_W-1:0] pick_func;
   logic turn_move;
@@ -77,6 +78,16 @@ module bnv_dma_queue
   /* verilator lint_off UNUSEDSIGNAL */
   logic [XFER_LEN_W-1:0] pop_lines;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Lowest set bit of a function vector
+  function automatic logic [FUNC_IDX_W-1:0] first_func(input logic [NUM_FUNC-1:0] bits);
+    first_func = '0;
+    for (int f = NUM_FUNC - 1; f >= 0; f--) begin
+      if (bits[f]) begin
+        first_func = FUNC_IDX_W'(f);
+      end
+    end
+  endfunction
 
   // Ready only once out of reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -128,15 +139,12 @@ module bnv_dma_queue
     for (int unsigned f = 0; f < NUM_FUNC; f++) begin
       eligible[f] = (count_q[f] != '0) && fn_can_start[f];
     end
-    // Function counts are powers of two, so the index wraps by itself
-    next_found = 1'b0;
-    next_func  = turn_q;
-    for (int unsigned i = 1; i <= NUM_FUNC; i++) begin
-      if (!next_found && eligible[turn_q+FUNC_IDX_W'(i)]) begin
-        next_found = 1'b1;
-        next_func  = turn_q + FUNC_IDX_W'(i);
-      end
+    // Next eligible function after the turn holder, wrapping round to the holder itself
+    for (int unsigned f = 0; f < NUM_FUNC; f++) begin
+      after[f] = eligible[f] && (FUNC_IDX_W'(f) > turn_q);
     end
+    next_found = (eligible != '0);
+    next_func  = (after != '0) ? first_func(after) : first_func(eligible);
     turn_deficit = deficit_q[turn_q];
     pick_found = !pop_s1_q && eligible[turn_q] && (turn_deficit > 0);
     pick_func = turn_q;

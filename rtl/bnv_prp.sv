@@ -96,6 +96,18 @@ module bnv_prp
   logic [NUM_CTX-1:0][LEFT_W-1:0] list_left_q;
   logic [NUM_CTX-1:0][RING_PTR_W-1:0] rp_q;
 
+  // List read header register
+  logic fetch_tx_valid;
+  logic fetch_tx_ready;
+  tx_hdr_t fetch_tx_hdr;
+  // The list fetcher drives a constant payload
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [TLP_W-1:0] fetch_tx_data;
+  logic fetch_tx_last;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic tx_valid_q;
+  tx_hdr_t tx_hdr_q;
+
   // Fetcher interface
   logic start_valid;
   logic [CTX_W-1:0] start_ctx;
@@ -286,6 +298,7 @@ module bnv_prp
       .start_gen(start_gen),
       .ctx_run(active_q | keep_q),
       .ring_rp(rp_q),
+      .ctx_mask(mask_q),
       .ring_fill(ring_fill),
       .fetch_err(fetch_err),
       .fetch_err_status(fetch_err_status),
@@ -300,23 +313,45 @@ module bnv_prp
       .atc_prp_rsp(atc_prp_rsp),
       .prp_atc_rel_valid(prp_atc_rel_valid),
       .prp_atc_rel(prp_atc_rel),
-      .prp_tx_valid(prp_tx_valid),
-      .prp_tx_ready(prp_tx_ready),
-      .prp_tx_hdr(prp_tx_hdr),
-      .prp_tx_data(prp_tx_data),
-      .prp_tx_last(prp_tx_last),
+      .prp_tx_valid(fetch_tx_valid),
+      .prp_tx_ready(fetch_tx_ready),
+      .prp_tx_hdr(fetch_tx_hdr),
+      .prp_tx_data(fetch_tx_data),
+      .prp_tx_last(fetch_tx_last),
       .rx_prp_cpl_valid(rx_prp_cpl_valid),
       .rx_cpl_beat(rx_cpl_beat),
       .tx_rd_drop_valid(tx_rd_drop_valid),
       .tx_rd_drop_tag(tx_rd_drop_tag),
       .prp_fn_busy(prp_fn_busy),
-      .regs_fn_cc(regs_fn_cc),
       .life_fn_gen(life_fn_gen),
       .fn_bme(fn_bme),
       .fn_mrrs(fn_mrrs),
       .fn_rid(fn_rid),
       .fw_glb_cfg(fw_glb_cfg)
   );
+
+  // The list read's header leaves from a register, so bus mastering and the context choice of the
+  // fetcher stay off the TX port
+  assign fetch_tx_ready = !tx_valid_q || prp_tx_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_valid_q <= 1'b0;
+    end else if (fetch_tx_ready) begin
+      tx_valid_q <= fetch_tx_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch_tx_valid && fetch_tx_ready) begin
+      tx_hdr_q <= fetch_tx_hdr;
+    end
+  end
+
+  assign prp_tx_valid = tx_valid_q;
+  assign prp_tx_hdr   = tx_hdr_q;
+  assign prp_tx_data  = '0;
+  assign prp_tx_last  = 1'b1;
 
   // Segment stage 0: pick a context that can make progress
   always_comb begin

@@ -26,6 +26,7 @@ module bnv_prp_fetch
     input logic [GEN_W-1:0] start_gen,
     input logic [NUM_CTX-1:0] ctx_run,
     input logic [NUM_CTX-1:0][RING_PTR_W-1:0] ring_rp,
+    input logic [NUM_CTX-1:0][31:0] ctx_mask,
 
     // Ring state to the walker
     output logic [NUM_CTX-1:0][RING_PTR_W-1:0] ring_fill,
@@ -58,7 +59,6 @@ module bnv_prp_fetch
     input logic tx_rd_drop_valid,
     input logic [RD_TAG_W-1:0] tx_rd_drop_tag,
     output logic [NUM_FUNC-1:0] prp_fn_busy,
-    input logic [NUM_FUNC-1:0][31:0] regs_fn_cc,
     input logic [NUM_FUNC-1:0][GEN_W-1:0] life_fn_gen,
     input logic [NUM_FUNC-1:0] fn_bme,
     input logic [NUM_FUNC-1:0][2:0] fn_mrrs,
@@ -187,9 +187,10 @@ module bnv_prp_fetch
   logic rel_pending;
   logic [CTX_W-1:0] rel_ctx;
 
+  // The walker keeps each walk's page mask from its start, so CC stays off the pick path
   logic [31:0] pick_mask;
 
-  assign pick_mask = (32'd4096 << regs_fn_cc[func_q[pick_ctx]][10:7]) - 32'd1;
+  assign pick_mask = ctx_mask[pick_ctx];
 
   // Selection of a context that needs a block. Without bus mastering, or once the function has
   // been reset, no list read is started and the walk fails once it runs out of entries, so its
@@ -266,8 +267,8 @@ module bnv_prp_fetch
 
   always_ff @(posedge clk) begin
     if (!calc_busy_q && pick_found) begin
-      calc_page_left_q <= (pick_mask - (addr_q[pick_ctx][31:0] & pick_mask) + 32'd1) >> 3;
-      calc_gran_qw_q <= 10'((13'd4096 - 13'(addr_q[pick_ctx][11:0])) >> 3);
+      calc_page_left_q <= ((~addr_q[pick_ctx][31:0] & pick_mask) + 32'd1) >> 3;
+      calc_gran_qw_q <= 10'(({1'b0, ~addr_q[pick_ctx][11:0]} + 13'd1) >> 3);
       calc_cap_qw_q <= (fn_mrrs[func_q[pick_ctx]] >= 3'd2) ? (QW_W + 1)'(BLOCK_MAX_QW) :
           (QW_W + 1)'(5'd16 << fn_mrrs[func_q[pick_ctx]]);
       calc_misaligned_q <= (addr_q[pick_ctx][2:0] != 3'd0);

@@ -1,7 +1,9 @@
 // Bound checks for the PRP engine
 module bnv_prp_sva
   import bnv_pkg::*;
-(
+#(
+    parameter int unsigned NUM_FUNC = bnv_pkg::FULL_NUM_FUNC
+) (
     input logic clk,
     input logic rst_n,
     input logic prp_dma_seg_valid,
@@ -15,9 +17,26 @@ module bnv_prp_sva
     input tx_hdr_t prp_tx_hdr,
     input logic out_push_valid,
     input logic out_push_ready,
-    input logic prp_tx_bme,
-    input logic prp_tx_held
+    input logic [NUM_FUNC-1:0] fn_bme,
+    input logic fetch_tx_valid,
+    input logic fetch_tx_ready,
+    input logic fetch_tx_held
 );
+
+  localparam int unsigned FUNC_IDX_W = (NUM_FUNC > 1) ? $clog2(NUM_FUNC) : 1;
+
+  // Bus mastering and the hold state as the header register saw them when it was loaded
+  logic [NUM_FUNC-1:0] bme_q;
+  logic tx_held_q;
+  logic load_held_q;
+
+  always_ff @(posedge clk) begin
+    bme_q <= fn_bme;
+    tx_held_q <= prp_tx_valid && !prp_tx_ready;
+    if (fetch_tx_valid && fetch_tx_ready) begin
+      load_held_q <= fetch_tx_held;
+    end
+  end
 
   // Handshakes hold until taken
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -47,15 +66,18 @@ module bnv_prp_sva
       (prp_tx_hdr.tag < 8'(DATA_TAG_BASE)) &&
       ((13'(prp_tx_hdr.addr[11:0]) + 13'({prp_tx_hdr.len_dw, 2'b00})) <= 13'd4096));
 
-  // A list read is offered only with bus mastering on, unless it was offered before the clear
-  assert property (@(posedge clk) disable iff (!rst_n) prp_tx_valid |-> prp_tx_bme || prp_tx_held);
+  // A list read is chosen only with bus mastering on, unless it was offered before the clear
+  assert property (@(posedge clk) disable iff (!rst_n)
+    prp_tx_valid && !tx_held_q |-> bme_q[prp_tx_hdr.func[FUNC_IDX_W-1:0]] || load_held_q);
 
   // The output FIFO never overflows, because stage 0 counts the pipeline
   assert property (@(posedge clk) disable iff (!rst_n) out_push_valid |-> out_push_ready);
 
 endmodule
 
-bind bnv_prp bnv_prp_sva u_bnv_prp_sva (
+bind bnv_prp bnv_prp_sva #(
+    .NUM_FUNC(NUM_FUNC)
+) u_bnv_prp_sva (
     .clk(clk),
     .rst_n(rst_n),
     .prp_dma_seg_valid(prp_dma_seg_valid),
@@ -69,6 +91,8 @@ bind bnv_prp bnv_prp_sva u_bnv_prp_sva (
     .prp_tx_hdr(prp_tx_hdr),
     .out_push_valid(out_push_valid),
     .out_push_ready(out_push_ready),
-    .prp_tx_bme(fn_bme[prp_tx_hdr.func]),
-    .prp_tx_held(u_fetch.tx_hold_q)
+    .fn_bme(fn_bme),
+    .fetch_tx_valid(fetch_tx_valid),
+    .fetch_tx_ready(fetch_tx_ready),
+    .fetch_tx_held(u_fetch.tx_hold_q)
 );
