@@ -189,7 +189,6 @@ module bnv_prp_fetch
 
   // The walker keeps each walk's page mask from its start, so CC stays off the pick path
   logic [31:0] pick_mask;
-
   assign pick_mask = ctx_mask[pick_ctx];
 
   // Selection of a context that needs a block. Without bus mastering, or once the function has
