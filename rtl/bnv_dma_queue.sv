@@ -66,6 +66,8 @@ module bnv_dma_queue
   deficit_t charge;
   logic next_found;
   logic [FUNC_IDX_W-1:0] next_func;
+  logic next_valid_q;
+  logic [FUNC_IDX_W-1:0] next_q;
   logic pop_s0;
   logic pop_s1_q;
   logic [FUNC_IDX_W-1:0] pop_s1_func_q;
@@ -135,6 +137,9 @@ module bnv_dma_queue
   // eligible function, whose deficit gets its quantum in that cycle and is used from the next. A pop
   // is charged one cycle later, when its length comes out of the RAM, so no pick is made while a pop
   // is in stage 1; a context is held for hundreds of cycles, so one pop every two cycles is plenty.
+  // The next function is searched a cycle ahead and registered, so the 64-entry deficit and weight
+  // arrays are indexed from a flop. A move uses it only if it is still eligible and no move came
+  // between, because the search started from the old turn.
   always_comb begin
     for (int unsigned f = 0; f < NUM_FUNC; f++) begin
       eligible[f] = (count_q[f] != '0) && fn_can_start[f];
@@ -148,11 +153,11 @@ module bnv_dma_queue
     turn_deficit = deficit_q[turn_q];
     pick_found = !pop_s1_q && eligible[turn_q] && (turn_deficit > 0);
     pick_func = turn_q;
-    turn_move = !pop_s1_q && !pick_found && next_found;
+    turn_move = !pop_s1_q && !pick_found && next_valid_q && eligible[next_q];
   end
 
   assign pop_s0 = pick_found;
-  assign weight = (fw_fn_cfg[next_func].weight == '0) ? 4'd1 : fw_fn_cfg[next_func].weight;
+  assign weight = (fw_fn_cfg[next_q].weight == '0) ? 4'd1 : fw_fn_cfg[next_q].weight;
   assign pop_lines = xfer_rd_data.length + XFER_LEN_W'(63);
   assign charge = DEF_W'(pop_lines[XFER_LEN_W-1:6]);
 
@@ -160,12 +165,18 @@ module bnv_dma_queue
     if (!rst_n) begin
       turn_q <= '0;
       deficit_q <= '0;
+      next_valid_q <= 1'b0;
+      next_q <= '0;
       pop_s1_q <= 1'b0;
       pop_s1_func_q <= '0;
       pop_s1_succ_q <= 1'b0;
       pop_s1_tag_q <= '0;
     end else begin
       pop_s1_q <= pop_s0;
+      next_valid_q <= next_found && !turn_move;
+      if (next_found) begin
+        next_q <= next_func;
+      end
       if (pop_s0) begin
         pop_s1_func_q <= pick_func;
         pop_s1_succ_q <= (count_q[pick_func] > CNT_W'(1'b1));
@@ -176,8 +187,8 @@ module bnv_dma_queue
       end
       // A deficit left over from an earlier turn is dropped, a debt is kept
       if (turn_move) begin
-        turn_q <= next_func;
-        deficit_q[next_func] <= ((deficit_q[next_func] > 0) ? '0 : deficit_q[next_func]) +
+        turn_q <= next_q;
+        deficit_q[next_q] <= ((deficit_q[next_q] > 0) ? '0 : deficit_q[next_q]) +
             (DEF_W'(weight) << $clog2(
             QUANTUM_LINES
         ));

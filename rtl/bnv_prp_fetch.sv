@@ -187,9 +187,9 @@ module bnv_prp_fetch
   logic rel_pending;
   logic [CTX_W-1:0] rel_ctx;
 
-  // The walker keeps each walk's page mask from its start, so CC stays off the pick path
-  logic [31:0] pick_mask;
-  assign pick_mask = ctx_mask[pick_ctx];
+  logic [NUM_CTX-1:0] ctx_bme_q;
+  logic [NUM_CTX-1:0] ctx_gen_ok_q;
+  logic [NUM_CTX-1:0] ctx_fresh_q;
 
   // Selection of a context that needs a block. Without bus mastering, or once the function has
   // been reset, no list read is started and the walk fails once it runs out of entries, so its
@@ -198,11 +198,11 @@ module bnv_prp_fetch
   always_comb begin
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
       want_block[c] = ctx_run[c] && list_q[c] && !(start_valid && (start_ctx == CTX_W'(c))) &&
-          (state_q[c] == FETCH_IDLE) && !err_q[c] && (left_q[c] != '0) &&
+          (state_q[c] == FETCH_IDLE) && !err_q[c] && (left_q[c] != '0) && !ctx_fresh_q[c] &&
           ((wp_q[c] - ring_rp[c]) <= RING_PTR_W'(RING_DEPTH - BLOCK_MAX_QW));
-      stale[c] = want_block[c] && (gen_q[c] != life_fn_gen[func_q[c]]);
-      want[c] = want_block[c] && !stale[c] && fn_bme[func_q[c][FUNC_IDX_W-1:0]];
-      no_bme[c] = want_block[c] && !stale[c] && !fn_bme[func_q[c][FUNC_IDX_W-1:0]];
+      stale[c] = want_block[c] && !ctx_gen_ok_q[c];
+      want[c] = want_block[c] && !stale[c] && ctx_bme_q[c];
+      no_bme[c] = want_block[c] && !stale[c] && !ctx_bme_q[c];
     end
   end
 
@@ -266,7 +266,7 @@ module bnv_prp_fetch
 
   always_ff @(posedge clk) begin
     if (!calc_busy_q && pick_found) begin
-      calc_page_left_q <= ((~addr_q[pick_ctx][31:0] & pick_mask) + 32'd1) >> 3;
+      calc_page_left_q <= ((~addr_q[pick_ctx][31:0] & ctx_mask[pick_ctx]) + 32'd1) >> 3;
       calc_gran_qw_q <= 10'(({1'b0, ~addr_q[pick_ctx][11:0]} + 13'd1) >> 3);
       calc_cap_qw_q <= (fn_mrrs[func_q[pick_ctx]] >= 3'd2) ? (QW_W + 1)'(BLOCK_MAX_QW) :
           (QW_W + 1)'(5'd16 << fn_mrrs[func_q[pick_ctx]]);
@@ -491,7 +491,6 @@ module bnv_prp_fetch
     end
   end
 
-  assign prp_atc_rel_valid = rel_pending;
   always_comb begin
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
       timeout_take[c] = (timeout_read[c] || abandon[c]) && !(cpl_s1_done_q || cpl_s1_bad_q) &&
@@ -499,8 +498,26 @@ module bnv_prp_fetch
     end
   end
 
-  assign prp_atc_rel.func  = rd_func_q[rel_ctx];
-  assign prp_atc_rel.epoch = epoch_q[rel_ctx];
+  // The release leaves from a register, so bus mastering and the completion input stay off the
+  // ATC port. It is taken a cycle later, which only delays the epoch's drain.
+  logic rel_valid_q;
+  epoch_rel_t rel_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_valid_q <= 1'b0;
+      rel_q <= '0;
+    end else begin
+      rel_valid_q <= rel_pending;
+      if (rel_pending) begin
+        rel_q.func  <= rd_func_q[rel_ctx];
+        rel_q.epoch <= epoch_q[rel_ctx];
+      end
+    end
+  end
+
+  assign prp_atc_rel_valid = rel_valid_q;
+  assign prp_atc_rel = rel_q;
 
   // Per-context state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -674,6 +691,22 @@ module bnv_prp_fetch
       ring_fill[c] = fill_q[c];
       fetch_err[c] = err_q[c];
       fetch_err_status[c] = err_status_q[c];
+    end
+  end
+
+  // Bus mastering and generation per context, a cycle old, so the function arrays stay off the
+  // block pick. A walk started in the previous cycle waits a cycle for flags of its own function.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_bme_q <= '0;
+      ctx_gen_ok_q <= '0;
+      ctx_fresh_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NUM_CTX; c++) begin
+        ctx_bme_q[c] <= fn_bme[func_q[c][FUNC_IDX_W-1:0]];
+        ctx_gen_ok_q[c] <= (gen_q[c] == life_fn_gen[func_q[c]]);
+        ctx_fresh_q[c] <= start_valid && (start_ctx == CTX_W'(c));
+      end
     end
   end
 
