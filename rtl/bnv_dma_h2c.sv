@@ -256,23 +256,23 @@ module bnv_dma_h2c
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      plan_rr_q  <= '0;
+      plan_rr_q <= '0;
       p1_valid_q <= 1'b0;
-      p1_ctx_q   <= '0;
-      p1_mrrs_q  <= '0;
-      p1_addr_q  <= '0;
-      p1_rem_q   <= '0;
+      p1_ctx_q <= '0;
+      p1_mrrs_q <= '0;
+      p1_addr_q <= '0;
+      p1_rem_q <= '0;
       p1_buf_offset_q <= '0;
-      p1_pos_q   <= '0;
+      p1_pos_q <= '0;
     end else begin
       p1_valid_q <= plan_found;
       if (plan_found) begin
-        p1_ctx_q  <= plan_ctx;
+        p1_ctx_q <= plan_ctx;
         p1_mrrs_q <= (plan_mrrs > 3'd5) ? 3'd5 : plan_mrrs;
         p1_addr_q <= ctx_addr[plan_ctx][12:0];
-        p1_rem_q  <= ctx_rem[plan_ctx];
+        p1_rem_q <= ctx_rem[plan_ctx];
         p1_buf_offset_q <= ctx_buf[plan_ctx][11:0] + ctx_pos[plan_ctx][11:0];
-        p1_pos_q  <= ctx_pos[plan_ctx][5:0];
+        p1_pos_q <= ctx_pos[plan_ctx][5:0];
         plan_rr_q <= plan_ctx + 1'b1;
       end
     end

@@ -149,7 +149,7 @@ module bnv_dma_queue
       after[f] = eligible[f] && (FUNC_IDX_W'(f) > turn_q);
     end
     next_found = (eligible != '0);
-    next_func  = (after != '0) ? first_func(after) : first_func(eligible);
+    next_func = (after != '0) ? first_func(after) : first_func(eligible);
     turn_deficit = deficit_q[turn_q];
     pick_found = !pop_s1_q && eligible[turn_q] && (turn_deficit > 0);
     pick_func = turn_q;
