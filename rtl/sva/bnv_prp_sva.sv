@@ -20,6 +20,7 @@ module bnv_prp_sva
     input logic [NUM_FUNC-1:0] fn_bme,
     input logic fetch_tx_valid,
     input logic fetch_tx_ready,
+    input tx_hdr_t fetch_tx_hdr,
     input logic fetch_tx_held
 );
 
@@ -51,6 +52,10 @@ module bnv_prp_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     prp_tx_valid && !prp_tx_ready |=> prp_tx_valid && $stable(
       prp_tx_hdr
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_tx_valid && !fetch_tx_ready |=> fetch_tx_valid && $stable(
+      fetch_tx_hdr
   ));
 
   // Segments stay inside one granule and errors end the request
@@ -94,5 +99,6 @@ bind bnv_prp bnv_prp_sva #(
     .fn_bme(fn_bme),
     .fetch_tx_valid(fetch_tx_valid),
     .fetch_tx_ready(fetch_tx_ready),
+    .fetch_tx_hdr(fetch_tx_hdr),
     .fetch_tx_held(u_fetch.tx_hold_q)
 );
