@@ -107,15 +107,37 @@ Targets
     it to -18 ps, but that change failed the top-level ``rr_sqs`` on a shared credit assertion
     and was taken out again, so the shipped arbiter has the -942 ps path.
   - ``bnv_dma_c2h`` -790 ps from a context's function input to ``take_valid`` and -599 ps to the
-    staging ring's line flags. Both movers now look up MPS and MRRS a stage earlier and free lines
-    independently of the plan, but have not been probed again.
-  - ``bnv_prp`` -885 ps (-637 ps after repair_design) from ``fn_bme`` through the list fetch's
-    context choice to its TX header output, which a registered header would remove.
+    staging ring's line flags, in a probe made before the movers looked up MPS and MRRS a stage
+    earlier. Since then stage 0 of both planners also copies the picked context's segment (address,
+    remaining length and position), so stage 1 and ``take_valid`` depend on nothing from outside
+    but ``offer`` and the ready inputs. The unit has not been timed again. Its run waited more than
+    an hour for a synthesis slot on the shared machine and was withdrawn.
+  - ``bnv_prp`` -609 ps after repair_design (TNS -454.6 ns) in a probe of the design before this
+    round's changes, from ``fn_bme[17]`` through the list fetch's context choice to
+    ``prp_tx_hdr``. The next endpoints were ``calc_page_left_q`` (-430 ps, from the pick through
+    the CC page mask), ``prp_atc_rel`` (-414 ps) and ``rd_addr_q`` (-370 ps, the pick's enables).
+    The list read's header and the epoch release now leave from registers, the block pick reads
+    bus mastering and the generation from per-context flags registered a cycle earlier, and the
+    page mask comes from the walker's own copy taken at the walk's start. The changed unit has
+    not been timed.
   - ``bnv_fetch`` -479 ps, ``bnv_pcie_tx`` +562 ps, ``bnv_fw_regs`` +605 ps and ``bnv_pcie_rx``
     +1,439 ps from earlier probes without buffering.
-  - ``bnv_cpl``, ``bnv_cpl_msix``, ``bnv_atc``, ``bnv_life``, ``bnv_dma_h2c`` and
-    ``bnv_dma_queue`` have not been timed. The flow's mapping of ``bnv_cpl`` was stopped after
-    105 minutes, still in ``bnv_cpl_msix``, and of ``bnv_atc`` after 40 minutes.
+  - ``bnv_dma_h2c`` has not been timed. The flow's ABC input is a netlist of 182,535 gates
+    (20.2 MB), the same size as before the writer's rotating tag search was replaced by two
+    shallow find-first searches (20.1 MB). So that search, a likely cause of the long mapping in
+    the reduced-size flow, is not what makes the unit large at full size. The bulk is the 160-entry
+    read tag table in flops, read through five ports (about 185 bits of 160-to-1 multiplexers for
+    the completion check, the sweep, the AXI writer, the bank rows and the space return), and the
+    64 x 160 function decode of ``h2c_fn_busy``. ABC on the reworked unit had used ABC_CPU CPU-minutes in
+    ABC_WALL minutes of wall clock when the session ended, without finishing. The fields that only one
+    port reads (the AXI address of a read, its time stamp) would go to RAM behind the wrapper,
+    and the busy flags to per-function counts, but that is not done.
+  - ``bnv_dma_queue`` has not been timed. Its run waited for a synthesis slot and was withdrawn.
+    The search for the next function now runs a cycle ahead of the turn move, so the 64-entry
+    deficit and weight arrays are indexed from a flop.
+  - ``bnv_cpl``, ``bnv_cpl_msix``, ``bnv_atc`` and ``bnv_life`` have not been timed. The flow's
+    mapping of ``bnv_cpl`` was stopped after 105 minutes, still in ``bnv_cpl_msix``, and of
+    ``bnv_atc`` after 40 minutes.
 * ``make pnr`` of the reduced-size configuration has not produced a layout. A run started on the
   design with the DMA TLP queue in RAM passed the flow's memory check, but on the shared
   development machine its synthesis was still in ABC technology mapping after about 3 hours
@@ -169,6 +191,8 @@ Checks
   and allocation clears it), and no miter proof has been written for the DMA engine. M18 is
   proved by eqy and M27 by an induction miter, both under ``dv/mutants/eqy``, which the mutation
   runner runs. M31 left the table because its line is gone.
+* Mutant M22 (the read mover's rotating tag search in ``bnv_dma_h2c``) has lost its line,
+  because the search was rewritten as two shallow find-first searches in the same order.
 * The last run of ``.ci/run`` on a clean clone (six jobs on the 8-core development machine,
   shared with other work) stopped after ``make test`` because three tests failed that were not
   listed: ``bme_cutoff`` on two seeds, from a reference model that still allowed only four fetch

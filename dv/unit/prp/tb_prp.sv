@@ -151,8 +151,6 @@ module tb_prp;
   int rx_chunk_sent = 0;
   int reads_seen = 0;
 
-  always @(posedge clk) prp_tx_ready <= rst_n && ($urandom() % 3 != 0);
-
   // Bus mastering of one function is cleared in mid-traffic. No list read of it may be offered to
   // TX afterwards, and its transfers may end with Data Transfer Error at any point.
   int bme_cut_cycle = 0;
@@ -163,6 +161,13 @@ module tb_prp;
   int bme_cut_reads = 0;
   int cycle_count = 0;
   bit tx_held_q = 0;
+
+  // Long TX stalls let several contexts' list reads wait behind the header register
+  bit tx_stall = 0;
+  always @(posedge clk) begin
+    prp_tx_ready <= rst_n && (tx_stall ? ((cycle_count % 64) >= 56) : ($urandom() % 3 != 0));
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       cycle_count++;
@@ -604,6 +609,16 @@ module tb_prp;
       add_cmd(3, 40960, 'h1ff4, 'h1ff0, 'h1ff8, 3);
       add_cmd(3, 12288, 'h1000, 0, 0, 2);
       // Random shapes
+      for (int i = 0; i < 60; i++) begin
+        int f;
+        int tot;
+        f   = rnd(NUM_FUNC);
+        tot = 4 * (1 + rnd(rnd(2) ? 1024 : 20000));
+        add_cmd(f, tot, 4 * rnd(1024 * (f == 3 ? 2 : 1)), 8 * rnd(512 * (f == 3 ? 2 : 1)), 8 * rnd(
+                512), 1 + rnd(4));
+      end
+    end else if (test_name == "prp_tx_stall") begin
+      tx_stall = 1;
       for (int i = 0; i < 60; i++) begin
         int f;
         int tot;
