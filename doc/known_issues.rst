@@ -128,11 +128,12 @@ Targets
     the reduced-size flow, is not what makes the unit large at full size. The bulk is the 160-entry
     read tag table in flops, read through five ports (about 185 bits of 160-to-1 multiplexers for
     the completion check, the sweep, the AXI writer, the bank rows and the space return), and the
-    64 x 160 function decode of ``h2c_fn_busy``. ABC on the reworked unit had used ABC_CPU CPU-minutes in
-    ABC_WALL minutes of wall clock when the session ended, without finishing. The fields that only one
-    port reads (the AXI address of a read, its time stamp) would go to RAM behind the wrapper,
-    and the busy flags to per-function counts, but that is not done.
-  - ``bnv_dma_queue`` has not been timed. Its run waited for a synthesis slot and was withdrawn.
+    64 x 160 function decode of ``h2c_fn_busy``. ABC on the reworked unit had used 37
+    CPU-minutes in 88 minutes of wall clock when it was stopped, without finishing. The AXI
+    address of a read, written at issue and read only by the writer, could go to RAM behind the
+    wrapper, and the busy flags could become per-function counts, but neither is done.
+  - ``bnv_dma_queue`` has not been timed. Its run waited more than an hour for a synthesis slot
+    and was withdrawn.
     The search for the next function now runs a cycle ahead of the turn move, so the 64-entry
     deficit and weight arrays are indexed from a flop.
   - ``bnv_cpl``, ``bnv_cpl_msix``, ``bnv_atc`` and ``bnv_life`` have not been timed. The flow's
