@@ -4,7 +4,9 @@
 // value (mask set, address and data zero), tracked by a valid bit, so no sweep is needed.
 // Host accesses own the RAM read port, and message reads take the cycles the host leaves free.
 // Coalescing counts CQEs per vector in a RAM and stamps the tick of the first one, and a scan
-// that visits one vector per cycle releases vectors whose time has run out.
+// that visits one vector per cycle releases vectors whose time has run out. Every lookup into
+// the 2,048 per-vector flops is taken from a registered index, and the scan reads its settings
+// a cycle ahead, so no flop select feeds another one.
 module bnv_cpl_msix
   import bnv_pkg::*;
 #(
@@ -95,6 +97,8 @@ module bnv_cpl_msix
 
   // Read forwarding
   logic [ENTRY_W-1:0] fwd_rd_addr_q;
+  logic rd_valid_next;
+  logic rd_valid_q;
   logic fwd_wr_valid_q;
   logic [ENTRY_W-1:0] fwd_wr_addr_q;
   msix_entry_t fwd_wr_data_q;
@@ -120,6 +124,13 @@ module bnv_cpl_msix
   logic rdata_valid_q;
   logic [63:0] rdata_q;
 
+  // CQE request, registered
+  logic cqe_valid_q;
+  logic [FUNC_W-1:0] cqe_func_q;
+  logic [GEN_W-1:0] cqe_gen_q;
+  logic [VEC_W-1:0] cqe_vector_q;
+  logic cqe_admin_q;
+
   // Message request queue
   logic req_pop_valid;
   logic req_pop_ready;
@@ -133,6 +144,12 @@ module bnv_cpl_msix
 
   // Pending-bit service
   logic [NUM_FUNC-1:0] svc_fn_ready;
+  logic [NUM_FUNC-1:0] svc_fn_ready_q;
+  logic [NUM_FUNC-1:0] svc_upper;
+  logic svc_pick_valid;
+  logic [FUNC_W-1:0] svc_pick;
+  logic svc_fn_ok;
+  logic svc_issue;
   logic svc_valid_q;
   logic [FUNC_W-1:0] svc_func_q;
   logic [NUM_VEC-1:0] svc_vectors;
@@ -147,6 +164,9 @@ module bnv_cpl_msix
   logic msg_from_req_r1;
   msix_req_t msg_req_r1;
   logic msg_fn_live_r1;
+  logic [ENTRY_W-1:0] msg_index;
+  logic msg_vec_mask_next;
+  logic msg_vec_mask_r1;
   logic msg_masked_r1;
   logic msg_send_r1;
   logic msg_repend_r1;
@@ -186,12 +206,15 @@ module bnv_cpl_msix
 
   // Scan stage c1
   logic [ENTRY_W-1:0] scan_index_q;
+  logic [FUNC_W-1:0] scan_func;
+  logic [VEC_W-1:0] scan_vector;
+  logic scan_armed_next;
   logic [ENTRY_W-1:0] c1_index_q;
+  logic c1_armed_q;
+  logic c1_coal_off_q;
+  logic [15:0] c1_time_q;
   logic [STAMP_W-1:0] stamp_rd_data;
   logic [STAMP_W-1:0] c1_stamp;
-  logic [FUNC_W-1:0] c1_func;
-  logic [VEC_W-1:0] c1_vector;
-  logic c1_coal_off;
   logic c1_expired;
   logic c1_release;
   logic stamp_fwd_valid_q;
@@ -223,6 +246,7 @@ module bnv_cpl_msix
   assign msg_issue = !(regs_cpl_msix_valid && host_is_table) &&
       (32'(out_count) + 32'(msg_valid_r1) < OUT_DEPTH) && (req_pop_valid || svc_has_vector);
   assign msg_issue_from_req = msg_issue && req_pop_valid;
+  assign svc_issue = msg_issue && !req_pop_valid;
   assign req_pop_ready = msg_issue_from_req;
 
   always_comb begin
@@ -249,9 +273,16 @@ module bnv_cpl_msix
     end
   end
 
+  // The entry's valid bit is looked up with the read and includes this cycle's host write and
+  // function clear, so the 2,048-way select stays off the read data path
+  assign rd_valid_next = !(life_cpl_clear_valid && life_cpl_clear_msix &&
+      (life_cpl_clear_func == FUNC_W'(table_rd_addr >> VEC_W))) &&
+      (entry_valid_q[table_rd_addr] || (host_write_m1 && (host_index_m1 == table_rd_addr)));
+
   always_ff @(posedge clk) begin
     if (table_rd_en) begin
       fwd_rd_addr_q <= table_rd_addr;
+      rd_valid_q <= rd_valid_next;
     end
     if (table_wr_en) begin
       fwd_wr_addr_q <= table_wr_addr;
@@ -264,7 +295,7 @@ module bnv_cpl_msix
     if (fwd_wr_valid_q && (fwd_wr_addr_q == fwd_rd_addr_q)) begin
       rd_entry = fwd_wr_data_q;
     end
-    if (!entry_valid_q[fwd_rd_addr_q]) begin
+    if (!rd_valid_q) begin
       rd_entry = ENTRY_RESET;
     end
   end
@@ -339,13 +370,28 @@ module bnv_cpl_msix
   assign cpl_regs_msix_rdata_valid = rdata_valid_q;
   assign cpl_regs_msix_rdata = rdata_q;
 
-  // Message requests
-  assign req_push = '{
-          func: cqe_msix_req_func,
-          gen: cqe_msix_req_gen,
-          vector: cqe_msix_req_vector
-      };
-  assign cqe_msix_req_room = 32'(req_count) + 2 <= REQ_DEPTH;
+  // CQE requests are registered before anything looks them up
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cqe_valid_q <= 1'b0;
+    end else begin
+      cqe_valid_q <= cqe_msix_req_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cqe_msix_req_valid) begin
+      cqe_func_q <= cqe_msix_req_func;
+      cqe_gen_q <= cqe_msix_req_gen;
+      cqe_vector_q <= cqe_msix_req_vector;
+      cqe_admin_q <= cqe_msix_req_admin;
+    end
+  end
+
+  // Message requests. Up to two CQEs may be on their way out of the completion engine and one
+  // in the request register.
+  assign req_push = '{func: cqe_func_q, gen: cqe_gen_q, vector: cqe_vector_q};
+  assign cqe_msix_req_room = 32'(req_count) + 32'(cqe_valid_q) + 2 <= REQ_DEPTH;
 
   bnv_fifo #(
       .DEPTH(REQ_DEPTH),
@@ -353,7 +399,7 @@ module bnv_cpl_msix
   ) u_req_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .push_valid(cqe_msix_req_valid && !coal_req),
+      .push_valid(cqe_valid_q && !coal_req),
       .push_ready(req_push_ready),
       .push_data(req_push),
       .pop_valid(req_pop_valid),
@@ -362,31 +408,49 @@ module bnv_cpl_msix
       .count(req_count)
   );
 
-  // Pending-bit service: a function is picked one cycle ahead, round robin
+  // Pending-bit service. Ready functions are registered, and one is picked a cycle ahead, round
+  // robin after the last one served. The pick is checked again against the live bits.
   always_comb begin
     for (int f = 0; f < NUM_FUNC; f++) begin
       svc_fn_ready[f] = ((|(pba_q[f] & ~vec_mask_q[f]) && !fn_msix_mask[f]) || (|due_q[f])) &&
           fn_msix_en[f] && fn_bme[f] && (life_fn_state[f] != FN_FATAL) &&
           (life_fn_state[f] != FN_RESET);
+      svc_upper[f] = svc_fn_ready_q[f] && (FUNC_W'(f) > svc_rr_q);
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      svc_valid_q <= 1'b0;
-      svc_func_q  <= '0;
-      svc_rr_q    <= '0;
-    end else begin
-      svc_valid_q <= 1'b0;
-      for (int k = NUM_FUNC - 1; k >= 0; k--) begin
-        if (svc_fn_ready[(32'(svc_rr_q)+k+1)&(NUM_FUNC-1)]) begin
-          svc_valid_q <= 1'b1;
-          svc_func_q  <= FUNC_W'((32'(svc_rr_q) + k + 1) & (NUM_FUNC - 1));
+  always_comb begin
+    svc_pick = '0;
+    for (int f = NUM_FUNC - 1; f >= 0; f--) begin
+      if (svc_fn_ready_q[f]) begin
+        svc_pick = FUNC_W'(f);
+      end
+    end
+    if (|svc_upper) begin
+      for (int f = NUM_FUNC - 1; f >= 0; f--) begin
+        if (svc_upper[f]) begin
+          svc_pick = FUNC_W'(f);
         end
       end
-      if (msg_issue && !msg_issue_from_req) begin
+    end
+  end
+
+  assign svc_pick_valid = |svc_fn_ready_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      svc_fn_ready_q <= '0;
+      svc_valid_q <= 1'b0;
+      svc_func_q <= '0;
+      svc_rr_q <= '0;
+    end else begin
+      svc_fn_ready_q <= svc_fn_ready;
+      svc_valid_q <= svc_pick_valid && !svc_issue;
+      if (svc_pick_valid) begin
+        svc_func_q <= svc_pick;
+      end
+      if (svc_issue) begin
         svc_rr_q <= svc_func_q;
-        svc_valid_q <= 1'b0;
       end
     end
   end
@@ -403,7 +467,9 @@ module bnv_cpl_msix
     end
   end
 
-  assign svc_has_vector = svc_valid_q && (|svc_vectors) && svc_fn_ready[svc_func_q];
+  assign svc_fn_ok = fn_msix_en[svc_func_q] && fn_bme[svc_func_q] &&
+      (life_fn_state[svc_func_q] != FN_FATAL) && (life_fn_state[svc_func_q] != FN_RESET);
+  assign svc_has_vector = svc_valid_q && (|svc_vectors) && svc_fn_ok;
 
   // Message stage r1: decide on the entry just read
   always_ff @(posedge clk or negedge rst_n) begin
@@ -414,8 +480,17 @@ module bnv_cpl_msix
     end
   end
 
+  // The vector mask is looked up with the read, including a host write to it in this cycle
+  assign msg_index = msg_issue_from_req ? ENTRY_W'({req_head.func, req_head.vector}) :
+      ENTRY_W'({svc_func_q, svc_vector});
+  assign msg_vec_mask_next = (life_cpl_clear_valid && life_cpl_clear_msix &&
+      (life_cpl_clear_func == FUNC_W'(msg_index >> VEC_W))) ||
+      ((host_write_m1 && host_req_m1.addr[3] && (host_index_m1 == msg_index)) ?
+      host_new_m1.control[0] : vec_mask_q[msg_index>>VEC_W][VEC_W'(msg_index)]);
+
   always_ff @(posedge clk) begin
     if (msg_issue) begin
+      msg_vec_mask_r1 <= msg_vec_mask_next;
       msg_from_req_r1 <= msg_issue_from_req;
       if (msg_issue_from_req) begin
         msg_req_r1 <= req_head;
@@ -428,8 +503,7 @@ module bnv_cpl_msix
   assign msg_fn_live_r1 = (msg_req_r1.gen == life_fn_gen[msg_req_r1.func]) &&
       fn_bme[msg_req_r1.func] && (life_fn_state[msg_req_r1.func] != FN_FATAL) &&
       (life_fn_state[msg_req_r1.func] != FN_RESET);
-  assign msg_masked_r1 = fn_msix_mask[msg_req_r1.func] ||
-      vec_mask_q[msg_req_r1.func][msg_req_r1.vector];
+  assign msg_masked_r1 = fn_msix_mask[msg_req_r1.func] || msg_vec_mask_r1;
   assign msg_send_r1 = msg_valid_r1 && msg_fn_live_r1 && fn_msix_en[msg_req_r1.func] &&
       !msg_masked_r1;
   // A pending bit taken by the service and not sent goes back
@@ -469,7 +543,7 @@ module bnv_cpl_msix
       vec_mask_q <= '1;
       entry_valid_q <= '0;
     end else begin
-      if (msg_issue && !msg_issue_from_req) begin
+      if (svc_issue) begin
         pba_q[svc_func_q][svc_vector] <= 1'b0;
       end
       if (msg_repend_r1) begin
@@ -492,10 +566,9 @@ module bnv_cpl_msix
   end
 
   // Coalescing: which CQEs are counted
-  assign coal_req = !cqe_msix_req_admin &&
-      ((coal_count[cqe_msix_req_func] != '0) || (coal_time[cqe_msix_req_func] != '0)) &&
-      !coal_disable[cqe_msix_req_func][cqe_msix_req_vector] &&
-      (cqe_msix_req_gen == life_fn_gen[cqe_msix_req_func]);
+  assign coal_req = !cqe_admin_q &&
+      ((coal_count[cqe_func_q] != '0) || (coal_time[cqe_func_q] != '0)) &&
+      !coal_disable[cqe_func_q][cqe_vector_q] && (cqe_gen_q == life_fn_gen[cqe_func_q]);
   assign tick = (tick_count_q == TICK_W'(COAL_TICK - 1));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -516,8 +589,8 @@ module bnv_cpl_msix
       .WIDTH(8)
   ) u_count_ram (
       .clk(clk),
-      .rd_en(cqe_msix_req_valid && coal_req),
-      .rd_addr(ENTRY_W'({cqe_msix_req_func, cqe_msix_req_vector})),
+      .rd_en(cqe_valid_q && coal_req),
+      .rd_addr(ENTRY_W'({cqe_func_q, cqe_vector_q})),
       .rd_data(count_rd_data),
       .wr_en(a1_count_wr),
       .wr_addr(a1_index),
@@ -545,7 +618,7 @@ module bnv_cpl_msix
       stamp_fwd_valid_q <= 1'b0;
       scan_index_q <= '0;
     end else begin
-      a1_valid_q <= cqe_msix_req_valid && coal_req;
+      a1_valid_q <= cqe_valid_q && coal_req;
       count_fwd_valid_q <= a1_count_wr;
       stamp_fwd_valid_q <= a1_count_wr && !a1_armed && (a1_index == scan_index_q);
       scan_index_q <= scan_index_q + 1'b1;
@@ -553,9 +626,9 @@ module bnv_cpl_msix
   end
 
   always_ff @(posedge clk) begin
-    if (cqe_msix_req_valid && coal_req) begin
-      a1_func_q   <= cqe_msix_req_func;
-      a1_vector_q <= cqe_msix_req_vector;
+    if (cqe_valid_q && coal_req) begin
+      a1_func_q   <= cqe_func_q;
+      a1_vector_q <= cqe_vector_q;
     end
     if (a1_count_wr) begin
       count_fwd_index_q <= a1_index;
@@ -565,6 +638,10 @@ module bnv_cpl_msix
       stamp_fwd_data_q <= stamp_now_q;
     end
     c1_index_q <= scan_index_q;
+    c1_armed_q <= scan_armed_next;
+    c1_coal_off_q <= ((coal_count[scan_func] == '0) && (coal_time[scan_func] == '0)) ||
+        coal_disable[scan_func][scan_vector];
+    c1_time_q <= coal_time[scan_func];
   end
 
   // Stage a1: count, and release at the threshold. A vector that the scan releases in this
@@ -578,15 +655,25 @@ module bnv_cpl_msix
       (coal_count[a1_func_q] != '0) && (a1_count_new >= coal_count[a1_func_q]);
   assign a1_count_wr = a1_valid_q && !(c1_release && (c1_index_q == a1_index)) && !a1_release;
 
+  // Scan settings are read a cycle ahead. The armed bit includes this cycle's count, release
+  // and function clear, which the stage c1 flop would otherwise miss.
+  assign scan_func = FUNC_W'(scan_index_q >> VEC_W);
+  assign scan_vector = VEC_W'(scan_index_q);
+
+  always_comb begin
+    scan_armed_next = armed_q[scan_func][scan_vector];
+    if ((a1_count_wr || a1_release) && (a1_index == scan_index_q)) begin
+      scan_armed_next = a1_count_wr;
+    end
+    if (life_cpl_clear_valid && (life_cpl_clear_func == scan_func)) begin
+      scan_armed_next = 1'b0;
+    end
+  end
+
   // Stage c1: release a counting vector whose time is up or whose coalescing was turned off
-  assign c1_func = FUNC_W'(c1_index_q >> VEC_W);
-  assign c1_vector = VEC_W'(c1_index_q);
   assign c1_stamp = stamp_fwd_valid_q ? stamp_fwd_data_q : stamp_rd_data;
-  assign c1_coal_off = ((coal_count[c1_func] == '0) && (coal_time[c1_func] == '0)) ||
-      coal_disable[c1_func][c1_vector];
-  assign c1_expired = (coal_time[c1_func] != '0) &&
-      ((stamp_now_q - c1_stamp) >= STAMP_W'(coal_time[c1_func]));
-  assign c1_release = armed_q[c1_func][c1_vector] && (c1_coal_off || c1_expired);
+  assign c1_expired = (c1_time_q != '0) && ((stamp_now_q - c1_stamp) >= STAMP_W'(c1_time_q));
+  assign c1_release = c1_armed_q && (c1_coal_off_q || c1_expired);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -601,10 +688,10 @@ module bnv_cpl_msix
         due_q[a1_func_q][a1_vector_q]   <= 1'b1;
       end
       if (c1_release) begin
-        armed_q[c1_func][c1_vector] <= 1'b0;
-        due_q[c1_func][c1_vector]   <= 1'b1;
+        armed_q[c1_index_q>>VEC_W][VEC_W'(c1_index_q)] <= 1'b0;
+        due_q[c1_index_q>>VEC_W][VEC_W'(c1_index_q)]   <= 1'b1;
       end
-      if (msg_issue && !msg_issue_from_req) begin
+      if (svc_issue) begin
         due_q[svc_func_q][svc_vector] <= 1'b0;
       end
       if (life_cpl_clear_valid) begin
@@ -621,7 +708,7 @@ module bnv_cpl_msix
     end else begin
       for (int f = 0; f < NUM_FUNC; f++) begin
         busy_count_q[f] <= busy_count_q[f]
-            + BUSY_W'(cqe_msix_req_valid && !coal_req && (cqe_msix_req_func == FUNC_W'(f)))
+            + BUSY_W'(cqe_valid_q && !coal_req && (cqe_func_q == FUNC_W'(f)))
             - BUSY_W'(msg_drop_r1 && msg_from_req_r1 && (msg_req_r1.func == FUNC_W'(f)))
             - BUSY_W'(msix_tx_valid && msix_tx_ready && (out_head.func == FUNC_W'(f)))
             + BUSY_W'(msg_send_r1 && !msg_from_req_r1 && (msg_req_r1.func == FUNC_W'(f)));
@@ -631,7 +718,7 @@ module bnv_cpl_msix
 
   always_comb begin
     for (int f = 0; f < NUM_FUNC; f++) begin
-      msix_fn_busy[f] = (busy_count_q[f] != '0);
+      msix_fn_busy[f] = (busy_count_q[f] != '0) || (cqe_valid_q && (cqe_func_q == FUNC_W'(f)));
     end
   end
 
