@@ -3,7 +3,9 @@
 // replayed miss or a client lookup) and reads the eight way RAMs of its set, and stage p1 compares
 // the ways, binds hits and pass-through pages to the current epoch, and sends misses to the MSHRs.
 // Every request id has its own waiter entry, so a miss never holds up a lookup of another
-// function. Each client has its own delivery register, fed by p1 or by a waiter.
+// function. Each client has its own delivery register, fed by p1 or by a waiter. The compare
+// in p1 sees only flops and the way RAMs, because p0 also registers the set's valid bits and the
+// function's generation, and a hit is counted in its epoch a cycle after p1.
 module bnv_atc
   import bnv_pkg::*;
 #(
@@ -122,6 +124,13 @@ module bnv_atc
   logic [CLIENT_W-1:0] p1_client_q;
   logic [SET_W-1:0] p1_set_q;
   way_t [ATC_WAYS-1:0] way_ram_rd;
+  logic [ATC_WAYS-1:0] set_valid_next;
+  logic [ATC_WAYS-1:0] p1_set_valid_q;
+  logic [CGEN_W-1:0] cgen_next;
+  logic [CGEN_W-1:0] p1_cgen_q;
+  logic p1_ats_en_q;
+  logic bind_valid_q;
+  logic [FUNC_W-1:0] bind_func_q;
   way_t [ATC_WAYS-1:0] way_rd;
   logic fill_prev_valid_q;
   logic [SET_W-1:0] fill_prev_set_q;
@@ -315,8 +324,27 @@ module bnv_atc
     end
   end
 
+  // The set's valid bits and the function's generation as p1 will see them, with this cycle's
+  // clears, fill and generation bump applied
+  always_comb begin
+    set_valid_next = valid_q[p0_set];
+    if (p1_set_q == p0_set) begin
+      set_valid_next = set_valid_next & ~p1_clear_way;
+    end
+    if (fill_en && (fill_set == p0_set)) begin
+      set_valid_next[fill_way] = 1'b1;
+    end
+    cgen_next = cgen_q[p0_func];
+    if ((p1_bump && (p1_req_q.func == p0_func)) || flush_now[p0_func]) begin
+      cgen_next = cgen_q[p0_func] + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (p0_op != OP_NONE) begin
+      p1_set_valid_q <= set_valid_next;
+      p1_cgen_q <= cgen_next;
+      p1_ats_en_q <= fn_ats_en[p0_func];
       p1_req_q <= '{
           func: p0_func,
           gen: p0_req.gen,
@@ -372,9 +400,9 @@ module bnv_atc
   // Stage p1: compare
   always_comb begin
     for (int w = 0; w < ATC_WAYS; w++) begin
-      p1_tag_match[w] = valid_q[p1_set_q][w] && (way_rd[w].func == p1_req_q.func) &&
+      p1_tag_match[w] = p1_set_valid_q[w] && (way_rd[w].func == p1_req_q.func) &&
           (way_rd[w].page == p1_req_q.page);
-      p1_hit_way[w] = p1_tag_match[w] && (way_rd[w].cgen == cgen_q[p1_req_q.func]) &&
+      p1_hit_way[w] = p1_tag_match[w] && (way_rd[w].cgen == p1_cgen_q) &&
           (p1_req_q.write ? way_rd[w].write_ok : way_rd[w].read_ok);
     end
   end
@@ -391,7 +419,7 @@ module bnv_atc
   end
 
   assign p1_lookup = (p1_op_q == OP_LOOKUP);
-  assign p1_pass = p1_lookup && !fn_ats_en[p1_req_q.func];
+  assign p1_pass = p1_lookup && !p1_ats_en_q;
   assign p1_hit = p1_lookup && !p1_pass && (|p1_hit_way);
 
   // A way that matches but lacks the permission is dropped, so the refill cannot duplicate it
@@ -401,7 +429,7 @@ module bnv_atc
         OP_LOOKUP: p1_clear_way[w] = !p1_pass && !p1_hit && p1_tag_match[w];
         OP_INV_PAGE: p1_clear_way[w] = p1_tag_match[w];
         OP_SCRUB:
-        p1_clear_way[w] = valid_q[p1_set_q][w] && (way_rd[w].cgen != cgen_q[way_rd[w].func]);
+        p1_clear_way[w] = p1_set_valid_q[w] && (way_rd[w].cgen != cgen_q[way_rd[w].func]);
         default: p1_clear_way[w] = 1'b0;
       endcase
     end
@@ -633,6 +661,22 @@ module bnv_atc
   assign atc_dma_rsp = dlv_rsp_q[2];
   assign atc_cpl_rsp = dlv_rsp_q[3];
 
+  // Hits and pass-throughs are counted a cycle after p1. The count still comes before any release,
+  // because the client sees the translation only from its delivery register.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bind_valid_q <= 1'b0;
+    end else begin
+      bind_valid_q <= p1_deliver && p1_rsp.ok;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p1_deliver && p1_rsp.ok) begin
+      bind_func_q <= p1_req_q.func;
+    end
+  end
+
   // Epoch counters
   bnv_atc_epoch #(
       .NUM_FUNC(NUM_FUNC),
@@ -640,8 +684,8 @@ module bnv_atc
   ) u_epoch (
       .clk(clk),
       .rst_n(rst_n),
-      .bind_lookup_valid(p1_deliver && p1_rsp.ok),
-      .bind_lookup_func(p1_req_q.func),
+      .bind_lookup_valid(bind_valid_q),
+      .bind_lookup_func(bind_func_q),
       .bind_fill_valid(bind_fill_valid),
       .bind_fill_func(bind_fill_func),
       .bind_fill_count(bind_fill_count),
@@ -694,6 +738,9 @@ module bnv_atc
     atc_fn_busy = epoch_busy | miss_fn_busy | flush_pend_q;
     if (p1_op_q == OP_LOOKUP) begin
       atc_fn_busy[p1_req_q.func] = 1'b1;
+    end
+    if (bind_valid_q) begin
+      atc_fn_busy[bind_func_q] = 1'b1;
     end
   end
 

@@ -64,7 +64,8 @@ module bnv_atc_epoch
         count_low[f][e] = (count_q[f][e] < COUNT_W'(rel_sum[f][e]));
         if (EPOCH_W'(e) == cur_q[f]) begin
           if (bind_lookup_valid && (bind_lookup_func == FUNC_W'(f))) begin
-            count_d[f][e] = count_d[f][e] + 1'b1;
+            count_d[f][e]   = count_d[f][e] + 1'b1;
+            count_low[f][e] = (count_q[f][e] + 1'b1 < COUNT_W'(rel_sum[f][e]));
           end
           if (bind_fill_valid && (bind_fill_func == FUNC_W'(f))) begin
             count_d[f][e] = count_d[f][e] + COUNT_W'(bind_fill_count);

@@ -166,6 +166,7 @@ module bnv_atc_miss
   logic wdel_last;
 
   // Replays
+  logic [NUM_WAITER-1:0] replay_room_q;
   logic [NUM_WAITER-1:0] replay_cand;
   logic [NUM_WAITER-1:0] replay_cand_high;
   logic [WAITER_W-1:0] replay_ptr_q;
@@ -366,11 +367,21 @@ module bnv_atc_miss
   end
 
   // Replay pick: a parked miss whose function has room again, round robin over the entries so
-  // a function's oldest misses are not passed over for ever
+  // a function's oldest misses are not passed over for ever. Each waiter's room is a cycle old,
+  // which keeps the 256 function selects out of the pick. A replay that finds no room parks again.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_room_q <= '0;
+    end else begin
+      for (int i = 0; i < NUM_WAITER; i++) begin
+        replay_room_q[i] <= fn_room[waiter_q[i].func] || fn_blocked[waiter_q[i].func];
+      end
+    end
+  end
+
   always_comb begin
     for (int i = 0; i < NUM_WAITER; i++) begin
-      replay_cand[i] = (waiter_state_q[i] == W_PARK) &&
-          (fn_room[waiter_q[i].func] || fn_blocked[waiter_q[i].func]);
+      replay_cand[i] = (waiter_state_q[i] == W_PARK) && replay_room_q[i];
       replay_cand_high[i] = replay_cand[i] && (WAITER_W'(i) >= replay_ptr_q);
     end
     replay_pick_valid = 1'b0;
