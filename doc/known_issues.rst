@@ -52,12 +52,14 @@ Failing tests
   1.83 million cycles. In the last run of ``make test`` it reached its 1,500-second wall-clock
   limit after 869 CPU-seconds, before its first window closed, so the figure is not measured.
   At the simulation rate of that run it needs about 2,000 CPU-seconds.
-* ``top:top:coal_vector``: the reference model rejects an MSI-X message of function 3 on
-  vector 1 at cycle 14,452 because no CQE is pending on that vector, so the vector's interrupt
-  was sent twice for one batch of CQEs or before its CQE. The test passes on builds without the
-  arbiter's SQE fetch limit and express grant cap and fails on the three builds with them, so
-  the changed order of commands likely exposes it. The cause (the completion engine's
-  per-vector coalescing or the model) has not been found.
+* ``top:top:coal_vector``: the reference model rejects the second message of function 3 on
+  vector 1 at cycle 14,452, and the model is at fault. With COUNT = 4 the fourth CQE on vector 1
+  leaves TX at cycle 7,967 and releases the vector, and its message leaves at cycle 7,972, after
+  the fifth and sixth CQEs (7,969 and 7,971), which count toward the next message. When TIME is
+  set, the scan releases those two, as the test expects. The model clears every uncovered CQE of
+  the vector at any message, so it gives the fifth and sixth CQEs to the first message. The
+  interface specification (Interrupt coalescing) counts from the release and sets no bound from
+  release to TX, so the model needs the correction and the design is unchanged.
 
 Targets
 -------
