@@ -617,7 +617,9 @@ module bnv_cpl_msix
       count_fwd_valid_q <= 1'b0;
       stamp_fwd_valid_q <= 1'b0;
       scan_index_q <= '0;
+      c1_armed_q <= 1'b0;
     end else begin
+      c1_armed_q <= scan_armed_next;
       a1_valid_q <= cqe_valid_q && coal_req;
       count_fwd_valid_q <= a1_count_wr;
       stamp_fwd_valid_q <= a1_count_wr && !a1_armed && (a1_index == scan_index_q);
@@ -638,7 +640,6 @@ module bnv_cpl_msix
       stamp_fwd_data_q <= stamp_now_q;
     end
     c1_index_q <= scan_index_q;
-    c1_armed_q <= scan_armed_next;
     c1_coal_off_q <= ((coal_count[scan_func] == '0) && (coal_time[scan_func] == '0)) ||
         coal_disable[scan_func][scan_vector];
     c1_time_q <= coal_time[scan_func];
