@@ -53,9 +53,10 @@ Failing tests
   limit after 869 CPU-seconds, before its first window closed, so the figure is not measured.
   At the simulation rate of that run it needs about 2,000 CPU-seconds.
 * ``top:top:coal_vector``: the reference model rejects the second message of function 3 on
-  vector 1 at cycle 14,452, and the model is at fault. With COUNT = 4 the fourth CQE on vector 1
-  leaves TX at cycle 7,967 and releases the vector, and its message leaves at cycle 7,972, after
-  the fifth and sixth CQEs (7,969 and 7,971), which count toward the next message. When TIME is
+  vector 1 at cycle 14,453, and the model is at fault. A probe of the design before its MSI-X
+  request register (one cycle earlier throughout) showed the order. With COUNT = 4 the fourth CQE
+  on vector 1 leaves TX at cycle 7,967 and releases the vector, and its message leaves at cycle
+  7,972, after the fifth and sixth CQEs (7,969 and 7,971), which count toward the next message. When TIME is
   set, the scan releases those two, as the test expects. The model clears every uncovered CQE of
   the vector at any message, so it gives the fifth and sixth CQEs to the first message. The
   interface specification (Interrupt coalescing) counts from the release and sets no bound from
