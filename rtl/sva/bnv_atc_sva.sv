@@ -37,7 +37,12 @@ module bnv_atc_sva
     input logic wait_deliver_valid,
     input logic [CLIENT_W-1:0] wait_deliver_client,
     input logic inval_overflow,
-    input logic epoch_underflow
+    input logic epoch_underflow,
+    input logic p1_active,
+    input logic [ATC_WAYS-1:0] p1_set_valid,
+    input logic [ATC_WAYS-1:0] p1_set_valid_ref,
+    input logic [3:0] p1_cgen,
+    input logic [3:0] p1_cgen_ref
 );
 
   logic reset_seen;
@@ -107,6 +112,11 @@ module bnv_atc_sva
   // Epoch counters never underflow
   assert property (@(posedge clk) disable iff (!rst_n) !epoch_underflow)
   else $error("epoch release without a translation in flight");
+
+  // The set's valid bits and the generation registered in p0 match the flops in p1
+  assert property (@(posedge clk) disable iff (!rst_n)
+    p1_active |-> (p1_set_valid == p1_set_valid_ref) && (p1_cgen == p1_cgen_ref))
+  else $error("p1 compared against stale valid bits or generation");
 
   // A lookup is delivered at once or waits, never both
   assert property (@(posedge clk) disable iff (!rst_n) !(p1_deliver && p1_add_waiter))
@@ -186,5 +196,10 @@ bind bnv_atc bnv_atc_sva #(
     .wait_deliver_valid(wait_deliver_valid),
     .wait_deliver_client(wait_deliver_client),
     .inval_overflow(inval_overflow),
-    .epoch_underflow(epoch_underflow)
+    .epoch_underflow(epoch_underflow),
+    .p1_active(p1_op_q != OP_NONE),
+    .p1_set_valid(p1_set_valid_q),
+    .p1_set_valid_ref(valid_q[p1_set_q]),
+    .p1_cgen(p1_cgen_q),
+    .p1_cgen_ref(cgen_q[p1_req_q.func])
 );
