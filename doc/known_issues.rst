@@ -116,9 +116,17 @@ Targets
     context choice to its TX header output, which a registered header would remove.
   - ``bnv_fetch`` -479 ps, ``bnv_pcie_tx`` +562 ps, ``bnv_fw_regs`` +605 ps and ``bnv_pcie_rx``
     +1,439 ps from earlier probes without buffering.
-  - ``bnv_cpl``, ``bnv_cpl_msix``, ``bnv_atc``, ``bnv_life``, ``bnv_dma_h2c`` and
-    ``bnv_dma_queue`` have not been timed. The flow's mapping of ``bnv_cpl`` was stopped after
-    105 minutes, still in ``bnv_cpl_msix``, and of ``bnv_atc`` after 40 minutes.
+  - ``bnv_life``, ``bnv_dma_h2c`` and ``bnv_dma_queue`` have not been timed.
+  - ``bnv_cpl``, ``bnv_cpl_msix`` and ``bnv_atc`` have not been timed. The flow's mapping of
+    ``bnv_cpl`` was stopped after 105 minutes, still in ``bnv_cpl_msix``, and of ``bnv_atc``
+    after 40 minutes. Since then the MSI-X engine has lost its rotating 64-step search over the
+    functions, which is now two find-first searches over registered ready bits, and it registers
+    its CQE requests, the entry valid and vector mask lookups and the scan's settings, so no
+    2,048-way flop select feeds another. The cache registers the set's valid bits, the
+    function's generation and its ATS enable in p0, counts a hit in its epoch a cycle after p1,
+    and reads each parked miss's room from a flop. ``make synth-unit`` of the new
+    ``bnv_cpl_msix`` and ``bnv_atc`` waited for the shared synthesis slots and did not start
+    within the session, so the effect is not measured.
 * ``make pnr`` of the reduced-size configuration has not produced a layout. A run started on the
   design with the DMA TLP queue in RAM passed the flow's memory check, but on the shared
   development machine its synthesis was still in ABC technology mapping after about 3 hours
