@@ -118,6 +118,10 @@ module bnv_arb_fn_fv_sva
                    (res_refund <= pop_q[0].budget))
   else $error("grant resolved out of order or with a refund above its budget");
 
+  a_pop_func :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_req |-> (32'(pop_func) < NUM_FUNC))
+  else $error("pop names a function out of range");
+
   // Share bound over the window
   a_share_bound :
   assert property (@(posedge clk) disable iff (!rst_n) &share_ok)

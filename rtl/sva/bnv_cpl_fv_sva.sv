@@ -21,7 +21,12 @@ module bnv_cpl_fv_sva
     input logic out_is_cqe,
     input logic [TAG_W-1:0] out_tag,
     input logic cpl_track_free_valid,
-    input logic [TAG_W-1:0] cpl_track_free_tag
+    input logic [TAG_W-1:0] cpl_track_free_tag,
+    input logic cpl_atc_req_valid,
+    input logic cpl_atc_req_ready,
+    input atc_req_t cpl_atc_req,
+    input logic atc_cpl_rsp_valid,
+    input atc_rsp_t atc_cpl_rsp
 );
 
   localparam int unsigned NUM_QUEUE = NUM_FUNC + NUM_POOL;
@@ -42,6 +47,8 @@ module bnv_cpl_fv_sva
   logic [NUM_TAG-1:0][QIDX_W-1:0] tag_cq_q;
   logic [NUM_TAG-1:0][QPTR_W-1:0] tag_tail_q;
   logic [NUM_TAG-1:0] tag_phase_q;
+  logic [NUM_TAG-1:0][FUNC_W-1:0] tag_func_q;
+  logic [NUM_TAG-1:0][GEN_W-1:0] tag_gen_q;
 
   // The unit decides liveness one cycle after it takes the completion
   logic taken_q;
@@ -97,6 +104,8 @@ module bnv_cpl_fv_sva
   always_ff @(posedge clk) begin
     if (track_cpl_cqe_valid && track_cpl_cqe_ready) begin
       taken_req_q <= track_cpl_cqe;
+      tag_func_q[TIDX_W'(track_cpl_cqe.tag)] <= track_cpl_cqe.func;
+      tag_gen_q[TIDX_W'(track_cpl_cqe.tag)] <= track_cpl_cqe.gen;
     end
     if (qctx_init_valid && qctx_init.is_cq && !qctx_init.del) begin
       shadow_tail_q[QIDX_W'(qctx_init.qid)]  <= '0;
@@ -137,7 +146,39 @@ module bnv_cpl_fv_sva
                    cqe_fire |-> cpl_tx_data[PHASE_BIT] == tag_phase_q[cqe_tag])
   else $error("CQE written with the wrong phase");
 
-  // A tag returns once, after its CQE was written or dropped as stale
+  // One CQ page translation in flight per function, answered by id
+  logic [NUM_FUNC-1:0] page_wait_q;
+  logic [TIDX_W-1:0] free_tag;
+
+  assign free_tag = TIDX_W'(cpl_track_free_tag);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      page_wait_q <= '0;
+    end else begin
+      if (atc_cpl_rsp_valid && (32'(atc_cpl_rsp.id) < NUM_FUNC)) begin
+        page_wait_q[atc_cpl_rsp.id] <= 1'b0;
+      end
+      if (cpl_atc_req_valid && cpl_atc_req_ready) begin
+        page_wait_q[cpl_atc_req.id] <= 1'b1;
+      end
+    end
+  end
+
+  a_page_request_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cpl_atc_req_valid && cpl_atc_req_ready |->
+                   (32'(cpl_atc_req.id) < NUM_FUNC) && !page_wait_q[cpl_atc_req.id])
+  else $error("second CQ page translation of one function in flight");
+
+  // A tag returns once, after its CQE was written or once its function has moved on
+  a_free_after_cqe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cpl_track_free_valid |-> tag_written_q[free_tag] ||
+                   (cqe_fire && (cqe_tag == free_tag)) ||
+                   (tag_gen_q[free_tag] != life_fn_gen[tag_func_q[free_tag]]))
+  else $error("live tag freed before its CQE was written");
+
   a_free_once :
   assert property (@(posedge clk) disable iff (!rst_n)
                    cpl_track_free_valid |-> tag_use_q[TIDX_W'(cpl_track_free_tag)] &&
@@ -166,5 +207,10 @@ bind bnv_cpl bnv_cpl_fv_sva #(
     .out_is_cqe(out_q.is_cqe),
     .out_tag(out_q.tag),
     .cpl_track_free_valid(cpl_track_free_valid),
-    .cpl_track_free_tag(cpl_track_free_tag)
+    .cpl_track_free_tag(cpl_track_free_tag),
+    .cpl_atc_req_valid(cpl_atc_req_valid),
+    .cpl_atc_req_ready(cpl_atc_req_ready),
+    .cpl_atc_req(cpl_atc_req),
+    .atc_cpl_rsp_valid(atc_cpl_rsp_valid),
+    .atc_cpl_rsp(atc_cpl_rsp)
 );

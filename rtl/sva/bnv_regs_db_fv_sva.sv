@@ -19,12 +19,15 @@ module bnv_regs_db_fv_sva
 );
 
   localparam int unsigned NUM_QUEUE = NUM_FUNC + NUM_POOL;
+  // Same bound as the formal progress task, with the arbiter never stalling here
+  localparam int unsigned PROGRESS_BOUND = 32;
 
   // One expected event; a doorbell that meets an init event of its queue may go either way
   typedef struct packed {
     logic optional;
     logic [QPTR_W-1:0] value;
     logic [FUNC_W-1:0] func;
+    logic [31:0] due;
   } expect_t;
 
   // Reference size-and-valid state, taken in the cycle of the init event
@@ -62,6 +65,7 @@ module bnv_regs_db_fv_sva
 
   // Expected events per queue, SQ tails at 0..NUM_QUEUE-1 and CQ heads above
   expect_t expect_q[2*NUM_QUEUE][$];
+  logic [31:0] now_q;
   logic out_fire;
   logic [31:0] out_key;
   logic out_match;
@@ -97,14 +101,16 @@ module bnv_regs_db_fv_sva
       init_busy_q <= 1'b0;
       init_qid_q  <= '0;
       for (int k = 0; k < 2 * NUM_QUEUE; k++) expect_q[k].delete();
+      now_q <= '0;
     end else begin
+      now_q <= now_q + 1'b1;
       if (db_req_valid_s0 && (sq_expect || (racing && maps))) begin
         expect_q[qid].push_back('{optional: racing, value: db_req_s0.data[QPTR_W-1:0],
-                                func: db_req_s0.func});
+                                func: db_req_s0.func, due: now_q + PROGRESS_BOUND});
       end
       if (db_req_valid_s0 && (cq_expect || (racing && maps))) begin
         expect_q[NUM_QUEUE+qid].push_back('{optional: racing, value: db_req_s0.data[32+:QPTR_W],
-                                          func: db_req_s0.func});
+                                          func: db_req_s0.func, due: now_q + PROGRESS_BOUND});
       end
       if (out_fire && out_match) begin
         for (int i = 0; i <= out_index; i++) void'(expect_q[out_key].pop_front());
@@ -130,6 +136,12 @@ module bnv_regs_db_fv_sva
   a_db_expected :
   assert property (@(posedge clk) disable iff (!rst_n) out_fire |-> out_match)
   else $error("doorbell event that is invalid, duplicated or out of order for its queue");
+
+  // Every event that leaves does so within the bound of its write
+  a_db_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   out_fire && out_match |-> now_q <= expect_q[out_key][out_index].due)
+  else $error("doorbell event left more than %0d cycles after its write", PROGRESS_BOUND);
 
 endmodule
 

@@ -7,4 +7,5 @@ rtl/bnv_cpl.sv
 rtl/sva/bnv_sva_reset.sv
 rtl/sva/bnv_cpl_sva.sv
 rtl/sva/bnv_cpl_msix_sva.sv
+rtl/sva/bnv_cpl_fv_sva.sv
 dv/unit/cpl/tb_cpl.sv
