@@ -168,10 +168,6 @@ Targets
 Checks
 ------
 
-* ``formal:arb_share/arb_share.sby:cover_two_1_3``: the covers for the upper share bound being
-  reached and for a negative difference are unreached at depth 26 since the arbiter's fetch
-  limit moved to SQEs and its wake-up grants were capped at one quantum, so the task fails and
-  the tightness of the proved bound is open. The three prove tasks pass by k-induction.
 * ``coverage:cover_points``: ``make coverage`` on the data of the last run of ``make test`` hit
   91 of the test plan's 100 cover points, with 97.6% of lines and 95.8% of branches. A failing
   test leaves no data. The misses were resets in less common function states: abrupt shutdown
@@ -186,32 +182,32 @@ Checks
   Requested is counted on XFER_DONE with the other XFER_DONE statuses, because the block never
   writes it into a CQE (an aborted command completes with Command Aborted due to SQ Deletion, or
   with no CQE when its function is reset).
-* The CQ ring harness checks the full-CQ rule, with the host draining in order, only to depth
-  15. There a 2-entry CQ takes one CQE and a 4-entry CQ fills but does not wrap, so a full CQ
-  right after a wrap is not checked formally. The wrap itself, two wraps of a 2-entry CQ, is
-  checked to depth 16 with the host limit lifted. Each step past 15 costs about twice the one
-  before, and abc pdr was still undecided when stopped after about seven minutes, even on one
-  2-entry CQ without translation or deletes, so the ring rules have no unbounded proof. An induction would need
-  lemmas that tie the CQ pointer RAM, the function rings and the transmit queue to the harness's
-  view of each tag.
-* The share bound's lower side, -(w_i x w_j + 8 x w_i + 7 x w_j), is not shown tight. For
-  weights 1 and 3 it is -32, and a cover search to depth 24 found nothing below -5, so the cover
-  task only asks that the difference goes below zero. The upper side, 34 for the same weights,
-  was reached exactly at step 25 before the arbiter's last changes, and is not reached now (see
-  ``cover_two_1_3`` above). The bound is proved for weights 1 and 3, 1, 3 and 8, and 8, 8
-  and 1, at QSCALE 1 only.
-* The doorbell harness is bounded to depth 12. Its pdr proofs did not finish within their time
-  limit and were taken out of the task list.
-* The mutation table has two waived rows, M04 and M25. M04 survives every arbiter test,
-  including three from random initial state (``idle_latency``, ``random`` and ``reset_mid`` with
-  ``seed_cold_start``). Stage C's valid flag, set by the mutant for the first cycle after reset,
-  reaches only logic that is idle in that cycle (the arbiter's run flag is still low and every
-  list is empty), so no test can see it. An induction miter of two arbiters (two functions, two
-  pool pairs) from one state, relating every flop and memory, passed its base case, but its
-  induction step did not finish within 15 minutes with bitwuzla or yices, and abc pdr was
-  undecided, so the row stays waived.
-  M25 is equivalent by reasoning (a context's error flag is read only while the context is busy,
-  and allocation clears it), and no miter proof has been written for the DMA engine. M18 is
+* The full-CQ rule is checked to depth 28 on one 2-entry CQ (``bmc_full_cq2``), which passes
+  one wrap, because the third CQE can leave at step 25. That harness has two tags, no translation,
+  no interrupts and no deletes. With three CQs, translation and deletes it is checked only to
+  depth 15, where a 2-entry CQ takes one CQE and a 4-entry CQ fills without wrapping. The ring
+  rules have no unbounded proof. abc pdr was still undecided after about seven minutes on one
+  2-entry CQ, and k-induction would need lemmas that tie the CQ pointer RAM, the function rings
+  and the transmit queue to the harness's view of each tag, which have not been written.
+* The full-CQ rule and the host's phase check have no concurrent assertion. In simulation only the
+  host model of the testbench checks them, because the completion engine does not see the host
+  head and the arbiter's head copy also moves on doorbells that a faulty host writes.
+* The share bound is proved for weights 1 and 3, 1, 3 and 8, and 8, 8 and 1, at QSCALE 1 only, and
+  it is far from tight. Since an express grant is at most one quantum, the difference for weights 1
+  and 3 stays between 0 and 13 against the proved -32 and 34 (in simulation and a cover search up to
+  step 29), and for weights 3 and 1 it reaches -10. A tighter bound (a credit floor of minus the
+  weight instead of -8) has not been proved.
+* The doorbell harness is bounded to depth 12. Its pdr proofs did not finish within their time limit
+  and were taken out of the task list, and k-induction with strengthening invariants has not been
+  tried. At depth 12 ``bmc_progress`` cannot fail, because no event can be older than 11 cycles
+  there and its bound is 32, so the progress of doorbell events is not checked formally. A run of
+  the progress task to depth 40, where the bound can be passed, has not been made yet. The
+  simulation twin (``a_db_in_time``) checks the same 32-cycle bound for every event that leaves.
+* The mutation table has one waived row, M25. It is equivalent by reasoning (a context's error
+  flag is read only while the context is busy, and allocation clears it), but no miter proof has
+  been written for the DMA engine. A miter of the whole engine would have to relate the state of
+  both data movers, and one that cuts them would need assumptions on what they report. M04 is
+  killed by the arbiter checker's assertion that stage C follows stage B (``arb:race``). M18 is
   proved by eqy and M27 by an induction miter, both under ``dv/mutants/eqy``, which the mutation
   runner runs. M31 left the table because its line is gone.
 * Mutant M22 (the read mover's rotating tag search in ``bnv_dma_h2c``) has lost its line,

@@ -98,28 +98,54 @@ proof or a tool error fails `make formal`. A task that fails and is listed in th
 | `formal/arb_share` `prove_two_1_3` | Share bound of the function scheduler (interface specification, Arbitration) | Two functions, weights 1 and 3 | Proved by induction |
 | `formal/arb_share` `prove_three_1_3_8`, `prove_three_8_8_1` | Same | Three functions | Proved by induction |
 | `formal/cpl_ring` `bmc_cq2`, `bmc_cq4` | No CQE in a full CQ, phase flips exactly at wrap | Three I/O CQs of 2 or of 4 entries, host drains in order | Depth 15 |
+| `formal/cpl_ring` `bmc_full_cq2` | Same | One I/O CQ of 2 entries, two tags, no translation or interrupts, host drains in order | Depth 28, one wrap (the third CQE can leave at step 25) |
 | `formal/cpl_ring` `bmc_wrap_cq2` | Tail steps by one and wraps, phase flips exactly at wrap | Three I/O CQs of 2 entries, no host limit | Depth 16, two wraps |
 | `formal/regs_db` `bmc_safety`, `bmc_progress` | Doorbell events once and in order, and their progress | Reduced register target | Depth 12 |
 
 Every harness also has a `cover` task that must reach every cover statement, so its bound cannot
-pass by over-constraint. The share bound's cover task (`cover_two_1_3`) reached the upper
-bound exactly before the arbiter's last changes (fetch limit in SQEs, wake-up grants capped at
-one quantum), and since then it reaches
-neither the upper bound nor a negative difference within depth 26, so it is a listed known
-failure and the tightness of the proved bound is open. The CQ ring
-covers reach a full 4-entry CQ with the host draining, and two wraps of a 2-entry CQ with the
-tracker running ahead of the host. Tail and phase do not depend on the host head, so that task
-lifts the host limit to reach the second wrap within its depth, and it takes tags in turn. The
-share proof holds the lemmas that close the induction (each function's deficit plus reserved
-budget stays within -8 and its weight plus 7). Simulation checks a window form of the bound,
-2 x (w_i x w_j + 8 x (w_i + w_j)) over any window with a fixed backlogged set, as a concurrent
-assertion in `rtl/sva/bnv_arb_fn_fv_sva.sv`. The other properties run as concurrent
-assertions in the bound checkers (`rtl/sva/*_fv_sva.sv`) in every top-level test.
+pass by over-constraint. The share covers aim at the ends that the scheduler can actually reach,
+which lie well inside the proved bound because an express grant is at most one quantum. With weights
+1 and 3 the difference peaks at 13 against a bound of 34 (`cover_two_1_3`), and it stays at or above
+zero because function 0 is served first in every round. With the weights swapped it reaches -10
+against a bound of -32 (`cover_two_3_1`). Both ends follow from the credit ranges (see the comment
+in the harness). A simulation of the harness over 20,000 random seeds of 120 cycles each never went
+past them, and a cover search for a negative difference with weights 1 and 3 found none up to step
+29 (run before the pick was registered). The CQ ring covers reach a full 4-entry CQ with the host
+draining, two wraps of a 2-entry CQ with the tracker running ahead of the host, and, in the one-CQ
+harness, the third CQE landing in slot 0 with phase 0 after the host has drained the first two. Tail
+and phase do not depend on the host head, so the wrap task lifts the host limit to reach the second
+wrap within its depth, and it takes tags in turn. The one-CQ harness creates its CQ at reset and
+leaves out translation, interrupts and deletes, which do not move the slot of a CQE, so that its
+depth reaches past the wrap. The share proof holds the lemmas that close the induction (each
+function's deficit plus reserved budget stays within -8 and its weight plus 7).
 
-One `make formal JOBS=2` run of the final design passed 13 of the 14 tasks, with the share
-cover as the one listed failure, in 647 s of CPU (1,384 s of task wall time on a loaded
-machine). The arbiter ring cover took 272 s of CPU. The runner prints each task's wall and CPU
-seconds.
+Each formal property also runs as a concurrent assertion in a bound checker that the top-level
+testbench compiles (`rtl/sva/*_fv_sva.sv` and the unit checkers), as below. Simulation checks a
+window form of the share bound, 2 x (w_i x w_j + 8 x (w_i + w_j)) over any window with a fixed
+backlogged set.
+
+| Harness | Formal property | Concurrent assertion |
+| --- | --- | --- |
+| `arb_ring` | Grant count, ring limit and posted entries | `bnv_arb_sva`: `a_grant_count`, `a_grant_ring`, `a_grant_posted` |
+| `arb_ring` | CQ slots never over-reserved, SQEs in fetch within the limit | `bnv_arb_sva`: `a_cq_slots`, `a_fetch_limit` |
+| `arb_share` | Share bound | `bnv_arb_fn_fv_sva`: `a_share_bound` |
+| `arb_share` | Pop budget and function in range | `bnv_arb_sva`: `a_pop_budget`, `bnv_arb_fn_fv_sva`: `a_pop_func` |
+| `cpl_ring` | Only a live CQE is written, once, at its slot with its phase | `bnv_cpl_fv_sva`: `a_cqe_live_once`, `a_cqe_slot`, `a_cqe_phase` |
+| `cpl_ring` | A tag returns once, after its CQE or as stale | `bnv_cpl_fv_sva`: `a_free_once`, `a_free_after_cqe` |
+| `cpl_ring` | One CQ page translation in flight per function | `bnv_cpl_fv_sva`: `a_page_request_once` |
+| `cpl_ring` | No CQE in a full CQ, the host sees its phase at the head | None. The host model of the testbench checks both. |
+| `regs_db` | Events once and in order per queue | `bnv_regs_db_fv_sva`: `a_db_expected` |
+| `regs_db` | Progress within 32 cycles | `bnv_regs_db_fv_sva`: `a_db_in_time`, for every event that leaves |
+
+The induction lemmas of the share proof and the harnesses' checks on their own inputs (no bad
+doorbell, no fatal error, tags in range) have no twin.
+
+`make formal` has not yet been run on the final design with these tasks. The share covers were
+run alone before the arbiter's pick was registered, and reached 13 at step 25 and -10 at step 23.
+The one-CQ harness has so far only been simulated: 20,000 random seeds of 200 cycles passed every
+assertion, the third CQE left as early as cycle 25, and a copy of the completion engine that
+wraps one entry late failed the slot assertion at once. An earlier `make formal JOBS=2` run of the
+14 tasks before this round took 647 s of CPU. The runner prints each task's wall and CPU seconds.
 
 ### Mutants
 
