@@ -182,13 +182,19 @@ Checks
   Requested is counted on XFER_DONE with the other XFER_DONE statuses, because the block never
   writes it into a CQE (an aborted command completes with Command Aborted due to SQ Deletion, or
   with no CQE when its function is reset).
-* The full-CQ rule is checked to depth 28 on one 2-entry CQ (``bmc_full_cq2``), which passes
-  one wrap, because the third CQE can leave at step 25. That harness has two tags, no translation,
-  no interrupts and no deletes. With three CQs, translation and deletes it is checked only to
-  depth 15, where a 2-entry CQ takes one CQE and a 4-entry CQ fills without wrapping. The ring
-  rules have no unbounded proof. abc pdr was still undecided after about seven minutes on one
-  2-entry CQ, and k-induction would need lemmas that tie the CQ pointer RAM, the function rings
-  and the transmit queue to the harness's view of each tag, which have not been written.
+* ``make formal`` has not been run on the final design with this round's tasks, because not enough
+  machine time was left for it. The new one-CQ harness (``bmc_full_cq2`` and
+  ``cover_full_cq2``, depth 28) and the share cover with swapped weights (``cover_two_3_1``) have
+  not run under SymbiYosys at all. The one-CQ harness passed every assertion in a simulation of
+  20,000 random seeds, and the share covers reached their targets when run alone before the
+  arbiter's pick was registered. Whether ``bmc_full_cq2`` ends within its 900 s limit is not known.
+* Once it runs, the full-CQ rule is checked to depth 28 on one 2-entry CQ, which passes one wrap,
+  because the third CQE can leave at step 25. That harness has two tags, no translation, no
+  interrupts and no deletes. With three CQs, translation and deletes it is checked only to depth
+  15, where a 2-entry CQ takes one CQE and a 4-entry CQ fills without wrapping. The ring rules have
+  no unbounded proof. abc pdr was still undecided after about seven minutes on one 2-entry CQ,
+  and k-induction would need lemmas that tie the CQ pointer RAM, the function rings and the
+  transmit queue to the harness's view of each tag, which have not been written.
 * The full-CQ rule and the host's phase check have no concurrent assertion. In simulation only the
   host model of the testbench checks them, because the completion engine does not see the host
   head and the arbiter's head copy also moves on doorbells that a faulty host writes.
@@ -203,6 +209,16 @@ Checks
   there and its bound is 32, so the progress of doorbell events is not checked formally. A run of
   the progress task to depth 40, where the bound can be passed, has not been made yet. The
   simulation twin (``a_db_in_time``) checks the same 32-cycle bound for every event that leaves.
+* M13 inverts the reset branch of the block in ``rtl/bnv_prp_fetch.sv`` that holds a list read
+  while the transmit side is not ready. It has survived every PRP unit test since the list-read
+  header became a register, so ``make mutants`` fails. With the mutant the fetcher can offer
+  another context's read before the first one is taken, and no assertion watches the handshake
+  between the fetcher and the header register. It needs a test with transmit backpressure on list
+  reads or a stable-payload assertion on that handshake.
+* M33, drawn in this round, lets the DMA engine's PRP request pointer move on a ready without a
+  request and on a request that is not taken (``rtl/bnv_dma.sv``). It survives every DMA unit
+  test, so ``make mutants`` fails. No test seems to hold the PRP engine's ready low under a
+  request, and no assertion checks that the request stays stable until it is taken.
 * The mutation table has one waived row, M25. It is equivalent by reasoning (a context's error
   flag is read only while the context is busy, and allocation clears it), but no miter proof has
   been written for the DMA engine. A miter of the whole engine would have to relate the state of

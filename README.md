@@ -98,7 +98,7 @@ proof or a tool error fails `make formal`. A task that fails and is listed in th
 | `formal/arb_share` `prove_two_1_3` | Share bound of the function scheduler (interface specification, Arbitration) | Two functions, weights 1 and 3 | Proved by induction |
 | `formal/arb_share` `prove_three_1_3_8`, `prove_three_8_8_1` | Same | Three functions | Proved by induction |
 | `formal/cpl_ring` `bmc_cq2`, `bmc_cq4` | No CQE in a full CQ, phase flips exactly at wrap | Three I/O CQs of 2 or of 4 entries, host drains in order | Depth 15 |
-| `formal/cpl_ring` `bmc_full_cq2` | Same | One I/O CQ of 2 entries, two tags, no translation or interrupts, host drains in order | Depth 28, one wrap (the third CQE can leave at step 25) |
+| `formal/cpl_ring` `bmc_full_cq2` | Same | One I/O CQ of 2 entries, two tags, no translation or interrupts, host drains in order | Depth 28 set, not yet run (the third CQE can leave at step 25) |
 | `formal/cpl_ring` `bmc_wrap_cq2` | Tail steps by one and wraps, phase flips exactly at wrap | Three I/O CQs of 2 entries, no host limit | Depth 16, two wraps |
 | `formal/regs_db` `bmc_safety`, `bmc_progress` | Doorbell events once and in order, and their progress | Reduced register target | Depth 12 |
 
@@ -158,6 +158,14 @@ take a `_gate` suffix), both started from one state with reset asserted, with th
 afterwards, resets included. It asserts equal outputs in every cycle and a relation between the
 two copies' state that closes the induction, so the changed flop is never cut. At most two rows
 may be waived, and a third waiver fails `make mutants`.
+
+One `make mutants JOBS=4` run on this round's merge of the unit branches (two rows at a time, each
+build with two compile jobs, and rows that started after the last merge on the newer tree) took
+3,658 s of wall clock and 3,570 CPU-seconds. It killed 23 rows, proved M18 and M27 equivalent and
+skipped the waived M25. M13 survived the PRP bench, and M22 and M32 had lost their lines, so they
+left the table and M33 to M35 were drawn in their place. The three new rows then ran alone in 472 s
+of wall clock and 634 CPU-seconds. M34 and M35 were killed by `dma:dma_c2h`, and M33 survived the
+DMA bench. The survivors are listed in the known issues.
 
 ## Measured results
 
