@@ -63,7 +63,9 @@ total=$(wc -l <"$work/cand.tsv")
 rand() { openssl enc -aes-256-ctr -pass pass:"$seed" -nosalt </dev/zero 2>/dev/null; }
 half=$((count / 2))
 {
-  grep -P '\tcontrol$' "$work/cand.tsv" | shuf -n "$half" --random-source=<(rand)
+  if [ "$half" -gt 0 ]; then
+    grep -P '\tcontrol$' "$work/cand.tsv" | shuf -n "$half" --random-source=<(rand)
+  fi
   grep -P '\tdata$' "$work/cand.tsv" | shuf -n $((count - half)) --random-source=<(rand)
 } >"$work/pick.tsv"
 
