@@ -117,16 +117,18 @@ Targets
   - ``bnv_fetch`` -479 ps, ``bnv_pcie_tx`` +562 ps, ``bnv_fw_regs`` +605 ps and ``bnv_pcie_rx``
     +1,439 ps from earlier probes without buffering.
   - ``bnv_life``, ``bnv_dma_h2c`` and ``bnv_dma_queue`` have not been timed.
-  - ``bnv_cpl``, ``bnv_cpl_msix`` and ``bnv_atc`` have not been timed. The flow's mapping of
-    ``bnv_cpl`` was stopped after 105 minutes, still in ``bnv_cpl_msix``, and of ``bnv_atc``
-    after 40 minutes. Since then the MSI-X engine has lost its rotating 64-step search over the
-    functions, which is now two find-first searches over registered ready bits, and it registers
-    its CQE requests, the entry valid and vector mask lookups and the scan's settings, so no
-    2,048-way flop select feeds another. The cache registers the set's valid bits, the
-    function's generation and its ATS enable in p0, counts a hit in its epoch a cycle after p1,
-    and reads each parked miss's room from a flop. ``make synth-unit`` of the new
-    ``bnv_cpl_msix`` and ``bnv_atc`` waited for the shared synthesis slots and did not start
-    within the session, so the effect is not measured.
+  - ``bnv_cpl_msix`` +330 ps (total 0) with ``make synth-unit``, from ``fn_msix_mask`` through
+    the pending-bit service's vector pick and the table read address to the entry valid flop.
+    Its synthesis took 38 minutes, 30 of them in ABC on 134,702 gates. Before, the mapping of
+    ``bnv_cpl`` was stopped after 105 minutes, still in ``bnv_cpl_msix``. The engine has lost
+    its rotating 64-step search over the functions (now two find-first searches over registered
+    ready bits), and it registers its CQE requests, the entry valid and vector mask lookups and
+    the scan's settings, so no 2,048-way flop select feeds another.
+  - ``bnv_cpl`` (the rest of the completion engine) and ``bnv_atc`` have not been timed. The
+    mapping of ``bnv_atc`` was stopped after 40 minutes. The cache now registers the set's valid
+    bits, the function's generation and its ATS enable in p0, counts a hit in its epoch a cycle
+    after p1, and reads each parked miss's room from a flop, but it has not been run through the
+    flow since.
 * ``make pnr`` of the reduced-size configuration has not produced a layout. A run started on the
   design with the DMA TLP queue in RAM passed the flow's memory check, but on the shared
   development machine its synthesis was still in ABC technology mapping after about 3 hours

@@ -173,6 +173,7 @@ listed has not been timed at its current RTL.
 | Unit | Worst slack | Worst path | Make target |
 | --- | --- | --- | --- |
 | `bnv_track` | -182 ps (-368 ps before the wait-list change below) | Entry RAM row select through the second stage's function compare and the wait lists' function pick to the link RAM read address | `make synth-unit UNIT=bnv_track` |
+| `bnv_cpl_msix` | +330 ps | `fn_msix_mask` through the pending-bit service's vector pick and the table read address to the entry valid flop | `make synth-unit UNIT=bnv_cpl_msix` |
 | `bnv_pcie_rx` | +1,439 ps | Ready flop to `pcie_rx_ready` | Netlist of `make synth-unit UNIT=bnv_pcie_rx`, timed before the buffering step was added |
 
 `bnv_track` has 122,023 cells in 94,645 square microns, of which 288 are register-file macros
