@@ -220,6 +220,7 @@ listed has not been timed at its current RTL.
 | `bnv_regs` | +691 ps | Pool range input through the doorbell's pool index to the size RAM read enable | `make synth-unit UNIT=bnv_regs` |
 | `bnv_fetch` | +612 ps | Read timeout input through the sweep's timeout compare to the slot time stamps | `make synth-unit UNIT=bnv_fetch` |
 | `bnv_life` | +792 ps | A function's reset step through the reset finish pick to the function state | `make synth-unit UNIT=bnv_life`, before the bus master fall during an enable was added |
+| `bnv_cpl_msix` | +330 ps | `fn_msix_mask` through the pending-bit service's vector pick and the table read address to the entry valid flop | `make synth-unit UNIT=bnv_cpl_msix` |
 | `bnv_pcie_rx` | +1,439 ps | Ready flop to `pcie_rx_ready` | Netlist of `make synth-unit UNIT=bnv_pcie_rx`, timed before the buffering step was added |
 
 `bnv_track` has 122,023 cells in 94,645 square microns, of which 288 are register-file macros
