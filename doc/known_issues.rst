@@ -119,7 +119,6 @@ Targets
     bus mastering and the generation from per-context flags registered a cycle earlier, and the
     page mask comes from the walker's own copy taken at the walk's start. The changed unit has
     not been timed.
-<<<<<<< HEAD
   - ``bnv_fetch`` +612 ps with ``make synth-unit`` (31,500 square microns), from the read timeout
     input (``fw_glb_cfg``) through the sweep's timeout compare to the slot time stamps. Before the
     release engine took the slot's fields at pick time and compared generations one-hot, and
@@ -133,19 +132,6 @@ Targets
   - ``bnv_life`` +792 ps with ``make synth-unit``, on the lifecycle before it took a fall of
     ``fn_bme`` during an enable as fatal. The worst path runs from a function's step through the
     reset finish pick to the function state.
-  - ``bnv_dma_h2c`` has not been timed. The flow's ABC input is a netlist of 182,535 gates
-    (20.2 MB), the same size as before the writer's rotating tag search was replaced by two
-    shallow find-first searches (20.1 MB). So that search, a likely cause of the long mapping in
-    the reduced-size flow, is not what makes the unit large at full size. The bulk is the 160-entry
-    read tag table in flops, read through five ports (about 185 bits of 160-to-1 multiplexers for
-    the completion check, the sweep, the AXI writer, the bank rows and the space return), and the
-    64 x 160 function decode of ``h2c_fn_busy``. ABC on the reworked unit had used 37
-    CPU-minutes in 88 minutes of wall clock when it was stopped, without finishing. The AXI
-    address of a read, written at issue and read only by the writer, could go to RAM behind the
-    wrapper, and the busy flags could become per-function counts, but neither is done.
-=======
-  - ``bnv_fetch`` -479 ps, ``bnv_pcie_tx`` +562 ps, ``bnv_fw_regs`` +605 ps and ``bnv_pcie_rx``
-    +1,439 ps from earlier probes without buffering.
   - ``bnv_dma_h2c`` -199 ps (TNS -7.3 ns, 42,613 square microns) with ``make synth-unit``, from
     ``p1_addr_q`` through the MRRS length and the line check to ``take_valid``, most of it the
     buffer tree of ``p1_take``, which also enables the tag table's issue writes. Next are
@@ -158,7 +144,6 @@ Targets
     five ports, and the 64 x 160 function decode of ``h2c_fn_busy``. A take decided a cycle
     earlier, a registered error report and the AXI address in RAM behind the wrapper would
     remove the failing paths. None of these is done.
->>>>>>> s_dma
   - ``bnv_dma_queue`` has not been timed. Its run waited more than an hour for a synthesis slot
     and was withdrawn.
     The search for the next function now runs a cycle ahead of the turn move, so the 64-entry
