@@ -1,6 +1,10 @@
 // Arbitration, translation and data-path tests
 
 class tb_tests_path extends tb_tests;
+  bit feeding;
+  bit watching;
+  int least_backlog;
+
   function new(tb_env env);
     super.new(env);
   endfunction
@@ -70,6 +74,61 @@ class tb_tests_path extends tb_tests;
     return -1;
   endfunction
 
+  // Keep an SQ written ahead with flush commands, one doorbell per batch
+  task feed_batches(int f, int sqid, int batch);
+    host_sq sq = host.fns[f].sqs[sqid];
+    while (feeding) begin
+      int room = (sq.head - sq.tail - 1 + sq.entries) % sq.entries;
+      if (room >= batch) begin
+        for (int i = 0; i < batch; i++) host.submit(host.flush_cmd(f, sqid), 0);
+        host.ring_sq(f, sqid);
+      end else begin
+        cycles(8);
+      end
+    end
+  endtask
+
+  function void start_batches(int f, int first, int last, int batch);
+    feeding = 1;
+    for (int q = first; q <= last; q++) begin
+      automatic int sqid = q;
+      fork
+        feed_batches(f, sqid, batch);
+      join_none
+    end
+  endfunction
+
+  // Smallest number of doorbelled SQEs not yet fetched, over SQs first to last
+  task watch_backlog(int f, int first, int last);
+    least_backlog = 1 << 30;
+    while (watching) begin
+      for (int q = first; q <= last; q++) begin
+        host_sq sq = host.fns[f].sqs[q];
+        int ahead = (sq.doorbelled - sq.fetch_ptr + sq.entries) % sq.entries;
+        if (ahead < least_backlog) least_backlog = ahead;
+      end
+      cycles(4);
+    end
+  endtask
+
+  // Fetches that drained an SQ of f, summed over SQs first to last
+  function int drained_count(int f, int first, int last);
+    int n = 0;
+    for (int q = first; q <= last; q++) n += host.fns[f].sqs[q].empty_count;
+    return n;
+  endfunction
+
+  function void check_backlogged(string what, int f, int first, int last, int drained_before);
+    tb_info($sformatf("%s: at least %0d SQEs doorbelled ahead of the fetch in every SQ", what,
+                      least_backlog));
+    for (int q = first; q <= last; q++)
+    tb_info($sformatf("%s: SQ %0d drained %0d times, last at cycle %0d", what, q,
+                      host.fns[f].sqs[q].empty_count, host.fns[f].sqs[q].empty_cycle));
+    tb_check(drained_count(f, first, last) == drained_before && least_backlog > 0, $sformatf(
+             "%s: an SQ ran empty inside the measured window, so the shares are not the arbiter's",
+             what));
+  endfunction
+
   // Weighted round robin with urgent class: class shares follow the WRR weights, and an urgent
   // command is fetched ahead of every other class
   task t_wrr_classes();
@@ -81,6 +140,7 @@ class tb_tests_path extends tb_tests;
     longint idle_latency = 0;
     int passed = 0;
     int bursts = 0;
+    int drained;
     env.be.apb_write(16'h1008, {8'h0, 8'(weight[3] - 1), 8'(weight[2] - 1), 8'(weight[1] - 1)});
     env.be.apb_write(16'h1004, {13'h0, 3'd3, 12'h0, 4'd1});
     arbiter_bound(7, 1);
@@ -98,11 +158,19 @@ class tb_tests_path extends tb_tests;
     end
     tb_info($sformatf("wrr_classes: urgent doorbell to fetch %0d cycles when idle", idle_latency));
 
+    // Every class SQ is written ahead in batches of 32 and topped up before it can drain, so
+    // the classes stay backlogged and the arbiter alone sets the shares
     env.be.cmd_func_log.delete();
     env.be.cmd_sq_log.delete();
-    env.pcie.log_requests = 1;
-    for (int q = 1; q <= 6; q++) fork_stream(0, q, 3000, 128, 3, 1, 1);
+    start_batches(0, 1, 6, 32);
+    wait_dispatched(skip / 2, 400000);
+    drained = drained_count(0, 1, 6);
+    watching = 1;
+    fork
+      watch_backlog(0, 1, 6);
+    join_none
     wait_dispatched(skip, 400000);
+    env.pcie.log_requests = 1;
 
     // Urgent bursts during the measured window
     while (env.be.cmd_func_log.size() < skip + window) begin
@@ -133,10 +201,10 @@ class tb_tests_path extends tb_tests;
       bursts++;
       env.pcie.req_log.delete();
     end
-    halted[0] = 1;
-    wait_streams(6, 2000000);
+    watching = 0;
+    check_backlogged("wrr_classes", 0, 1, 6, drained);
+    feeding = 0;
     env.pcie.log_requests = 0;
-    halted.delete(0);
 
     for (int i = skip; i < skip + window; i++) begin
       int q = env.be.cmd_sq_log[i];
@@ -164,15 +232,22 @@ class tb_tests_path extends tb_tests;
     int skip = 600;
     int window = 2400;
     int counts[int];
+    int drained;
     arbiter_bound(4, 0);
     for (int q = 1; q <= 4; q++) host.create_sq(0, q, 256, q, q - 1);
     env.be.cmd_func_log.delete();
     env.be.cmd_sq_log.delete();
-    for (int q = 1; q <= 4; q++) fork_stream(0, q, 1500, 128, 3, 1, 1);
+    start_batches(0, 1, 4, 32);
+    wait_dispatched(skip / 2, 400000);
+    drained = drained_count(0, 1, 4);
+    watching = 1;
+    fork
+      watch_backlog(0, 1, 4);
+    join_none
     wait_dispatched(skip + window, 400000);
-    halted[0] = 1;
-    wait_streams(4, 2000000);
-    halted.delete(0);
+    watching = 0;
+    check_backlogged("rr_sqs", 0, 1, 4, drained);
+    feeding = 0;
     for (int q = 1; q <= 4; q++) counts[q] = 0;
     for (int i = skip; i < skip + window; i++) counts[env.be.cmd_sq_log[i]]++;
     for (int q = 1; q <= 4; q++)
