@@ -27,16 +27,6 @@ Failing tests
   after a normal shutdown that hung on ``seed_amber_hill``, ``seed_quiet_brook`` and
   ``seed_tidal_reed`` came from quarantined read tags that still counted as busy, and they no
   longer count.
-* ``top:top:wrr_classes``: with CC.AMS = 001b and WRR weights 32, 16 and 8, the high, medium and
-  low classes each got about a third of 3,000 commands. The cause was found by reading the
-  design, not by a probe. The test gives each class two SQs, and with the function short of
-  tracker credits each grant carries one or two SQEs, so an SQ at its limit of four reads in
-  flight left its list and every class ran at the same per-SQ fetch rate. The WRR counts were
-  also kept in grants rather than commands.
-  The arbiter now counts the limit in SQEs (32) and charges the WRR classes in commands. A run
-  with both changes (before the registered pick) still failed: high 1,024 commands against a
-  share of 1,705.1, medium 987 against 852.6, low 973 against 426.3. So the fetch limit was not
-  the cause, and the cause of the equal class shares has not been found.
 * ``top:top:fairness_link``: the test now finishes inside its 1,500-second limit (1,086 seconds
   of wall clock and about 880 CPU-seconds on a loaded machine, 1.83 million cycles) and misses
   the share. The worst deviation is 52.93% (function 8, weight 1, 87 commands against a share of
