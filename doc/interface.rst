@@ -849,6 +849,16 @@ still set and CSTS.RDY left at 1. The host clears CC.EN afterwards, which runs t
 again and clears CSTS. CC.SHN = 11b is taken as a normal shutdown, and a shutdown of a function
 whose CSTS.CFS is set runs as an abrupt one.
 
+Two resets of one function can meet. The outcomes are these:
+
+- CC.SHN = 10b written while a normal shutdown is under way starts an abrupt shutdown, which
+  replaces the normal one.
+- CC.EN cleared while an abrupt shutdown runs joins it, and one EV_RESET_DONE with bits 0 and 3
+  set (09h) ends both.
+- An abrupt shutdown of a function whose CSTS.CFS is set leaves CFS set.
+- CC.EN cleared before CSTS.RDY was set runs the sequence too. CSTS reads zero before and after,
+  so its end is seen only through EV_RESET_DONE.
+
 Normal shutdown
 ~~~~~~~~~~~~~~~
 

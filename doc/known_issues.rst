@@ -10,35 +10,26 @@ A formal task is named as ``formal:harness/file:task`` and a coverage figure as
 Failing tests
 -------------
 
-* ``top:top:random_err``: all six seeds pass on the shipped design, and again each on one build
-  with the admin tracker slots, the bus master check during an enable and the reset priority in
-  the queue context store (run with twice the list's wall-clock limit on a loaded machine, 41 to
-  62 CPU-seconds each), but one earlier run of
+* ``top:top:random_err``: all six seeds pass on the shipped design, but one earlier run of
   ``seed_gentle_rain`` hung a CC.EN reset of function 43 (CSTS still 1h 60,000 cycles after the
-  write, with an SQ fetch MRd leaving after the function's ABORT). It did not reproduce on later
-  builds and its cause is unknown, so the test stays listed until it is found. Reading the
-  lifecycle's reset sequence and the fetch engine found one window. An MRd that the fetch engine
-  loads into its output register in the last cycle before the function enters its reset stays
-  offered under the handshake rule, and ABORT needs at least four more cycles to reach the back
-  end, so under a TX stall the MRd leaves after ABORT. This is allowed, and its completion is
-  dropped when it arrives and frees the slot one host round trip later, so the window does not
-  explain the hang. Function 43 had no faulty completions in that test, so a quarantined fetch
-  slot (see Weaknesses) is not the cause either. The CC.EN resets
-  after a normal shutdown that hung on ``seed_amber_hill``, ``seed_quiet_brook`` and
-  ``seed_tidal_reed`` came from quarantined read tags that still counted as busy, and they no
-  longer count.
-* ``top:top:fairness_link``: the test now finishes inside its 1,500-second limit (1,086 seconds
-  of wall clock and about 880 CPU-seconds on a loaded machine, 1.83 million cycles) and misses
-  the share. The worst deviation is 52.93% (function 8, weight 1, 87 commands against a share of
+  write, with an SQ fetch MRd leaving after the function's ABORT). It has not reproduced since and
+  its cause is unknown, so the test stays listed until it is found. Reading the lifecycle's reset
+  sequence and the fetch engine found one window. An MRd that the fetch engine loads into its
+  output register in the last cycle before the function enters its reset stays offered under the
+  handshake rule, and ABORT needs at least four more cycles to reach the back end, so under a TX
+  stall the MRd leaves after ABORT. This is allowed, and its completion is dropped when it
+  arrives, so the window does not explain the hang. Function 43 had no faulty completions in that
+  test, so a quarantined fetch slot is not the cause either.
+* ``top:top:fairness_link``: the link-bound fair share misses its target. In a run of the test
+  alone on a loaded machine (1,086 seconds of wall clock, about 880 CPU-seconds, 1.83 million
+  cycles) the worst deviation was 52.93% (function 8, weight 1, 87 commands against a share of
   56.9 in window 0) and 38.87% in window 1. In window 0, functions 0 to 7 dispatched 78, 156, 234
   and then 312 commands for every weight from 4 to 8, so the shares follow the weights up to 4
   and stay flat above it. Every SQ stayed backlogged, and the link moved one 4 KiB read every 104
-  cycles. Whether the tracker caps, which give each function its 32 reserved slots plus a shared
-  part in proportion to its weight, or the scheduler set this has not been found.
-* ``top:top:bme_table_clear``: ``fn_bme`` of function 12 falls 141 cycles after its CC.EN = 1 was
-  taken, while the enable waits for the queue table clear that follows ``rst_n``. CSTS reads
-  0000_0001h 20,000 cycles later and no EV_FATAL is raised. This is the fault of
-  ``bme_enabling`` with a window of hundreds of cycles instead of a few.
+  cycles. The test gives each function a ``SHARED_CAP`` in proportion to its weight (7 for
+  weight 1, 56 for weight 8), so each function's tracker cap alone does not give equal counts
+  above weight 4. What sets the flat part has not been found. In the last full ``make test`` the test ran
+  into its 1,500-second wall-clock limit (1,298 CPU-seconds) beside the rest of the list.
 
 Targets
 -------
@@ -50,7 +41,7 @@ Targets
   window holds no SQE fetch, CQE or interrupt of these commands. These add a few beats per
   128 KiB.
 * 128 KiB writes run at queue depth 4, not 64, because the host model builds every write's data
-  ahead and 4,096 commands of 128 KiB would need 512 MiB of it. They reach 60.3% of the link
+  ahead and 4,096 commands of 128 KiB would need 512 MiB of it. They reach 62.3% of the link
   payload rate with about 54 host reads of 512 bytes in flight, close to the 32 KiB completion
   buffer. There is no target for writes.
 * Latency within 400 cycles at p99 while 63 functions are saturated is met (39 cycles, see the
@@ -62,102 +53,65 @@ Targets
   at worst, see Failing tests).
 * The arbiter-bound ``fairness`` run moves 0.250 commands per cycle, half the scheduler's grant
   rate, so something downstream of the arbiter sets its pace and the regime does not load the
-  scheduler alone. Before the express grant cap it was 13.87% off for function 0 in the first
-  window, from one eight-command wake-up grant repaid inside the window.
+  scheduler alone.
 * FLR containment is met with all 62 other VFs running the 4 KiB read load
   (``flr_containment_full``: FLR done 5,983 cycles after ABORT_ACK, every other function within
-  2.17% over 300,000-cycle windows) and with 8 loaded functions (``flr_containment``). A
-  function gets only about 16 commands in a 100,000-cycle window at full load, so the full-size
-  test uses 300,000-cycle windows to resolve 5% per function. The many-resets case of review row
-  R14 (``flr_crowd``) is met, 8,646 cycles after ABORT_ACK in one run of that test alone on the
-  current design, since function resets go ahead of queued Delete I/O SQ commands in the queue
-  context store (49,217 cycles before).
-* 400 MHz on ASAP7: not shown for the full-size design, which has no whole-chip cell count, area
-  or timing. The one full-size ``make synth`` of this round was started before the DMA TLP queue
-  moved to RAM and stopped at the flow's memory check on that queue after 67 minutes of wall
-  clock on a heavily loaded machine, and it was not repeated. With the queue in RAM, the
-  reduced-size synthesis passes the check (largest inferred memory 3,776 bits, the fetch issue
-  and info RAMs). The unit figures, all before placement at the slow corner:
+  4.26% over 300,000-cycle windows) and with 8 loaded functions (``flr_containment``, 2.54%). The
+  margin of the full-size test is small. Its worst function completed 47 and 45 commands in the
+  two windows, so one command is about 2%, and the figure was 2.17% before the admin tracker slots
+  and the register and fetch changes. A function gets only about 16 commands in a
+  100,000-cycle window at full load, so the full-size test uses 300,000-cycle windows to resolve
+  5% per function. The many-resets case (``flr_crowd``) is met at 8,646 cycles.
+* 400 MHz on ASAP7 is not shown. The full-size design has no whole-chip cell count, area or
+  timing. A full-size ``make synth`` of an intermediate merge (the register, fetch, DMA, PRP,
+  MSI-X and cache changes, without the tracker, lifecycle and admin slot changes) was killed by
+  the kernel at 5.0 GB when the shared machine ran out of memory during technology mapping. A
+  second run of the same merge was still in ABC mapping of ``bnv_arb_fn`` after about 90 minutes
+  of wall clock when this list was written. The unit figures below come from ``make synth-unit``
+  at the slow corner, after the flow's buffering step and before placement. Every run waited for
+  one of three synthesis slots on a machine shared with eight other jobs, and most runs of this
+  round never started, so several units are timed only on an earlier RTL or not at all.
 
-  - ``bnv_track`` -182 ps (total -12.6 ns) with ``make synth-unit``, all in the wait lists'
-    function pick, which took the function that the entry pipeline's second stage reads from
-    RAM. The wait lists now keep that function in a register of their own, set when the pipeline
-    takes the head, but the tracker has not been synthesized since, because no synthesis slot of
-    the shared machine came free in time.
-  - ``bnv_regs`` +691 ps with ``make synth-unit`` (17,226 square microns), from the pool range
-    input (``fw_fn_cfg``) through the doorbell's pool index to the size RAM read enable. The CC,
-    AQA, ASQ and ACQ arrays now have a one-hot read select and a registered one-hot write enable,
-    and none of their endpoints is among the worst 200, which all have at least +1,056 ps. Before
-    that change the same flow gave +722 ps on the same input path, with the CC array at +978 ps,
-    and +242 ps when timed without the buffering step. So the -4,883 ps decode path of an earlier
-    probe (one OR3 driving 1,272 loads) no longer appears in the flow's netlist.
-  - ``bnv_arb_fn`` -942 ps register to register at 16 functions (generation compare through the
-    candidate vector to a pop strobe with an unbuffered fanout of 306). A registered pick brought
-    it to -18 ps, but that change failed the top-level ``rr_sqs`` on a shared credit assertion
-    and was taken out again, so the shipped arbiter has the -942 ps path.
-  - ``bnv_dma_c2h`` -790 ps from a context's function input to ``take_valid`` and -599 ps to the
-    staging ring's line flags, in a probe made before the movers looked up MPS and MRRS a stage
-    earlier. Since then stage 0 of both planners also copies the picked context's segment (address,
-    remaining length and position), so stage 1 and ``take_valid`` depend on nothing from outside
-    but ``offer`` and the ready inputs. The unit has not been timed again. Its run waited more than
-    an hour for a synthesis slot on the shared machine and was withdrawn.
-  - ``bnv_prp`` -609 ps after repair_design (TNS -454.6 ns) in a probe of the design before this
-    round's changes, from ``fn_bme[17]`` through the list fetch's context choice to
-    ``prp_tx_hdr``. The next endpoints were ``calc_page_left_q`` (-430 ps, from the pick through
-    the CC page mask), ``prp_atc_rel`` (-414 ps) and ``rd_addr_q`` (-370 ps, the pick's enables).
-    The list read's header and the epoch release now leave from registers, the block pick reads
-    bus mastering and the generation from per-context flags registered a cycle earlier, and the
-    page mask comes from the walker's own copy taken at the walk's start. The changed unit has
-    not been timed.
-  - ``bnv_fetch`` +612 ps with ``make synth-unit`` (31,500 square microns), from the read timeout
-    input (``fw_glb_cfg``) through the sweep's timeout compare to the slot time stamps. Before the
-    release engine took the slot's fields at pick time and compared generations one-hot, and
-    before quarantined slots left the busy counts at release, the same flow gave +558 ps (the
-    quarantine timer compare into the busy counts), and -533 ps when timed without the buffering
-    step, with every failing endpoint in the release engine's pick and generation check (the
-    reassembly buffer read enable and the finish registers) or in the busy counts. The changed
-    design has not been timed without the buffering step.
-  - ``bnv_pcie_tx`` +562 ps, ``bnv_fw_regs`` +605 ps and ``bnv_pcie_rx`` +1,439 ps from earlier
-    probes without buffering.
-  - ``bnv_life`` +792 ps with ``make synth-unit``, on the lifecycle before it took a fall of
-    ``fn_bme`` during an enable as fatal. The worst path runs from a function's step through the
-    reset finish pick to the function state.
-  - ``bnv_dma_h2c`` -199 ps (TNS -7.3 ns, 42,613 square microns) with ``make synth-unit``, from
-    ``p1_addr_q`` through the MRRS length and the line check to ``take_valid``, most of it the
-    buffer tree of ``p1_take``, which also enables the tag table's issue writes. Next are
-    ``err_ctx`` and ``drop_ctx`` (-197 ps, from the registered completion tag through the tag
-    table check), ``bytes_valid`` (-141 ps), ``axi_awaddr`` and ``axi_awid`` (-140 ps, from the
-    writer's tag through the 160-entry table), ``bytes_func`` (-125 ps) and the stage 0 copies
-    ``p1_addr_q`` and ``p1_rem_q`` (-34 ps). The synthesis took 113 minutes of wall clock and 51
-    CPU-minutes, most of it in ABC, on a netlist of 182,535 gates, the same size as before the
-    writer's rotating search was rewritten. The bulk is the read tag table in flops, read through
-    five ports, and the 64 x 160 function decode of ``h2c_fn_busy``. A take decided a cycle
-    earlier, a registered error report and the AXI address in RAM behind the wrapper would
-    remove the failing paths. None of these is done.
-  - ``bnv_dma_queue`` has not been timed. Its run waited more than an hour for a synthesis slot
-    and was withdrawn.
-    The search for the next function now runs a cycle ahead of the turn move, so the 64-entry
-    deficit and weight arrays are indexed from a flop.
-  - ``bnv_qctx`` has not been timed. A ``make synth-unit`` of it waited 98 minutes for a
-    synthesis slot on the shared machine and was stopped before it began.
-  - ``bnv_cpl_msix`` +330 ps (total 0) with ``make synth-unit``, from ``fn_msix_mask`` through
-    the pending-bit service's vector pick and the table read address to the entry valid flop.
-    Its synthesis took 38 minutes, 30 of them in ABC on 134,702 gates. Before, the mapping of
-    ``bnv_cpl`` was stopped after 105 minutes, still in ``bnv_cpl_msix``. The engine has lost
-    its rotating 64-step search over the functions (now two find-first searches over registered
-    ready bits), and it registers its CQE requests, the entry valid and vector mask lookups and
-    the scan's settings, so no 2,048-way flop select feeds another.
-  - ``bnv_cpl`` (the rest of the completion engine) and ``bnv_atc`` have not been timed. The
-    mapping of ``bnv_atc`` was stopped after 40 minutes. The cache now registers the set's valid
-    bits, the function's generation and its ATS enable in p0, counts a hit in its epoch a cycle
-    after p1, and reads each parked miss's room from a flop, but it has not been run through the
-    flow since.
-* ``make pnr`` of the reduced-size configuration has not produced a layout. A run started on the
-  design with the DMA TLP queue in RAM passed the flow's memory check, but on the shared
-  development machine its synthesis was still in ABC technology mapping after about 3 hours
-  (more than 45 CPU-minutes of ABC on ``bnv_dma_h2c`` alone), and it was stopped there. An
-  earlier run of the same configuration was ended by the kernel when the machine ran out of
-  memory. So there is no routing, DRC or slack figure at either corner.
+  - ``bnv_arb_fn`` -942 ps at 16 functions, from the generation compare through the candidate
+    vector to a pop strobe with a fanout of 306. A registered scheduler pick (-145 ps at the full
+    64 functions, TNS -8.2 ns, from the ``fw_fn_cfg`` inputs into the per-function limits) was
+    built and passed the arbiter bench, ``fairness`` (3.71%) and ``rate_limit``, but it was not
+    merged, because it conflicts with the admin tracker slots in the same module and the two have
+    not been built together.
+  - ``bnv_dma_h2c`` -199 ps (TNS -7.3 ns, 42,613 square microns), from ``p1_addr_q`` through the
+    MRRS length and the line check to ``take_valid``, most of it the buffer tree of ``p1_take``.
+    Next are ``err_ctx`` and ``drop_ctx`` (-197 ps), ``bytes_valid`` (-141 ps), ``axi_awaddr``
+    (-140 ps, from the writer's tag through the 160-entry tag table) and ``bytes_func`` (-125 ps).
+    The unit is 182,535 gates before mapping, most of it the 160-entry read tag table in flops
+    read through five ports and the 64 x 160 decode of ``h2c_fn_busy``, and its synthesis took
+    113 minutes of wall clock. A take decided a cycle earlier, a registered error report and the
+    AXI address in RAM behind the wrapper would remove the failing paths.
+  - ``bnv_track`` -182 ps (TNS -12.6 ns) in the wait lists' function pick, on the RTL before the
+    wait lists kept the head's function in a register of their own. The changed tracker has not
+    been synthesized.
+  - ``bnv_prp`` -609 ps (TNS -454.6 ns) on the RTL before this round's changes, from ``fn_bme``
+    through the list fetch's context choice to ``prp_tx_hdr``, then ``calc_page_left_q``
+    (-430 ps), ``prp_atc_rel`` (-414 ps) and ``rd_addr_q`` (-370 ps). The list read's header and
+    the epoch release now leave from registers, and the block pick reads bus mastering and the
+    generation from flags registered a cycle earlier. The changed unit has not been timed.
+  - ``bnv_dma_c2h`` -790 ps from a context's function input to ``take_valid`` on an RTL two
+    changes old. Both planners now copy the picked context's segment in stage 0, so ``take_valid``
+    depends only on ``offer`` and the ready inputs. Not timed since.
+  - Met: ``bnv_regs`` +691 ps, ``bnv_fetch`` +612 ps, ``bnv_cpl_msix`` +330 ps, ``bnv_life``
+    +792 ps (before the bus master check during an enable), and from earlier probes without the
+    buffering step ``bnv_pcie_tx`` +562 ps, ``bnv_fw_regs`` +605 ps and ``bnv_pcie_rx`` +1,439 ps.
+    The -4,883 ps decode of an earlier ``bnv_regs`` probe (one OR3 driving 1,272 loads) is gone,
+    because the CC, AQA, ASQ and ACQ arrays now have a one-hot read select and a registered
+    one-hot write enable.
+  - Not timed: ``bnv_cpl`` (the rest of the completion engine), ``bnv_atc``, ``bnv_qctx`` and
+    ``bnv_dma_queue``. The last mapping of ``bnv_atc`` was stopped after 40 minutes.
+* ``make pnr`` of the reduced-size configuration (4 functions, 16 pool pairs, 256 tags) was
+  started at the start of this round on the design as it was then. Its synthesis passed the
+  memory check and finished after 3 hours of wall clock (7,422 CPU-seconds, mostly ABC) with
+  940,746 cells in 176,897 square microns, and the flow went on to floorplan. It had not reached
+  placement when this list was written, so there is no routing, DRC or slack figure at either
+  corner. At this cell count the reduced size is far past the flow's 40,000-cell guide, and a
+  unit-by-unit layout is the likely next step.
 
 Checks
 ------

@@ -98,7 +98,7 @@ proof or a tool error fails `make formal`. A task that fails and is listed in th
 | `formal/arb_share` `prove_two_1_3` | Share bound of the function scheduler (interface specification, Arbitration) | Two functions, weights 1 and 3 | Proved by induction |
 | `formal/arb_share` `prove_three_1_3_8`, `prove_three_8_8_1` | Same | Three functions | Proved by induction |
 | `formal/cpl_ring` `bmc_cq2`, `bmc_cq4` | No CQE in a full CQ, phase flips exactly at wrap | Three I/O CQs of 2 or of 4 entries, host drains in order | Depth 15 |
-| `formal/cpl_ring` `bmc_full_cq2` | Same | One I/O CQ of 2 entries, two tags, no translation or interrupts, host drains in order | Depth 28 set, not yet run (the third CQE can leave at step 25) |
+| `formal/cpl_ring` `bmc_full_cq2` | Same | One I/O CQ of 2 entries, two tags, no translation or interrupts, host drains in order | Depth 28 (the third CQE can leave at step 25) |
 | `formal/cpl_ring` `bmc_wrap_cq2` | Tail steps by one and wraps, phase flips exactly at wrap | Three I/O CQs of 2 entries, no host limit | Depth 16, two wraps |
 | `formal/regs_db` `bmc_safety`, `bmc_progress` | Doorbell events once and in order, and their progress | Reduced register target | Depth 12 |
 
@@ -110,7 +110,7 @@ zero because function 0 is served first in every round. With the weights swapped
 against a bound of -32 (`cover_two_3_1`). Both ends follow from the credit ranges (see the comment
 in the harness). A simulation of the harness over 20,000 random seeds of 120 cycles each never went
 past them, and a cover search for a negative difference with weights 1 and 3 found none up to step
-29 (run before the pick was registered). The CQ ring covers reach a full 4-entry CQ with the host
+29. The CQ ring covers reach a full 4-entry CQ with the host
 draining, two wraps of a 2-entry CQ with the tracker running ahead of the host, and, in the one-CQ
 harness, the third CQE landing in slot 0 with phase 0 after the host has drained the first two. Tail
 and phase do not depend on the host head, so the wrap task lifts the host limit to reach the second
@@ -140,12 +140,11 @@ backlogged set.
 The induction lemmas of the share proof and the harnesses' checks on their own inputs (no bad
 doorbell, no fatal error, tags in range) have no twin.
 
-`make formal` has not yet been run on the final design with these tasks. The share covers were
-run alone before the arbiter's pick was registered, and reached 13 at step 25 and -10 at step 23.
-The one-CQ harness has so far only been simulated: 20,000 random seeds of 200 cycles passed every
-assertion, the third CQE left as early as cycle 25, and a copy of the completion engine that
-wraps one entry late failed the slot assertion at once. An earlier `make formal JOBS=2` run of the
-14 tasks before this round took 647 s of CPU. The runner prints each task's wall and CPU seconds.
+One `make formal JOBS=2` run of this design passed all 17 tasks, as listed in the table, in about
+1,040 CPU-seconds on the shared development machine. The longest were `bmc_full_cq2` (334
+CPU-seconds) and the `arb_ring` cover task (248). The runner prints each task's wall and CPU
+seconds. The one-CQ harness was also simulated over 20,000 random seeds of 200 cycles, and a copy
+of the completion engine that wraps one entry late failed its slot assertion at once.
 
 ### Mutants
 
@@ -180,22 +179,26 @@ on the final design with the cheaper coverage build, and it misses its target.
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
 | 4 KiB random reads, 64 functions at queue depth 64, 400-cycle host round trip | 3.0 M/s (133 cycles each) | 3.83 M/s (104.4 cycles each), 99.6% of the link payload rate | `make test` (`throughput_read_4k`) |
-| 4 KiB writes under the same load | none | 2.36 M/s (169.7 cycles each) | `make test` (`throughput_write_4k`) |
+| 4 KiB writes under the same load | none | 2.38 M/s (168.1 cycles each) | `make test` (`throughput_write_4k`) |
 | 128 KiB random reads under the same load, data rate over 65,536 cycles with all 4,096 commands in the back end | 90% of the link payload rate | 39.38 B/cycle, 100.0% of the link payload rate | `make test` (`throughput_read_128k`) |
-| 128 KiB writes, 64 functions at queue depth 4, same window | none | 23.73 B/cycle, 60.3% of the link payload rate | `make test` (`throughput_write_128k`) |
+| 128 KiB writes, 64 functions at queue depth 4, same window | none | 24.53 B/cycle, 62.3% of the link payload rate | `make test` (`throughput_write_128k`) |
 | Doorbell to back-end dispatch, idle, controller cycles | 80 | 32 | `make test` (`latency_idle`) |
 | Same, raw, with the host model's SQE read included | none | 435 to 467 | `make test` (`latency_idle`) |
-| Doorbell to back-end dispatch at queue depth 1 beside 63 functions running 4 KiB reads, p99 of 1,000 commands, controller cycles | 400 | 39 (p50 37, worst 68) | `make test` (`latency_loaded`) |
+| Doorbell to back-end dispatch at queue depth 1 beside 63 functions running 4 KiB reads, p99 of 1,000 commands, controller cycles | 400 | 39 (p50 37, worst 62) | `make test` (`latency_loaded`) |
 | Same, raw | none | p99 441, p50 439 | `make test` (`latency_loaded`) |
 | FLR done after ABORT_ACK, 62 other VFs running 4 KiB reads at queue depth 64 | 20,000 cycles | 5,983 cycles | `make test` (`flr_containment_full`) |
-| Other functions' completions in a 300,000-cycle FLR window against one without | within 5% | within 2.17% | `make test` (`flr_containment_full`) |
-| FLR done after ABORT_ACK, 8 functions running 4 KiB reads | 20,000 cycles | 6,927 cycles | `make test` (`flr_containment`) |
+| Other functions' completions in a 300,000-cycle FLR window against one without | within 5% | within 4.26% (function 53, 47 and 45 commands) | `make test` (`flr_containment_full`) |
+| FLR done after ABORT_ACK, 8 functions running 4 KiB reads | 20,000 cycles | 6,928 cycles | `make test` (`flr_containment`) |
 | Other functions' completions in a 100,000-cycle FLR window against one without | within 5% | within 2.54% | `make test` (`flr_containment`) |
-| FLR done after ABORT_ACK with read completions still arriving | 20,000 cycles | 6,612 cycles | `make test` (`flr_reads`) |
+| FLR done after ABORT_ACK with read completions still arriving | 20,000 cycles | 6,479 cycles | `make test` (`flr_reads`) |
+| FLR done after ABORT_ACK of one of several FLRs, a VF disable and a CC.EN reset at once | 20,000 cycles | 8,646 cycles | `make test` (`flr_crowd`) |
+| FLR done after ABORT_ACK with an SQE fetch read timed out and quarantined | 20,000 cycles | 6,816 cycles | `make test` (`flr_fetch_timeout`) |
+| Same, with a bad fetch completion | 20,000 cycles | 6,435 cycles | `make test` (`flr_fetch_badcpl`) |
+| Delete I/O SQ of a function holding 64 commands in the back end | none | 5,658 cycles | `make test` (`delete_at_cap`) |
 | Shares of 64 functions, weights 1 to 8, no data, every 16,384-command window | within 5% | within 2.88% in all 5 windows | `make test` (`fairness`) |
 | Shares of 64 functions, weights 1 to 8, 4 KiB reads at the link's payload rate, every 16,384-command window | within 5% | 52.93% off at worst (weight 1 over its share), 38.87% in the second window | `make test` (`fairness_link`) |
-| Bandwidth bucket of 16 bytes per cycle | 16 B/cycle | 15.46 B/cycle | `make test` (`rate_limit`) |
-| 128 KiB writes, bytes per cycle at MRRS 128 and at MRRS 512 | none | 17.44 and 17.92 | `make test` (`write_128k_mrrs128`) |
+| Bandwidth bucket of 16 bytes per cycle | 16 B/cycle | 15.97 B/cycle | `make test` (`rate_limit`) |
+| 128 KiB writes, bytes per cycle at MRRS 128 and at MRRS 512 | none | 17.35 and 18.57 | `make test` (`write_128k_mrrs128`) |
 | Arbiter shares, weights 1 to 8, every 16,384-command window | within 5% | within 5% in all 4 windows | `make test` (`arb:share`) |
 | Arbiter grant rate under full load | 1 every 2 cycles | 0.50 per cycle | `make test` (`arb:grant_rate`) |
 | Queue-depth-1 doorbell to grant beside 7 saturated functions | none | 19 cycles | `make test` (`arb:qd1_load`) |
