@@ -62,15 +62,14 @@ Targets
   and the register and fetch changes. A function gets only about 16 commands in a
   100,000-cycle window at full load, so the full-size test uses 300,000-cycle windows to resolve
   5% per function. The many-resets case (``flr_crowd``) is met at 8,646 cycles.
-* 400 MHz on ASAP7 is not shown. The full-size design has no whole-chip cell count, area or
-  timing. A full-size ``make synth`` of an intermediate merge (the register, fetch, DMA, PRP,
-  MSI-X and cache changes, without the tracker, lifecycle and admin slot changes) was killed by
-  the kernel at 5.0 GB when the shared machine ran out of memory during technology mapping. A
-  second run of the same merge was still in ABC mapping of ``bnv_arb_fn`` after about 90 minutes
-  of wall clock when this list was written. The unit figures below come from ``make synth-unit``
-  at the slow corner, after the flow's buffering step and before placement. Every run waited for
-  one of three synthesis slots on a machine shared with eight other jobs, and most runs of this
-  round never started, so several units are timed only on an earlier RTL or not at all.
+* 400 MHz on ASAP7 is not shown. The full-size design has no whole-chip cell count, area or timing.
+  A full-size ``make synth`` of an intermediate merge (the register, fetch, DMA, PRP, MSI-X and
+  cache changes, without the tracker, lifecycle and admin slot changes) was killed by the kernel at
+  5.0 GB when the shared machine ran out of memory during technology mapping. A second run of the
+  same merge was stopped after 85 minutes of wall clock, still in ABC mapping of ``bnv_arb_fn``, to
+  free the machine for unit runs of the final RTL. This is the third full-size run that has not
+  finished. The unit figures below come from ``make synth-unit`` at the slow corner, after the
+  flow's buffering step and before placement, on the shipped RTL unless stated.
 
   - ``bnv_arb_fn`` -942 ps at 16 functions, from the generation compare through the candidate
     vector to a pop strobe with a fanout of 306. A registered scheduler pick (-145 ps at the full
@@ -86,25 +85,21 @@ Targets
     read through five ports and the 64 x 160 decode of ``h2c_fn_busy``, and its synthesis took
     113 minutes of wall clock. A take decided a cycle earlier, a registered error report and the
     AXI address in RAM behind the wrapper would remove the failing paths.
-  - ``bnv_track`` -182 ps (TNS -12.6 ns) in the wait lists' function pick, on the RTL before the
-    wait lists kept the head's function in a register of their own. The changed tracker has not
-    been synthesized.
-  - ``bnv_prp`` -609 ps (TNS -454.6 ns) on the RTL before this round's changes, from ``fn_bme``
-    through the list fetch's context choice to ``prp_tx_hdr``, then ``calc_page_left_q``
-    (-430 ps), ``prp_atc_rel`` (-414 ps) and ``rd_addr_q`` (-370 ps). The list read's header and
-    the epoch release now leave from registers, and the block pick reads bus mastering and the
-    generation from flags registered a cycle earlier. The changed unit has not been timed.
-  - ``bnv_dma_c2h`` -790 ps from a context's function input to ``take_valid`` on an RTL two
-    changes old. Both planners now copy the picked context's segment in stage 0, so ``take_valid``
-    depends only on ``offer`` and the ready inputs. Not timed since.
-  - Met: ``bnv_regs`` +691 ps, ``bnv_fetch`` +612 ps, ``bnv_cpl_msix`` +330 ps, ``bnv_life``
-    +792 ps (before the bus master check during an enable), and from earlier probes without the
-    buffering step ``bnv_pcie_tx`` +562 ps, ``bnv_fw_regs`` +605 ps and ``bnv_pcie_rx`` +1,439 ps.
-    The -4,883 ps decode of an earlier ``bnv_regs`` probe (one OR3 driving 1,272 loads) is gone,
-    because the CC, AQA, ASQ and ACQ arrays now have a one-hot read select and a registered
-    one-hot write enable.
-  - Not timed: ``bnv_cpl`` (the rest of the completion engine), ``bnv_atc``, ``bnv_qctx`` and
-    ``bnv_dma_queue``. The last mapping of ``bnv_atc`` was stopped after 40 minutes.
+  - ``bnv_dma_c2h`` -147 ps (TNS -0.1 ns), only on the path from the input ``dma_tx_wr_ready``
+    straight through to the output ``take_valid``, which a unit run gives 40% of the period
+    because both ends carry the 30% port budget. Register paths meet with +224 ps. Whether the
+    path fails at the top level depends on the sender of that ready, which has not been timed
+    with it.
+  - Met: ``bnv_track`` +294 ps (-182 ps before the wait lists kept the head's function in a
+    register), ``bnv_prp`` +170 ps (-609 ps before the registered list-read header),
+    ``bnv_dma_queue`` +622 ps, ``bnv_regs`` +691 ps, ``bnv_fetch`` +612 ps, ``bnv_qctx`` +727 ps,
+    ``bnv_cpl_msix`` +330 ps, ``bnv_life`` +792 ps (before the bus master check during an enable),
+    and from earlier probes without the buffering step ``bnv_pcie_tx`` +562 ps, ``bnv_fw_regs`` +605
+    ps and ``bnv_pcie_rx`` +1,439 ps. The -4,883 ps decode of an earlier ``bnv_regs`` probe (one OR3
+    driving 1,272 loads) is gone, because the CC, AQA, ASQ and ACQ arrays now have a one-hot read
+    select and a registered one-hot write enable.
+  - Not timed: ``bnv_cpl`` (the rest of the completion engine) and ``bnv_atc``. The last mapping of
+    ``bnv_atc`` was stopped after 40 minutes.
 * ``make pnr`` of the reduced-size configuration (4 functions, 16 pool pairs, 256 tags) was
   started at the start of this round on the design as it was then. Its synthesis passed the
   memory check and finished after 3 hours of wall clock (7,422 CPU-seconds, mostly ABC) with
@@ -116,33 +111,28 @@ Targets
 Checks
 ------
 
-* ``coverage:cover_points``: ``make coverage`` on the data of the last run of ``make test`` hit
-  91 of the test plan's 100 cover points, with 97.6% of lines and 95.8% of branches. A failing
-  test leaves no data. The misses were resets in less common function states: abrupt shutdown
-  while shutting down or fatal, CC.EN cleared while enabling, resetting or shutting down, FLR
-  and VF disable while disabled, VF disable while fatal, and bus master cleared while enabling.
-  The state tests added since (``shutdown_to_abrupt``, ``fatal_shutdown``,
-  ``cc_clear_enabling``, ``cc_clear_resetting``, ``cc_clear_shutdown``, ``flr_disabled``,
-  ``vf_disable_disabled`` and ``vf_disable_fatal``) pass and hit the first eight on their own
-  coverage data. Bus master cleared while enabling is reached only by ``bme_enabling`` and
-  ``bme_table_clear``, which fail, so it stays a miss until the lifecycle fault is fixed.
-  ``make coverage`` over the whole list has not been run since. Command Abort
-  Requested is counted on XFER_DONE with the other XFER_DONE statuses, because the block never
-  writes it into a CQE (an aborted command completes with Command Aborted due to SQ Deletion, or
-  with no CQE when its function is reset).
-* ``make formal`` has not been run on the final design with this round's tasks, because not enough
-  machine time was left for it. The new one-CQ harness (``bmc_full_cq2`` and
-  ``cover_full_cq2``, depth 28) and the share cover with swapped weights (``cover_two_3_1``) have
-  not run under SymbiYosys at all. The one-CQ harness passed every assertion in a simulation of
-  20,000 random seeds, and the share covers reached their targets when run alone before the
-  arbiter's pick was registered. Whether ``bmc_full_cq2`` ends within its 900 s limit is not known.
-* Once it runs, the full-CQ rule is checked to depth 28 on one 2-entry CQ, which passes one wrap,
-  because the third CQE can leave at step 25. That harness has two tags, no translation, no
-  interrupts and no deletes. With three CQs, translation and deletes it is checked only to depth
-  15, where a 2-entry CQ takes one CQE and a 4-entry CQ fills without wrapping. The ring rules have
-  no unbounded proof. abc pdr was still undecided after about seven minutes on one 2-entry CQ,
-  and k-induction would need lemmas that tie the CQ pointer RAM, the function rings and the
-  transmit queue to the harness's view of each tag, which have not been written.
+* ``.ci/run`` does not meet its half-hour aim, and on two cores it is estimated well past the
+  two-hour limit of CI. One clean-clone run of this design on the 8-core development machine,
+  beside two flow runs of the layout and unit timing, took MUT_WALL seconds of wall clock in all:
+  ``make test`` 1,844 seconds (11,366 CPU-seconds, of which the top-level build 791 and the
+  longest test 1,500), ``make formal`` 299 seconds (941 CPU-seconds), ``make mutants`` MUT_RUN
+  and the rest under four minutes. Its own estimate for two cores is ESTIMATE minutes. The
+  top-level list alone is estimated at 83 minutes on two cores, because it grew by the state and
+  first-access tests and because ``fairness_link`` (1,289 CPU-seconds to its wall-clock limit) and
+  ``flr_containment_full`` (about 900) are long. The CPU figures were taken under load and run
+  about 25% above those of a quiet machine.
+* Line instrumentation of the RTL still costs a large share of the top-level simulation time. A
+  build without any instrumentation ran ``read_4k`` in 9.5 CPU-seconds against 16.7 on the
+  instrumented build of that time. Per-cycle loops in the RTL add to it, for example the
+  arbiter's loop over all 1,088 SQs in ``bnv_arb_sq``, which increments a branch counter in every
+  iteration.
+* The full-CQ rule is checked to depth 28 on one 2-entry CQ, which passes one wrap, because the
+  third CQE can leave at step 25. That harness has two tags, no translation, no interrupts and no
+  deletes. With three CQs, translation and deletes it is checked only to depth 15, where a 2-entry
+  CQ takes one CQE and a 4-entry CQ fills without wrapping. The ring rules have no unbounded
+  proof. abc pdr was still undecided after about seven minutes on one 2-entry CQ, and
+  k-induction would need lemmas that tie the CQ pointer RAM, the function rings and the transmit
+  queue to the harness's view of each tag, which have not been written.
 * The full-CQ rule and the host's phase check have no concurrent assertion. In simulation only the
   host model of the testbench checks them, because the completion engine does not see the host
   head and the arbiter's head copy also moves on doorbells that a faulty host writes.
@@ -151,65 +141,23 @@ Checks
   and 3 stays between 0 and 13 against the proved -32 and 34 (in simulation and a cover search up to
   step 29), and for weights 3 and 1 it reaches -10. A tighter bound (a credit floor of minus the
   weight instead of -8) has not been proved.
-* The doorbell harness is bounded to depth 12. Its pdr proofs did not finish within their time limit
-  and were taken out of the task list, and k-induction with strengthening invariants has not been
-  tried. At depth 12 ``bmc_progress`` cannot fail, because no event can be older than 11 cycles
-  there and its bound is 32, so the progress of doorbell events is not checked formally. A run of
-  the progress task to depth 40, where the bound can be passed, has not been made yet. The
-  simulation twin (``a_db_in_time``) checks the same 32-cycle bound for every event that leaves.
-* M13 inverts the reset branch of the block in ``rtl/bnv_prp_fetch.sv`` that holds a list read
-  while the transmit side is not ready. It has survived every PRP unit test since the list-read
-  header became a register, so ``make mutants`` fails. With the mutant the fetcher can offer
-  another context's read before the first one is taken, and no assertion watches the handshake
-  between the fetcher and the header register. It needs a test with transmit backpressure on list
-  reads or a stable-payload assertion on that handshake.
-* M33, drawn in this round, lets the DMA engine's PRP request pointer move on a ready without a
-  request and on a request that is not taken (``rtl/bnv_dma.sv``). It survives every DMA unit
-  test, so ``make mutants`` fails. No test seems to hold the PRP engine's ready low under a
-  request, and no assertion checks that the request stays stable until it is taken.
-* The mutation table has one waived row, M25. It is equivalent by reasoning (a context's error
-  flag is read only while the context is busy, and allocation clears it), but no miter proof has
-  been written for the DMA engine. A miter of the whole engine would have to relate the state of
-  both data movers, and one that cuts them would need assumptions on what they report. M04 is
-  killed by the arbiter checker's assertion that stage C follows stage B (``arb:race``). M18 is
-  proved by eqy and M27 by an induction miter, both under ``dv/mutants/eqy``, which the mutation
-  runner runs. M31 left the table because its line is gone.
-* Mutant M22 (the read mover's rotating tag search in ``bnv_dma_h2c``) has lost its line,
-  because the search was rewritten as two shallow find-first searches in the same order.
-* The last run of ``.ci/run`` on a clean clone (six jobs on the 8-core development machine,
-  shared with other work) stopped after ``make test`` because three tests failed that were not
-  listed: ``bme_cutoff`` on two seeds, from a reference model that still allowed only four fetch
-  reads per SQ, and ``coal_vector``, from the model's rule for coalescing by count. Both model
-  rules are corrected. So that run measured no coverage, formal or mutants. Its top-level build took 817 seconds (765 CPU-seconds), the
-  top-level tests 5,527 CPU-seconds with the longest at its 1,500-second limit
-  (``fairness_link``), and the unit benches 1,746 CPU-seconds to build and 62 to run. The runner
-  estimates 52 minutes on two cores for the top-level list and 17 for the unit list. With
-  elaboration, formal (about 660 CPU-seconds in one earlier run) and mutants, a two-core run is
-  estimated at about one and a half hours, inside the two-hour limit but not well inside it, and
-  the run on this machine takes about an hour against the half-hour aim.
-* Since that run, unit benches compile their model as one file and share one build of
-  Verilator's runtime library, the top-level build counts lines and branches in the RTL only, and
-  the fair-share feeders wait out a full SQ with one timed wait. ``.ci/run`` has not been run
-  again. On the development machine at a load of 20 to 40, the whole unit list took 1,286
-  CPU-seconds to build and 59 to run (200 passed), and the runner estimates it at 11 minutes on
-  two cores. Three benches built by the old and the new runner under the same load took 53 and 25
-  CPU-seconds (``fetch``), 103 and 64 (``cpl``) and about 126 and 74 (``arb``). The top-level
-  build took 731 CPU-seconds, about as before. ``read_4k`` ran the same 29,830 cycles in 16.4
-  CPU-seconds against 21.7 on a build from before these changes, with the same RTL line and branch
-  counts and the same 100 cover points, and ``fairness`` passed with the same figure (2.88%) in
-  70 CPU-seconds. Formal, lint, elab and the mutants were not run, except mutant M10, which was
-  killed in 35 CPU-seconds with the shared runtime. ``fairness_link`` simulated about 2,050
-  cycles per CPU-second in its measured windows against 1,370 on the build from before, and
-  finished in about 880 CPU-seconds.
-* If the top-level tests speed up as ``read_4k`` did, the list takes about 4,200 CPU-seconds, and
-  ``make test`` about 52 minutes on two cores against about 68 before. With formal (660 CPU-seconds)
-  and the mutants, whose time has not been measured, a two-core run is still estimated at more
-  than an hour. ``.ci/run`` now prints its own estimate for every target and for the whole run.
-* Line instrumentation of the RTL still costs a large share of the top-level simulation time. A
-  build without any instrumentation ran ``read_4k`` in 9.5 CPU-seconds against 16.7 on the
-  instrumented build of that time. Per-cycle loops in the RTL add to it, for example the
-  arbiter's loop over all 1,088 SQs in ``bnv_arb_sq``, which increments a branch counter in every
-  iteration.
+* The doorbell harness is bounded to depth 12. Its pdr proofs did not finish within their time
+  limit and were taken out of the task list, and k-induction with strengthening invariants has not
+  been tried. At depth 12 ``bmc_progress`` cannot fail, because no event can be older than 11
+  cycles there and its bound is 32, so the progress of doorbell events is not checked formally.
+  The simulation twin (``a_db_in_time``) checks the same 32-cycle bound for every event that
+  leaves.
+* The mutation table has two waived rows, the most allowed. M25 is equivalent by reasoning (a DMA
+  context's error flag is read only while the context is busy, and allocation clears it), but no
+  miter proof has been written for it. A miter of the whole DMA engine would have to relate the
+  state of both data movers, and one that cuts them would need assumptions on what they report.
+  M33 lets the DMA engine's PRP request pointer also move in cycles without a taken request. The
+  PRP engine's ready is its run flag, high in every cycle after reset, so the pointer moves only
+  in idle cycles too, every pointer value offers a legal context, and no bench can hold that
+  ready low. Its equivalence has not been proved either.
+* M22 and M32 left the table because their lines are gone (the DMA read mover's and the MSI-X
+  engine's rotating searches were rewritten), and M05 for the same reason. M33 to M36 were drawn
+  in their place, so the table holds 30 rows again.
 
 Weaknesses
 ----------

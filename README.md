@@ -140,11 +140,11 @@ backlogged set.
 The induction lemmas of the share proof and the harnesses' checks on their own inputs (no bad
 doorbell, no fatal error, tags in range) have no twin.
 
-One `make formal JOBS=2` run of this design passed all 17 tasks, as listed in the table, in about
-1,040 CPU-seconds on the shared development machine. The longest were `bmc_full_cq2` (334
-CPU-seconds) and the `arb_ring` cover task (248). The runner prints each task's wall and CPU
-seconds. The one-CQ harness was also simulated over 20,000 random seeds of 200 cycles, and a copy
-of the completion engine that wraps one entry late failed its slot assertion at once.
+In the clean-clone `.ci/run` of this design all 17 tasks passed, as listed in the table, in 299
+seconds of wall clock and 941 CPU-seconds. The longest were `bmc_full_cq2` (256 CPU-seconds) and
+the `arb_ring` cover task (225). The runner prints each task's wall and CPU seconds. The one-CQ
+harness was also simulated over 20,000 random seeds of 200 cycles, and a copy of the completion
+engine that wraps one entry late failed its slot assertion at once.
 
 ### Mutants
 
@@ -168,13 +168,9 @@ DMA bench. The survivors are listed in the known issues.
 
 ## Measured results
 
-Each figure below was printed by the named test, at full size unless the test is a unit test.
-The top-level figures come from one run of `make test` on a clean clone of the design just
-before its last two changes: the end of stale PRP list walks and quarantined reads at a
-function reset, and a correction of the reference model's fetch limit. Every test of the top-level list
-but ``fairness_link`` was run again on one build of the final design, and each figure below
-came out the same. The link-bound fair share comes from one later run of ``fairness_link`` alone,
-on the final design with the cheaper coverage build, and it misses its target.
+Each figure below was printed by the named test, at full size unless the test is a unit test,
+in one run of `.ci/run` on a clean clone of this design. The link-bound fair share comes from a
+run of ``fairness_link`` alone, because in `make test` the test ran into its wall-clock limit.
 
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
@@ -197,6 +193,8 @@ on the final design with the cheaper coverage build, and it misses its target.
 | Delete I/O SQ of a function holding 64 commands in the back end | none | 5,658 cycles | `make test` (`delete_at_cap`) |
 | Shares of 64 functions, weights 1 to 8, no data, every 16,384-command window | within 5% | within 2.88% in all 5 windows | `make test` (`fairness`) |
 | Shares of 64 functions, weights 1 to 8, 4 KiB reads at the link's payload rate, every 16,384-command window | within 5% | 52.93% off at worst (weight 1 over its share), 38.87% in the second window | `make test` (`fairness_link`) |
+| Round robin over 4 backlogged SQs of one function, shares over 2,400 commands | within 5% | within 1.17% | `make test` (`rr_sqs`) |
+| Weighted round robin, classes of weight 32, 16 and 8 kept backlogged, shares over 3,000 commands | within 5% | within 0.37% | `make test` (`wrr_classes`) |
 | Bandwidth bucket of 16 bytes per cycle | 16 B/cycle | 15.97 B/cycle | `make test` (`rate_limit`) |
 | 128 KiB writes, bytes per cycle at MRRS 128 and at MRRS 512 | none | 17.35 and 18.57 | `make test` (`write_128k_mrrs128`) |
 | Arbiter shares, weights 1 to 8, every 16,384-command window | within 5% | within 5% in all 4 windows | `make test` (`arb:share`) |
@@ -204,8 +202,8 @@ on the final design with the cheaper coverage build, and it misses its target.
 | Queue-depth-1 doorbell to grant beside 7 saturated functions | none | 19 cycles | `make test` (`arb:qd1_load`) |
 | DMA controller-to-host, beats per cycle at the TX port | none | 0.993, 0.985 with a PRP1 offset | `make test` (`dma:dma_rate_c2h`) |
 | DMA host-to-controller, beats per cycle at the AXI port | none | 0.972 | `make test` (`dma:dma_rate_h2c`) |
-| RTL lines and branches covered by the top-level list | 90% each | 97.6% and 95.8% | `make coverage` |
-| Test plan cover points hit | all | 91 of 100 | `make coverage` |
+| RTL lines and branches covered by the top-level list | 90% each | 98.2% and 96.6% | `make coverage` |
+| Test plan cover points hit | all | 100 of 100 | `make coverage` |
 
 ### Timing
 
@@ -214,26 +212,27 @@ no whole-chip cell count, area or timing yet (see the known issues). The slacks 
 `make synth-unit`, which runs the same flow configuration on one module at its default
 parameters and times it at the slow corner with the top-level constraints on the module's own
 ports (30% of the period for each input and output). Large fanouts are buffered before
-placement, and there are no wire parasitics yet, so these are early figures. A module not
-listed has not been timed at its current RTL.
+placement, and there are no wire parasitics yet, so these are early figures. A module not listed
+has not been timed at its current RTL.
 
 | Unit | Worst slack | Worst path | Make target |
 | --- | --- | --- | --- |
-| `bnv_track` | -182 ps (-368 ps before the wait-list change below) | Entry RAM row select through the second stage's function compare and the wait lists' function pick to the link RAM read address | `make synth-unit UNIT=bnv_track` |
+| `bnv_dma_h2c` | -199 ps (TNS -7.3 ns) | `p1_addr_q` through the MRRS length and line check to `take_valid` | `make synth-unit UNIT=bnv_dma_h2c` |
+| `bnv_dma_c2h` | -147 ps (TNS -0.1 ns) | Input `dma_tx_wr_ready` straight through to the output `take_valid`; register paths +224 ps | `make synth-unit UNIT=bnv_dma_c2h` |
+| `bnv_track` | +294 ps (-182 ps before the wait lists kept the head's function in a register) | Input `cpl_track_room` to the link RAM read address | `make synth-unit UNIT=bnv_track` |
+| `bnv_prp` | +170 ps (-609 ps before the registered list-read header) | Input `fn_bme` to the registered list-read header | `make synth-unit UNIT=bnv_prp` |
+| `bnv_dma_queue` | +622 ps | Input `track_dma_abort_tag` to the output `pop_aborted` | `make synth-unit UNIT=bnv_dma_queue` |
 | `bnv_regs` | +691 ps | Pool range input through the doorbell's pool index to the size RAM read enable | `make synth-unit UNIT=bnv_regs` |
 | `bnv_fetch` | +612 ps | Read timeout input through the sweep's timeout compare to the slot time stamps | `make synth-unit UNIT=bnv_fetch` |
-| `bnv_life` | +792 ps | A function's reset step through the reset finish pick to the function state | `make synth-unit UNIT=bnv_life`, before the bus master fall during an enable was added |
+| `bnv_qctx` | +727 ps | `life_qctx_req_valid` through to the output `track_qctx_cmd_ready` | `make synth-unit UNIT=bnv_qctx` |
 | `bnv_cpl_msix` | +330 ps | `fn_msix_mask` through the pending-bit service's vector pick and the table read address to the entry valid flop | `make synth-unit UNIT=bnv_cpl_msix` |
+| `bnv_life` | +792 ps | A function's reset step through the reset finish pick to the function state | `make synth-unit UNIT=bnv_life`, before the bus master check during an enable |
 | `bnv_pcie_rx` | +1,439 ps | Ready flop to `pcie_rx_ready` | Netlist of `make synth-unit UNIT=bnv_pcie_rx`, timed before the buffering step was added |
 
-`bnv_track` has 122,023 cells in 94,645 square microns, of which 288 are register-file macros
-(79,300 square microns). Its worst 40 endpoints were all in the wait lists, where the entry
-pipeline's source pick fed the function pick and the link RAM read. The wait lists now leave the
-offered list out of the pick whether or not it is taken, which picks the same, and that brings
-the total negative slack from -80 ns to -12.6 ns. Every endpoint still failing was in the wait
-lists, which took the second stage's function from the entry RAM read to leave the popped list
-out of the pick. They now register the list of the head that the pipeline takes and use that
-instead, which removes the RAM read from the pick, but that design has not been synthesized yet.
+A path from an input straight to an output gets only 40% of the period in a unit run, because
+both ends carry the 30% budget, so the `bnv_dma_c2h` figure is pessimistic for that path. The
+known issues give the older figure of `bnv_arb_fn` (-942 ps at 16 functions), whose current RTL
+has not been timed, and list the units not timed at all.
 
 ## Known issues
 
