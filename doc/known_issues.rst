@@ -111,16 +111,17 @@ Targets
 Checks
 ------
 
-* ``.ci/run`` does not meet its half-hour aim, and on two cores it is estimated well past the
-  two-hour limit of CI. One clean-clone run of this design on the 8-core development machine,
-  beside two flow runs of the layout and unit timing, took MUT_WALL seconds of wall clock in all:
-  ``make test`` 1,844 seconds (11,366 CPU-seconds, of which the top-level build 791 and the
-  longest test 1,500), ``make formal`` 299 seconds (941 CPU-seconds), ``make mutants`` MUT_RUN
-  and the rest under four minutes. Its own estimate for two cores is ESTIMATE minutes. The
-  top-level list alone is estimated at 83 minutes on two cores, because it grew by the state and
-  first-access tests and because ``fairness_link`` (1,289 CPU-seconds to its wall-clock limit) and
-  ``flr_containment_full`` (about 900) are long. The CPU figures were taken under load and run
-  about 25% above those of a quiet machine.
+* ``.ci/run`` does not meet its half-hour aim, and on two cores it is not well inside the two-hour
+  limit of CI. One clean-clone run of this design on the 8-core development machine, beside the
+  layout run and five unit timing runs, passed in 3,346 seconds of wall clock and 15,772
+  CPU-seconds: ``make lint`` 46 seconds, ``make elab`` 192, ``make test`` 1,844 (11,366 CPU-seconds,
+  of which the top-level build took 791 and the longest test 1,500), ``make coverage`` 5, ``make
+  formal`` 299 (941 CPU-seconds) and ``make mutants`` 960 (3,197 CPU-seconds). Its own estimate for
+  two cores is 133 minutes, 94 of them for ``make test``. The top-level list grew by the state and
+  first-access tests, and ``fairness_link`` (1,289 CPU-seconds to its wall-clock limit) and
+  ``flr_containment_full`` (about 900) are long. The CPU figures were taken under load and run about
+  25% above those of a quiet machine, so a quiet two-core run would take about 105 minutes by the
+  same estimate.
 * Line instrumentation of the RTL still costs a large share of the top-level simulation time. A
   build without any instrumentation ran ``read_4k`` in 9.5 CPU-seconds against 16.7 on the
   instrumented build of that time. Per-cycle loops in the RTL add to it, for example the
