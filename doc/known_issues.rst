@@ -101,7 +101,7 @@ Targets
   - Not timed: ``bnv_cpl`` (the rest of the completion engine) and ``bnv_atc``. The last mapping of
     ``bnv_atc`` was stopped after 40 minutes.
 * ``make pnr`` of the reduced-size configuration (4 functions, 16 pool pairs, 256 tags) was
-  started at the start of this round on the design as it was then. Its synthesis passed the
+  started on the design as it was before the timing changes listed above. Its synthesis passed the
   memory check and finished after 3 hours of wall clock (7,422 CPU-seconds, mostly ABC) with
   940,746 cells in 176,897 square microns, and the flow went on to floorplan. It had not reached
   placement when this list was written, so there is no routing, DRC or slack figure at either
@@ -115,7 +115,7 @@ Checks
   limit of CI. One clean-clone run of this design on the 8-core development machine, beside the
   layout run and five unit timing runs, passed in 3,346 seconds of wall clock and 15,772
   CPU-seconds: ``make lint`` 46 seconds, ``make elab`` 192, ``make test`` 1,844 (11,366 CPU-seconds,
-  of which the top-level build took 791 and the longest test 1,500), ``make coverage`` 5, ``make
+  of which the top-level build took 791, with the longest test at 1,500 seconds of wall clock), ``make coverage`` 5, ``make
   formal`` 299 (941 CPU-seconds) and ``make mutants`` 960 (3,197 CPU-seconds). Its own estimate for
   two cores is 133 minutes, 94 of them for ``make test``. The top-level list grew by the state and
   first-access tests, and ``fairness_link`` (1,289 CPU-seconds to its wall-clock limit) and
