@@ -196,8 +196,8 @@ run of ``fairness_link`` alone, because in `make test` the test ran into its wal
 | Arbiter shares, weights 1 to 8, every 16,384-command window | within 5% | within 5% in all 4 windows | `make test` (`arb:share`) |
 | Arbiter grant rate under full load | 1 every 2 cycles | 0.50 per cycle | `make test` (`arb:grant_rate`) |
 | Queue-depth-1 doorbell to grant beside 7 saturated functions | none | 19 cycles | `make test` (`arb:qd1_load`) |
-| DMA controller-to-host, beats per cycle at the TX port | none | 0.993, 0.985 with a PRP1 offset | `make test` (`dma:dma_rate_c2h`) |
-| DMA host-to-controller, beats per cycle at the AXI port | none | 0.972 | `make test` (`dma:dma_rate_h2c`) |
+| DMA controller-to-host, beats per cycle at the TX port | none | 0.992, 0.985 with a PRP1 offset | `make test` (`dma:dma_rate_c2h`) |
+| DMA host-to-controller, beats per cycle at the AXI port | none | 0.963 | `make test` (`dma:dma_rate_h2c`) |
 | RTL lines and branches covered by the top-level list | 90% each | 98.2% and 96.6% | `make coverage` |
 | Test plan cover points hit | all | 100 of 100 | `make coverage` |
 
