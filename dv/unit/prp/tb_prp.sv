@@ -550,6 +550,18 @@ module tb_prp;
     end
   end
 
+  // Commands of random shape on random functions
+  task automatic add_random_cmds(int count);
+    for (int i = 0; i < count; i++) begin
+      int f;
+      int tot;
+      f   = rnd(NUM_FUNC);
+      tot = 4 * (1 + rnd(rnd(2) ? 1024 : 20000));
+      add_cmd(f, tot, 4 * rnd(1024 * (f == 3 ? 2 : 1)), 8 * rnd(512 * (f == 3 ? 2 : 1)),
+              8 * rnd(512), 1 + rnd(4));
+    end
+  endtask
+
   task automatic add_cmd(int func, int total, int off1, int list_off, int chain_off, int nxfer);
     cmd_t c;
     int lens[$];
@@ -608,25 +620,10 @@ module tb_prp;
       add_cmd(0, 1024 * 1024, 'h10, 'hf00, 0, 6);
       add_cmd(3, 40960, 'h1ff4, 'h1ff0, 'h1ff8, 3);
       add_cmd(3, 12288, 'h1000, 0, 0, 2);
-      // Random shapes
-      for (int i = 0; i < 60; i++) begin
-        int f;
-        int tot;
-        f   = rnd(NUM_FUNC);
-        tot = 4 * (1 + rnd(rnd(2) ? 1024 : 20000));
-        add_cmd(f, tot, 4 * rnd(1024 * (f == 3 ? 2 : 1)), 8 * rnd(512 * (f == 3 ? 2 : 1)), 8 * rnd(
-                512), 1 + rnd(4));
-      end
+      add_random_cmds(60);
     end else if (test_name == "prp_tx_stall") begin
       tx_stall = 1;
-      for (int i = 0; i < 60; i++) begin
-        int f;
-        int tot;
-        f   = rnd(NUM_FUNC);
-        tot = 4 * (1 + rnd(rnd(2) ? 1024 : 20000));
-        add_cmd(f, tot, 4 * rnd(1024 * (f == 3 ? 2 : 1)), 8 * rnd(512 * (f == 3 ? 2 : 1)), 8 * rnd(
-                512), 1 + rnd(4));
-      end
+      add_random_cmds(60);
     end else if (test_name == "prp_errors") begin
       cmd_t c;
       add_cmd(0, 4096, 2, 0, 0, 1);
