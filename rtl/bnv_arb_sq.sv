@@ -366,6 +366,7 @@ module bnv_arb_sq
     d_grant.head = ptr_eff.head;
     d_grant.size = cfg_eff.size;
     d_grant.count = '0;
+    d_grant.express = 1'b0;
     d_res_valid = 1'b0;
     d_res_refund = b_op_q.budget;
     d_baddb_valid = 1'b0;

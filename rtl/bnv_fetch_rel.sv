@@ -395,6 +395,7 @@ module bnv_fetch_rel
     sqe_push_data.sqid = meta_q.sqid;
     sqe_push_data.host_sqid = meta_q.host_sqid;
     sqe_push_data.cqid = meta_q.cqid;
+    sqe_push_data.express = 1'b0;
     sqe_push_data.sqe = buf_rd_data;
     sqe_push_entry.last = rd_last_q;
     sqe_push_entry.count = meta_count_q;

@@ -227,6 +227,7 @@ package bnv_pkg;
     logic [QPTR_W-1:0] head;
     logic [QPTR_W-1:0] size;
     logic [GRANT_W-1:0] count;
+    logic express;
   } grant_t;
 
   // Fetch done, one per grant, in issue order per SQ
@@ -256,6 +257,7 @@ package bnv_pkg;
     logic [QID_W-1:0] sqid;
     logic [HQID_W-1:0] host_sqid;
     logic [QID_W-1:0] cqid;
+    logic express;
     logic [SQE_W-1:0] sqe;
   } sqe_msg_t;
 
