@@ -15,7 +15,7 @@ YOSYS ?= yosys
 #   simulation still drives a defined value.
 SLANG_WAIVERS := -Wno-useless-cast -Wno-case-redundant-default
 
-.PHONY: all lint elab test test-model test-unit test-top formal coverage model mutants synth synth-unit pnr clean
+.PHONY: all lint elab test test-model test-unit test-top formal coverage model mutants synth synth-unit pnr pnr-unit clean
 
 all: lint elab test
 
@@ -69,6 +69,9 @@ synth-unit:
 
 pnr:
 	syn/run_flow.sh pnr $(BUILD)/flow
+
+pnr-unit:
+	syn/run_flow.sh unit-pnr $(BUILD)/unit_pnr/$(UNIT) $(UNIT)
 
 clean:
 	rm -rf $(BUILD)

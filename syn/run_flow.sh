@@ -1,9 +1,9 @@
 #!/usr/bin/env bash
 # Run the stock OpenROAD flow on bnv_top
-# usage: syn/run_flow.sh synth|pnr BUILD_DIR, or syn/run_flow.sh unit BUILD_DIR MODULE
+# usage: syn/run_flow.sh synth|pnr BUILD_DIR, or syn/run_flow.sh unit|unit-pnr BUILD_DIR MODULE
 # synth takes the default sizes to a synthesized netlist and its timing report; pnr lays out the
 # reduced-size configuration to a routed design; unit synthesizes one module at its default
-# parameters and times it at the slow corner.
+# parameters and times it at the slow corner; unit-pnr lays out one module at its default parameters.
 set -euo pipefail
 step=$1
 build=$2
@@ -28,6 +28,10 @@ case "$step" in
     UNIT="$unit" UNIT_SDC="$root/syn/constraint.sdc" \
       UNIT_NETLIST="$build/results/asap7/$unit/base/1_2_yosys.v" \
       openroad -no_splash -exit "$root/syn/unit_timing.tcl" | tee "$build/$unit.timing.txt"
+    ;;
+  unit-pnr)
+    unit=$3
+    (cd "$FLOW_HOME" && "${flow[@]}" BNV_SIZE=full DESIGN_NAME="$unit" DESIGN_NICKNAME="$unit")
     ;;
   *)
     echo "unknown step $step"
