@@ -31,7 +31,10 @@ case "$step" in
     ;;
   unit-pnr)
     unit=$3
-    (cd "$FLOW_HOME" && "${flow[@]}" BNV_SIZE=full DESIGN_NAME="$unit" DESIGN_NICKNAME="$unit")
+    # A unit has far more ports than a chip: its die is sized by UNIT_UTIL (percent) so that the
+    # perimeter holds every pin.
+    (cd "$FLOW_HOME" && "${flow[@]}" BNV_SIZE=full DESIGN_NAME="$unit" DESIGN_NICKNAME="$unit" \
+      CORE_UTILIZATION="${UNIT_UTIL:-8}")
     ;;
   *)
     echo "unknown step $step"
