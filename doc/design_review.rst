@@ -249,3 +249,71 @@ second review.
      - Count and start tick per vector in RAM, a scan that visits one vector per cycle, a
        per-vector disable, and no coalescing for admin CQs.
      - Completion unit tests ``coal_vectors`` and ``coal_time``, top-level test ``coal_vector``
+
+Admission window
+----------------
+
+The link-bound fair share was still far off after R11's fix, because with every function at its
+command slot limit the slot limits, not the weights, decided who entered. The plan then put a
+global admission window in front of the tracker, and one reviewer who had the requirement and the
+whole plan worked cases through it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R17
+     - 64 functions with weights 1 to 8 run 4 KiB reads limited by the link. Every function sits
+       at its 32 reserved slots plus its shared cap, the arbiter never has to choose, and shares
+       follow the weights only up to 4 (52.93% off).
+     - serious
+     - A global admission window of W I/O commands in flight, refilled by the deficit pick.
+     - Arbiter unit tests ``window_full`` and ``window_overrun``, top-level tests ``fairness``,
+       ``fairness_link`` and ``fairness_backend`` at the reset values but the weights
+   * - R18
+     - With the window full a place frees about every 120 cycles and a deficit round lasts about
+       34,000 cycles. A queue-depth-1 function allowed one express grant per round waits a round
+       for its second command, and behind a slow back end its command also waits behind the
+       window's backlog at the back-end port.
+     - serious
+     - A function with no command in flight passes the full window with one command every time,
+       and express commands go to the back end ahead of queued ones.
+     - Arbiter unit test ``express``, top-level tests ``latency_loaded`` and
+       ``latency_loaded_backend``
+   * - R19
+     - A guest rings its doorbell each time its last command completes, takes an express grant
+       each time, and its debt vanishes whenever its lists empty, so it gets twice its share.
+     - serious
+     - An express grant carries one command and is charged to the deficit. The debt is kept when
+       the lists empty, clamped at one quantum, and repaid from later quanta.
+     - Arbiter unit test ``express``, top-level test ``share_drain_guest``
+   * - R20
+     - Five guests whose commands the back end holds about 1 ms climb to their slot caps and fill
+       a window of 300, so every other function runs at the rate those commands finish. An FLR'd
+       function holds 64 places until the sweep frees its entries.
+     - serious
+     - A per-function cap at the weighted share of the window among active functions plus one
+       quantum. A function's places return when its reset, a deletion or CFS begins.
+     - Arbiter unit tests ``cap`` and ``window_reset``, top-level tests ``share_slow_guests`` and
+       ``flr_containment_full``
+   * - R21
+     - With one SQ per function the SQ leaves its list at the fetch limit, the function's lists
+       read empty and it loses its deficit, so weights 5 to 8 get the same commands per round.
+     - serious
+     - A positive deficit is cleared only when the function has no unfetched entries and no
+       command in flight. A grant takes up to the smaller of the deficit and 8 commands.
+     - Arbiter unit test ``window_full`` (one SQ per function), top-level test ``fairness_link``
+   * - R22
+     - Admin slots outside both the reserved entries and the shared pool do not fit in 4,096
+       tags, admin commands wait for the deficit pick behind a full window for up to a round,
+       and outstanding Asynchronous Event Requests can hold every admin slot.
+     - serious
+     - 8 admin slots per function taken from the 4,096 (the shared pool is the rest), at most 4
+       Asynchronous Event Requests per function, and a round-robin admin lane outside the window
+       and the deficit.
+     - Arbiter unit test ``admin_lane``, top-level test ``admin_lane_full``

@@ -769,30 +769,42 @@ invalidation of a CQ page therefore waits no longer than that for the completion
 Arbitration
 -----------
 
-Inside a function, CC.AMS selects round robin over its I/O SQs with the admin SQ served first
-(000b, and any value other than 001b), or weighted round robin with urgent class (001b), in which the admin SQ and the urgent class are served first by
-strict priority and the high, medium and low classes share commands by the weights in the
-firmware register ``WRR`` (each plus one). In each round a class may take its weight in
-commands. A grant may run past what is left of the weight, and the excess is charged to the
-class's next round, so over many rounds the classes' commands follow the weights exactly. A new
-round starts when no class with SQEs waiting has weight left. The arbitration burst ``ARB.BURST``
-limits each grant to 2^BURST commands, and 7 means no limit. These follow section 3.4.4 of the
-NVMe specification. For example, with weights 32, 16 and 8 and every class backlogged, the high
-class gets 4/7 of the commands, the medium class 2/7 and the low class 1/7.
+Commands are granted in two lanes. Admin SQs have a lane of their own, and I/O SQs are shared
+between functions by a deficit round robin behind a global admission window. The arbiter grants
+at most one fetch every two cycles. When both lanes have an SQ to serve they take turns, so each
+lane gets at least every other grant.
 
-Across functions, commands are shared by deficit round robin with quantum ``ARB.WEIGHT`` x
-``QSCALE`` (a zero in either is read as 1). A round ends when no eligible function has deficit left, and every function then gets its
-quantum, with the deficit capped at twice the quantum and an idle function's deficit reset to
-zero. A function that becomes active after being idle may take one grant of at most its quantum
-ahead of its turn, at most once per round and only while its deficit is not negative, charged to
-its deficit.
+Inside a function
+~~~~~~~~~~~~~~~~~
 
-This bounds how far two functions can drift apart. Take functions i and j with quanta Q_i and
-Q_j that are backlogged from reset and never held back by their buckets or command slots, and
-let S_i and S_j be the commands granted to them since reset. Then S_i x Q_j - S_j x Q_i never
-exceeds Q_i x Q_j + 7 x Q_i + 8 x Q_j and never falls below -(Q_i x Q_j + 8 x Q_i + 7 x Q_j),
-where 8 is the largest grant. With quanta 1 and 3, for example, 3 x S_i - S_j stays between -32
-and 34.
+CC.AMS selects round robin over the function's I/O SQs (000b, and any value other than 001b) or
+weighted round robin with urgent class (001b). In WRR the urgent class is served first by strict
+priority, and the high, medium and low classes share commands by the weights in the firmware
+register ``WRR`` (each plus one). In each round a class may take its weight in commands. A grant
+may run past what is left of the weight, and the excess is charged to the class's next round, so
+over many rounds the classes' commands follow the weights exactly. A new round starts when no
+class with SQEs waiting has weight left. The arbitration burst ``ARB.BURST`` limits each grant
+to 2^BURST commands, and 7 means no limit. These follow section 3.4.4 of the NVMe specification.
+For example, with weights 32, 16 and 8 and every class backlogged, the high class gets 4/7 of the
+commands, the medium class 2/7 and the low class 1/7. The admin SQ is never part of this choice,
+because it is served in the admin lane.
+
+Deficit round robin
+~~~~~~~~~~~~~~~~~~~
+
+Across functions, I/O commands are shared by deficit round robin with quantum Q = ``ARB.WEIGHT``
+x ``QSCALE`` (a zero in either is read as 1). A function is picked from a rotating pointer among
+those with a positive deficit, and a grant takes at most the smaller of its deficit and 8
+commands, charged to the deficit. A round ends when no function that could be granted has
+deficit left. Every function then gets its quantum at once:
+
+* A function that has unfetched entries or I/O commands in flight adds Q to its deficit, up to
+  2 x Q. A negative deficit (a debt) is kept and repaid in this way.
+* A function with neither loses a positive deficit, and a debt is reduced by Q but kept down to
+  at most one quantum, so its deficit ends between -Q and 0.
+
+A function that is held back by its buckets, its command slots or the cap below keeps its
+deficit, and it does not hold up the next round.
 
 An IOPS bucket and a bandwidth bucket per function (``IOPS`` and ``BW``) cap each function's
 rate. Each function's buckets are refilled once every NUM_FUNC cycles by RATE / 256 commands
@@ -800,26 +812,112 @@ rate. Each function's buckets are refilled once every NUM_FUNC cycles by RATE / 
 the bucket full, so the function is unlimited. A grant debits the IOPS bucket by its commands,
 and every data TLP (an MWr of controller-to-host data or an MRd for host-to-controller data)
 debits the bandwidth bucket by its length rounded up to whole 64-byte lines. A function with a
-negative bucket gets no grant.
+negative bucket gets no I/O grant.
+
+Admission window
+~~~~~~~~~~~~~~~~
+
+The weights decide the shares only where commands wait, so the arbiter keeps the backlog in
+front of itself. It counts the I/O commands of all functions that have been granted and not
+yet freed, and compares the count with the window W in the firmware register
+``ADMIT_WINDOW``. A command leaves the count when its tag is freed (after its CQE, or when it is
+aborted), when its fetch is discarded, and, for the part of a grant's budget that was not used,
+when the grant is resolved. An I/O grant other than an express grant is made only while the count
+is below W, and it may still take up to the smaller of the function's deficit and 8 commands, so
+these grants take the count to at most W + 7. While the window is full, every place that frees
+goes to the deficit pick, and the order in which commands reach the back end is the deficit
+order, whatever is slower downstream (the link, the DMA engine or the back end).
+
+W resets to 512. A 4 KiB read holds its place for about 900 cycles when nothing waits (an SQE
+fetch over a 400-cycle host round trip, the back end, the data and the CQE), and the link moves
+one such read every 104 cycles, so about 9 places keep the link busy and 512 leave a wide margin
+for the 3.0 million commands per second target and for 128 KiB reads at 90% of the link. The
+same 512 places hold each function to about 8 commands when all 64 are backlogged, which keeps
+the queues behind the arbiter short for a queue-depth-1 function. A value of 0 turns the window
+and the cap off.
+
+Express grants
+~~~~~~~~~~~~~~
+
+A function with no I/O command in flight (none granted and not freed) may pass a full window
+with one command, every time this holds. The express grant carries one command, is charged to
+the function's deficit even when that is zero or negative, and is counted in the window like any
+other. The COMMAND of an express grant is sent to the back end ahead of commands already waiting
+for the back-end port. Because a function with a command in flight gets no express grant, the
+count exceeds W + 7 by at most one command per function.
+
+For example, a queue-depth-1 function beside 63 backlogged functions takes every command by an
+express grant, so its wait does not depend on the window. Its deficit goes down by one for each
+command and is brought back to -Q at the next round, when it has nothing waiting. A guest that
+rings its doorbell each time its last command completes takes one express grant each time, and
+the rest of its commands by the deficit, so over time it is charged for all of them.
+
+Per-function cap
+~~~~~~~~~~~~~~~~
+
+No function may fill the window alone. Let occupancy be the function's I/O commands counted in
+the window, and S the sum of the weights (``ARB.WEIGHT``, zero read as 1) of all functions that
+have unfetched entries in their I/O SQs or I/O commands in flight. A function gets an I/O grant
+other than an express grant only while
+
+  occupancy x S <= W x weight + Q x S
+
+that is, while it holds at most its weighted share of W among those functions plus one quantum.
+A capped function is skipped and keeps its deficit. For example, with W = 512, QSCALE = 1 and 64
+functions of weights 1 to 8 (S = 288), a weight-1 function is granted only while it holds at
+most 2 commands and a weight-8 function while it holds at most 22. The cap is not applied
+while W is 0.
+
+Resets and the window
+~~~~~~~~~~~~~~~~~~~~~
+
+A function's places in the window are returned when a function reset begins (FLR, VF disable,
+CC.EN cleared or abrupt shutdown), when a Delete I/O SQ of the function is taken, or when its
+CSTS.CFS is set. Its occupancy then drops to zero and the count drops by the same amount, so its
+commands that are still being aborted no longer hold other functions back. Those commands keep
+their tracker entries until the sweep frees them, and their release does not change the count a
+second time. On a deletion every command of the function is returned in this way, not only those
+of the deleted SQ, and the function's new grants count from zero.
+
+Admin lane and command slots
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The 4,096 command slots are split by function and use. Each function has 32 slots reserved for
+its I/O commands and 8 slots for its admin commands, and I/O commands may also use up to
+``SHARED_CAP`` slots of the shared pool of NUM_TAG - 40 x NUM_FUNC slots (1,536 at the default
+sizes). I/O commands take reserved slots first. The shared caps are a firmware limit on top of the
+window, and the sum of the caps may exceed the pool.
+
+Admin SQs are served round robin across functions in their own lane. An admin grant carries one
+command and needs only a free admin slot of its function (and, as for every SQ, a free slot of
+its CQ). The lane is outside the weights, the deficit, the buckets, the window, the cap and
+``SHARED_CAP``, and admin commands never take I/O slots. A function's ninth admin command waits
+until one of its admin commands completes. Firmware keeps at most 4 Asynchronous Event Requests
+outstanding per function and advertises AERL = 3 in Identify Controller to match, so at least 4
+admin slots stay free for other admin commands.
+
+An admin command whose function has a free admin slot and whose admin CQ has a free slot is
+granted within 2 x NUM_FUNC grants of the arbiter after its doorbell event reaches the arbiter,
+whatever the I/O load, the window and other functions' admin commands. At the default sizes, and
+while the fetch engine takes grants, that is within 272 cycles of the doorbell write being taken
+on RX (16 cycles until the arbiter can pick the SQ, then at most 64 admin grants at one every 4
+cycles). A Delete I/O SQ posted by every function while other functions hold the shared pool
+and the window is therefore fetched within that bound and completes after its SQ's commands are
+aborted.
 
 Doorbell writes to one queue that arrive while an earlier one still waits in the arbiter are
 merged, and only the last value is checked against the fetch head.
 
-Each function has 32 command slots reserved and may use up to ``SHARED_CAP`` slots of the shared
-pool of NUM_TAG - 32 x NUM_FUNC. On top of these, each function may hold up to 4 admin commands
-on slots of their own, taken from the shared pool but never counted against the function's 32 +
-``SHARED_CAP``. So the I/O SQs of a function can reach 32 + ``SHARED_CAP`` commands beside up to
-four admin commands, and a Delete I/O SQ posted while the back end keeps all of them is still
-fetched. A fifth admin command
-in flight uses one of the function's other slots, and admin commands give those back first when
-they complete. A grant of the admin SQ carries one command, and the admin SQ is passed over while
-it has no slot, so it never holds up the I/O SQs of its function.
+Share bound
+~~~~~~~~~~~
 
-For example, with ``SHARED_CAP`` = 32 and the back end keeping every command, a function has 64
-I/O commands dispatched, and a Delete I/O SQ posted then is fetched, aborts the commands of its
-SQ and completes. Because the admin slots come from the shared pool, an admin command waits while
-every shared slot is held (at the reset values, when every function holds 32 + ``SHARED_CAP``
-commands) until any of them is freed.
+The deficit round robin bounds how far two functions can drift apart. Take functions i and j
+with quanta Q_i and Q_j that are backlogged from reset, are never held back by their buckets,
+command slots, the window or the cap, and always have a command in flight after their first
+grant, and let S_i and S_j be the commands granted to them since reset. Then S_i x Q_j - S_j x
+Q_i never exceeds Q_i x Q_j + 7 x Q_i + 8 x Q_j and never falls below -(Q_i x Q_j + 8 x Q_i + 7 x
+Q_j), where 8 is the largest grant. With quanta 1 and 3, for example, 3 x S_i - S_j stays between
+-32 and 34.
 
 Function resets
 ---------------
@@ -930,6 +1028,7 @@ Offset Name               Access Fields                                         
 002Ch  IRQ_EN             RW     [0] enables ``fw_irq``                              0
 0030h  RX_DROP_COUNT      RO     Dropped RX TLPs, saturating                         0
 0034h  SHN_ACK            WO     [5:0] function whose shutdown firmware acknowledges
+0038h  ADMIT_WINDOW       RW     [12:0] admission window W in I/O commands, 0 is off 0200h (512)
 ====== ================== ====== =================================================== ============
 
 Per-function registers
@@ -959,7 +1058,8 @@ Offset Name         Access Fields                                               
 ====== ============ ====== ========================================================= =============
 
 The reset values of POOL, SHARED_CAP and CACHE are shown for the default sizes. In general POOL
-resets to BASE = f x NUM_POOL / NUM_FUNC and COUNT = NUM_POOL / NUM_FUNC.
+resets to BASE = f x NUM_POOL / NUM_FUNC and COUNT = NUM_POOL / NUM_FUNC, and SHARED_CAP to
+(NUM_TAG - 32 x NUM_FUNC) / NUM_FUNC.
 
 Event queue
 ~~~~~~~~~~~
