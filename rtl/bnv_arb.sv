@@ -49,6 +49,7 @@ module bnv_arb
     /* verilator lint_off UNUSEDSIGNAL */
     input glb_cfg_t fw_glb_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic [ADMIT_W-1:0] fw_arb_admit_window,
     input logic [NUM_FUNC-1:0][2:0] fn_mrrs,
     output logic [NUM_FUNC-1:0] arb_fn_busy
 );
@@ -82,12 +83,12 @@ module bnv_arb
   logic [FUNC_W-1:0] fn_pop_func;
   logic [CLASS_W-1:0] fn_pop_class;
   logic [BUDGET_W-1:0] fn_pop_budget;
-  logic [NUM_FUNC-1:0][CLASS_W-1:0] fn_pop_fn_class;
+  logic fn_pop_express;
+  logic fn_pop_blocked;
   logic [NUM_FUNC-1:0] fn_reset;
 
   // Lists
   logic list_pop_valid;
-  logic list_pop_wake;
   logic [LIST_W-1:0] list_pop_list;
   list_node_t list_pop_node;
   logic [NUM_LIST-1:0] list_nonempty;
@@ -123,6 +124,8 @@ module bnv_arb
   logic [QID_W-1:0] splice_req_cqid;
   logic [NUM_FUNC-1:0] aer_retry;
   logic [NUM_FUNC-1:0] fn_gone;
+  logic del_start_valid;
+  logic [FUNC_W-1:0] del_start_func;
 
   // Grant queue to the fetch engine. Grant pops are issued only while the queue has room for
   // every grant in flight, so the push side never sees it full.
@@ -223,9 +226,13 @@ module bnv_arb
     rare_any = init_pend_q || splice_pend_q || flush_any || ((aer_vec != '0) && !aer_busy);
   end
 
-  // A grant pop takes every cycle it is offered. The function scheduler cools down for a cycle
-  // after each pop, so the other sources get at least every second cycle.
-  assign sel_grant = fn_pop_req && ((32'(gfifo_count) + 32'(grants_in_flight)) < GRANT_FIFO_DEPTH);
+  // A grant pop takes every cycle it is offered. The function scheduler offers one at most every
+  // other cycle, so the other sources get at least every second cycle. A pick whose function has
+  // a flush entering the pipeline behind it is dropped and made again.
+  assign fn_pop_blocked = (b_valid && (b_op.kind == OP_FLUSH) && (b_op.func == fn_pop_func)) ||
+      (c_valid && (c_op.kind == OP_FLUSH) && (c_op.func == fn_pop_func));
+  assign sel_grant = fn_pop_req && !fn_pop_blocked &&
+      ((32'(gfifo_count) + 32'(grants_in_flight)) < GRANT_FIFO_DEPTH);
 
   // Round robin over rare work, wake pops, relist checks, doorbells and slot requests
   always_comb begin
@@ -252,7 +259,6 @@ module bnv_arb
 
   assign fn_pop_take = sel_grant;
   assign list_pop_valid = sel_grant || (sel_src && (src_pick == SRC_WAKE));
-  assign list_pop_wake = !sel_grant;
   assign list_pop_list = sel_grant ?
       (LIST_W'(fn_pop_func) * LIST_W'(NUM_CLASS) + LIST_W'(fn_pop_class)) : WAKE_LIST;
   assign db_pop_ready = sel_src && (src_pick == SRC_DB);
@@ -302,6 +308,7 @@ module bnv_arb
       op.func = fn_pop_func;
       op.list_class = fn_pop_class;
       op.budget = fn_pop_budget;
+      op.express = fn_pop_express;
     end else begin
       case (src_pick)
         SRC_WAKE: begin
@@ -440,7 +447,7 @@ module bnv_arb
       .pop_func(fn_pop_func),
       .pop_class(fn_pop_class),
       .pop_budget(fn_pop_budget),
-      .pop_fn_class(fn_pop_fn_class),
+      .pop_express(fn_pop_express),
       .res_valid(res_valid),
       .res_func(res_func),
       .res_class(c_op.list_class),
@@ -452,12 +459,15 @@ module bnv_arb
       .dma_arb_bytes_valid(dma_arb_bytes_valid),
       .dma_arb_bytes_func(dma_arb_bytes_func),
       .dma_arb_bytes_count(dma_arb_bytes_count),
+      .del_valid(del_start_valid),
+      .del_func(del_start_func),
       .fn_reset(fn_reset),
       .life_fn_state(life_fn_state),
       .life_fn_gen(life_fn_gen),
       .regs_fn_cc(regs_fn_cc),
       .fw_fn_cfg(fw_fn_cfg),
       .quantum_scale(fw_glb_cfg.quantum_scale),
+      .admit_window(fw_arb_admit_window),
       .fn_mrrs(fn_mrrs)
   );
 
@@ -469,9 +479,6 @@ module bnv_arb
       .rst_n(rst_n),
       .pop_valid(list_pop_valid),
       .pop_list(list_pop_list),
-      .pop_wake(list_pop_wake),
-      .pop_func(fn_pop_func),
-      .pop_fn_class(fn_pop_fn_class),
       .pop_node(list_pop_node),
       .list_nonempty(list_nonempty),
       .pend_valid(list_pend_valid),
@@ -527,6 +534,8 @@ module bnv_arb
       .done_sqid(fetch_arb_done.sqid),
       .done_count(fetch_arb_done.count),
       .relist_valid(relist_push),
+      .del_start_valid(del_start_valid),
+      .del_start_func(del_start_func),
       .fn_gone(fn_gone),
       .fn_reset(fn_reset),
       .life_fn_gen(life_fn_gen),

@@ -1,11 +1,10 @@
 // Function-level scheduler of the arbiter
-// Functions share grants by deficit round robin counted in commands. A function is picked from a
-// rotating pointer among those with ready lists, run state, non-negative buckets, tracker credits and
-// a positive deficit, and when none has deficit left every function gets its quantum at once. A
-// function that wakes from idle may take one express grant per round, charged to its deficit. Budgets
-// are reserved at the pop and the unused part is refunded when the pipeline resolves the grant.
-// The admin SQ has TAG_ADMIN_PER_FUNC credits of its own, drawn from the shared pool but outside
-// the function's reserved and SHARED_CAP credits, so the I/O SQs keep their full share.
+// I/O SQs are shared by deficit round robin behind a global admission window, and admin SQs by
+// round robin in a lane of their own that only the per-function admin slots gate. The pick is
+// made from registered per-function state and held in a register for one cycle, and the pop
+// happens in the next cycle, so a function popped in one cycle is left out of the next pick
+// while its own flops catch up. Budgets are reserved at the pop and the unused part is refunded
+// when the pipeline resolves the grant.
 module bnv_arb_fn
   import bnv_pkg::*;
   import bnv_arb_pkg::*;
@@ -25,7 +24,7 @@ module bnv_arb_fn
     output logic [FUNC_W-1:0] pop_func,
     output logic [CLASS_W-1:0] pop_class,
     output logic [BUDGET_W-1:0] pop_budget,
-    output logic [NUM_FUNC-1:0][CLASS_W-1:0] pop_fn_class,
+    output logic pop_express,
 
     // Grant resolved by the pipeline, unused budget refunded
     input logic res_valid,
@@ -43,6 +42,10 @@ module bnv_arb_fn
     input logic [FUNC_W-1:0] dma_arb_bytes_func,
     input logic [12:0] dma_arb_bytes_count,
 
+    // Deletion of an SQ of this function taken by the pipeline
+    input logic del_valid,
+    input logic [FUNC_W-1:0] del_func,
+
     // Function reset seen as a generation change
     output logic [NUM_FUNC-1:0] fn_reset,
 
@@ -51,6 +54,7 @@ module bnv_arb_fn
     input logic [NUM_FUNC-1:0][31:0] regs_fn_cc,
     input fn_cfg_t [NUM_FUNC-1:0] fw_fn_cfg,
     input logic [7:0] quantum_scale,
+    input logic [ADMIT_W-1:0] admit_window,
     input logic [NUM_FUNC-1:0][2:0] fn_mrrs
 );
 
@@ -61,45 +65,67 @@ module bnv_arb_fn
   localparam int unsigned RSV_W = 6;
   localparam int unsigned ADM_W = $clog2(TAG_ADMIN_PER_FUNC + 1);
   localparam int unsigned WRR_W = 9;
-  localparam int unsigned SHARED_TAGS = NUM_TAG - TAG_RSV_PER_FUNC * NUM_FUNC;
+  localparam int unsigned WSUM_W = $clog2(NUM_FUNC * 15 + 1);
+  localparam int unsigned KEY_W = 8 + WSUM_W + 1;
+  localparam int unsigned PROD_W = CRD_W + WSUM_W;
+  localparam int unsigned SHARED_TAGS = NUM_TAG - (TAG_RSV_PER_FUNC + TAG_ADMIN_PER_FUNC) * NUM_FUNC;
   localparam logic signed [BKT_W-1:0] BKT_MIN = -(BKT_W'(1) <<< (BKT_W - 2));
+  localparam logic signed [DEF_W-1:0] DEF_MIN = -(DEF_W'(1) <<< (DEF_W - 2));
 
-  typedef enum logic [1:0] {
-    MODE_NONE = 2'd0,
-    MODE_EXPRESS = 2'd1,
-    MODE_NORMAL = 2'd2,
-    MODE_REFILL = 2'd3
+  typedef enum logic [2:0] {
+    MODE_NONE = 3'd0,
+    MODE_EXPRESS = 3'd1,
+    MODE_NORMAL = 3'd2,
+    MODE_REFILL = 3'd3,
+    MODE_ADMIN = 3'd4
   } pick_mode_e;
 
-  // Per-function state seen by the selection
-  logic [NUM_FUNC-1:0] fn_any;
+  // Per-function state seen by the pick
   logic [NUM_FUNC-1:0] fn_run;
-  logic [NUM_FUNC-1:0] fn_active;
   logic [NUM_FUNC-1:0] fn_def_pos;
-  logic [NUM_FUNC-1:0] fn_def_free;
-  logic [NUM_FUNC-1:0] fn_ok;
-  logic [NUM_FUNC-1:0] fn_armed;
-  logic [NUM_FUNC-1:0][BUDGET_W-1:0] lim_stat;
-  logic [NUM_FUNC-1:0][BUDGET_W-1:0] lim_def;
-  logic [NUM_FUNC-1:0][BUDGET_W-1:0] lim_ref;
-  logic [NUM_FUNC-1:0][CLASS_W-1:0] fn_class;
-  logic [NUM_FUNC-1:0] fn_class_ready;
-  logic [NUM_FUNC-1:0][2:0][WRR_W:0] fn_wrr_next;
-  logic [NUM_FUNC-1:0] fn_wrr_we;
-  // Credit counts gathered for the bound checker only
+  logic [NUM_FUNC-1:0] fn_idle_io;
+  logic [NUM_FUNC-1:0] io_cand_q;
+  logic [NUM_FUNC-1:0] adm_cand_q;
+  logic [NUM_FUNC-1:0] blockable_q;
+  logic [NUM_FUNC-1:0] capped_q;
+  logic [NUM_FUNC-1:0][CLASS_W-1:0] class_q;
+  logic [NUM_FUNC-1:0] newround_q;
+  logic [NUM_FUNC-1:0][BUDGET_W-1:0] bud_norm;
+  logic [NUM_FUNC-1:0][BUDGET_W-1:0] bud_ref;
+  logic [NUM_FUNC-1:0] fn_active;
+  logic [NUM_FUNC-1:0][3:0] fn_weight;
+  // Credit counts and eligibility gathered for the bound checkers only
   /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_FUNC-1:0] fn_ok;
+  logic [NUM_FUNC-1:0] fn_class_ready;
+  logic [NUM_FUNC-1:0] fn_debt;
   logic [NUM_FUNC-1:0][RSV_W-1:0] rsv_used;
   logic [NUM_FUNC-1:0][CRD_W-1:0] shr_used;
+  logic [NUM_FUNC-1:0][CRD_W-1:0] win_used;
+  logic [NUM_FUNC-1:0][ADM_W-1:0] adm_used;
+  logic [NUM_FUNC-1:0][CRD_W-1:0] orphan;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [NUM_FUNC-1:0][CRD_W-1:0] ret_acc;
-  logic [NUM_FUNC-1:0][CRD_W-1:0] adm_ret_acc;
 
   // Global state
   logic [CRD_W-1:0] shr_total_q;
-  logic [FUNC_W-1:0] rr_ptr_q;
+  logic [CRD_W-1:0] win_total_q;
+  logic [WSUM_W-1:0] wsum_q;
+  logic [KEY_W-1:0] cap_key_q;
+  logic [FUNC_W-1:0] io_ptr_q;
+  logic [FUNC_W-1:0] adm_ptr_q;
   logic [FUNC_W-1:0] bucket_ptr_q;
   logic [FUNC_W-1:0] ret_ptr_q;
-  logic cool_q;
+  logic lane_q;
+
+  // Registered pick, popped in the next cycle
+  logic pick_valid_q;
+  pick_mode_e pick_mode_q;
+  logic [FUNC_W-1:0] pick_func_q;
+  logic [CLASS_W-1:0] pick_class_q;
+  logic [BUDGET_W-1:0] pick_budget_q;
+  logic pick_newround_q;
+  logic last_valid_q;
+  logic [FUNC_W-1:0] last_func_q;
 
   // Registered release and debit inputs
   logic fetch_credit_valid_q;
@@ -109,81 +135,168 @@ module bnv_arb_fn
   logic dma_bytes_valid_q;
   logic [FUNC_W-1:0] dma_bytes_func_q;
   logic [12:0] dma_lines_q;
+  logic del_valid_q;
+  logic [FUNC_W-1:0] del_func_q;
 
-  // Selection
-  logic [NUM_FUNC-1:0] cand;
-  logic [NUM_FUNC-1:0] blocking;
-  logic [63:0] sel_vec;
-  pick_mode_e mode;
-  logic [FUNC_W-1:0] pick;
-  logic [CLASS_W-1:0] pick_class;
-  logic [BUDGET_W-1:0] pick_budget;
+  // Pick
+  logic window_open;
+  logic [NUM_FUNC-1:0] not_last;
+  logic [63:0] express_vec;
+  logic [63:0] normal_vec;
+  logic [63:0] refill_vec;
+  logic [63:0] admin_vec;
+  logic io_any;
+  logic admin_any;
+  logic take_admin;
+  pick_mode_e io_mode;
+  logic [FUNC_W-1:0] express_pick;
+  logic [FUNC_W-1:0] normal_pick;
+  logic [FUNC_W-1:0] refill_pick;
+  logic [FUNC_W-1:0] admin_pick;
+  logic [FUNC_W-1:0] io_pick;
+  pick_mode_e pick_mode_d;
+  logic [FUNC_W-1:0] pick_func_d;
+  logic [CLASS_W-1:0] pick_class_d;
+  logic [BUDGET_W-1:0] pick_budget_d;
+  logic pick_newround_d;
+  logic pick_load;
+
+  // Pop
   logic pop_fire;
+  logic pop_io;
+  logic pop_admin;
   logic refill;
 
-  // Credit moves. Each function works out its own amounts from its own flops, and the pick only
-  // selects which function applies them, so no arithmetic waits behind the 64-way pick.
-  logic [NUM_FUNC-1:0][CRD_W-1:0] fn_take_pool;
-  logic [NUM_FUNC-1:0][CRD_W-1:0] fn_give_pool;
-  logic [CRD_W-1:0] take_pool;
+  // Returns, one function per cycle
   logic [63:0] ret_vec;
   logic ret_any;
   logic [FUNC_W-1:0] ret_pick;
-  logic [CRD_W-1:0] give_pool;
+  logic [NUM_FUNC-1:0][CRD_W-1:0] fn_give_pool;
+  logic [NUM_FUNC-1:0][CRD_W-1:0] fn_win_dec;
+  logic [NUM_FUNC-1:0][CRD_W-1:0] fn_take_pool;
+  logic [NUM_FUNC-1:0] fn_ret_pend;
 
+  assign window_open = (admit_window == '0) || (win_total_q < CRD_W'(admit_window));
+
+  // Pick: admin lane by round robin, I/O lane by express, deficit and refill in that order
   always_comb begin
+    logic [NUM_FUNC-1:0] cand;
+    logic [NUM_FUNC-1:0] room;
+    logic blocking;
+    express_vec = '0;
+    normal_vec  = '0;
+    refill_vec  = '0;
+    admin_vec   = '0;
     for (int unsigned f = 0; f < NUM_FUNC; f++) begin
-      cand[f] = fn_class_ready[f] && fn_run[f] && fn_ok[f] && !fn_block[f] && !cool_q;
-      blocking[f] = fn_def_pos[f] && fn_active[f] && fn_run[f] && fn_ok[f];
+      not_last[f] = !(last_valid_q && (last_func_q == FUNC_W'(f)));
+    end
+    cand = io_cand_q & not_last;
+    room = ~capped_q & {NUM_FUNC{window_open}};
+    blocking = ((fn_def_pos & blockable_q) != '0);
+    express_vec[NUM_FUNC-1:0] = cand & fn_idle_io & ~(fn_def_pos & room);
+    normal_vec[NUM_FUNC-1:0] = cand & fn_def_pos & room;
+    refill_vec[NUM_FUNC-1:0] = blocking ? '0 : (cand & room);
+    admin_vec[NUM_FUNC-1:0] = adm_cand_q & not_last;
+  end
+
+  assign express_pick = rr_first(express_vec, io_ptr_q);
+  assign normal_pick = rr_first(normal_vec, io_ptr_q);
+  assign refill_pick = rr_first(refill_vec, io_ptr_q);
+  assign admin_pick = rr_first(admin_vec, adm_ptr_q);
+  assign admin_any = (admin_vec != '0);
+
+  always_comb begin
+    io_any  = 1'b1;
+    io_mode = MODE_EXPRESS;
+    io_pick = express_pick;
+    if (express_vec == '0) begin
+      io_mode = MODE_NORMAL;
+      io_pick = normal_pick;
+      if (normal_vec == '0) begin
+        io_mode = MODE_REFILL;
+        io_pick = refill_pick;
+        if (refill_vec == '0) begin
+          io_any  = 1'b0;
+          io_mode = MODE_NONE;
+        end
+      end
     end
   end
 
-  // Express first, then functions with deficit left, then a new round
-  always_comb begin
-    sel_vec = '0;
-    mode = MODE_NONE;
-    if ((cand & fn_armed & fn_def_free) != '0) begin
-      mode = MODE_EXPRESS;
-      sel_vec[NUM_FUNC-1:0] = cand & fn_armed & fn_def_free;
-    end else if ((cand & fn_def_pos) != '0) begin
-      mode = MODE_NORMAL;
-      sel_vec[NUM_FUNC-1:0] = cand & fn_def_pos;
-    end else if ((cand != '0) && (blocking == '0)) begin
-      mode = MODE_REFILL;
-      sel_vec[NUM_FUNC-1:0] = cand;
-    end
-    pick = rr_first(sel_vec, rr_ptr_q);
-  end
-
-  assign pick_class = fn_class[pick];
+  // The lanes take turns when both have work
+  assign take_admin = admin_any && (!io_any || lane_q);
 
   always_comb begin
-    case (mode)
-      MODE_EXPRESS: pick_budget = lim_stat[pick];
-      MODE_REFILL: pick_budget = lim_ref[pick];
-      default: pick_budget = lim_def[pick];
+    pick_func_d = take_admin ? admin_pick : io_pick;
+    pick_mode_d = take_admin ? MODE_ADMIN : io_mode;
+    pick_class_d = take_admin ? CLASS_ADMIN : class_q[pick_func_d];
+    pick_newround_d = !take_admin && newround_q[pick_func_d];
+    case (pick_mode_d)
+      MODE_NORMAL: pick_budget_d = bud_norm[pick_func_d];
+      MODE_REFILL: pick_budget_d = bud_ref[pick_func_d];
+      default: pick_budget_d = BUDGET_W'(1);
     endcase
   end
 
-  assign pop_req = (mode != MODE_NONE);
-  assign pop_fire = pop_req && pop_take;
-  assign refill = pop_fire && (mode == MODE_REFILL);
-  assign pop_func = pick;
-  assign pop_class = pick_class;
-  assign pop_budget = pick_budget;
-  assign pop_fn_class = fn_class;
+  // A pick is made in every cycle without a pop, so pops come at most every other cycle. A pick
+  // that is not taken is made again from the state of the next cycle instead of waiting, because
+  // a flush or a reset may have emptied its list meanwhile.
+  assign pick_load = !pop_fire;
 
-  // Pool credits taken by the pick and given back by the return pick
-  assign take_pool = fn_take_pool[pick];
+  assign pop_req = pick_valid_q;
+  assign pop_fire = pick_valid_q && pop_take;
+  assign pop_io = pop_fire && (pick_mode_q != MODE_ADMIN);
+  assign pop_admin = pop_fire && (pick_mode_q == MODE_ADMIN);
+  assign refill = pop_fire && (pick_mode_q == MODE_REFILL);
+  assign pop_func = pick_func_q;
+  assign pop_class = pick_class_q;
+  assign pop_budget = pick_budget_q;
+  assign pop_express = (pick_mode_q == MODE_EXPRESS);
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_valid_q <= 1'b0;
+      pick_mode_q <= MODE_NONE;
+      pick_func_q <= '0;
+      pick_class_q <= '0;
+      pick_budget_q <= '0;
+      pick_newround_q <= 1'b0;
+      last_valid_q <= 1'b0;
+      last_func_q <= '0;
+      lane_q <= 1'b0;
+      io_ptr_q <= '0;
+      adm_ptr_q <= '0;
+    end else begin
+      pick_valid_q <= pick_load && (pick_mode_d != MODE_NONE);
+      if (pick_load) begin
+        pick_mode_q <= pick_mode_d;
+        pick_func_q <= pick_func_d;
+        pick_class_q <= pick_class_d;
+        pick_budget_q <= pick_budget_d;
+        pick_newround_q <= pick_newround_d;
+      end
+      last_valid_q <= pop_fire;
+      if (pop_fire) begin
+        last_func_q <= pick_func_q;
+        lane_q <= !pop_admin;
+      end
+      if (pop_io) begin
+        io_ptr_q <= (pick_func_q == FUNC_W'(NUM_FUNC - 1)) ? '0 : pick_func_q + 1'b1;
+      end
+      if (pop_admin) begin
+        adm_ptr_q <= (pick_func_q == FUNC_W'(NUM_FUNC - 1)) ? '0 : pick_func_q + 1'b1;
+      end
+    end
+  end
+
+  // Returns: releases, unused budget and reset returns are applied one function per cycle
   always_comb begin
     ret_vec = '0;
     for (int unsigned f = 0; f < NUM_FUNC; f++) begin
-      ret_vec[f] = (ret_acc[f] != '0) || (adm_ret_acc[f] != '0);
+      ret_vec[f] = fn_ret_pend[f];
     end
-    ret_any   = (ret_vec != '0);
-    ret_pick  = rr_first(ret_vec, ret_ptr_q);
-    give_pool = fn_give_pool[ret_pick];
+    ret_any  = (ret_vec != '0);
+    ret_pick = rr_first(ret_vec, ret_ptr_q);
   end
 
   // Input registers
@@ -196,10 +309,13 @@ module bnv_arb_fn
       dma_bytes_valid_q <= 1'b0;
       dma_bytes_func_q <= '0;
       dma_lines_q <= '0;
+      del_valid_q <= 1'b0;
+      del_func_q <= '0;
     end else begin
       fetch_credit_valid_q <= fetch_arb_credit_valid;
       track_credit_valid_q <= track_arb_credit_valid;
       dma_bytes_valid_q <= dma_arb_bytes_valid;
+      del_valid_q <= del_valid;
       if (fetch_arb_credit_valid) begin
         fetch_credit_q <= fetch_arb_credit;
       end
@@ -207,30 +323,42 @@ module bnv_arb_fn
         track_credit_q <= track_arb_credit;
       end
       if (dma_arb_bytes_valid) begin
-        dma_bytes_func_q  <= dma_arb_bytes_func;
+        dma_bytes_func_q <= dma_arb_bytes_func;
         dma_lines_q <= dma_arb_bytes_count;
+      end
+      if (del_valid) begin
+        del_func_q <= del_func;
       end
     end
   end
 
-  // Global pointers and shared pool
+  // Window, pool and cap terms
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rr_ptr_q <= '0;
       bucket_ptr_q <= '0;
       ret_ptr_q <= '0;
-      cool_q <= 1'b0;
       shr_total_q <= '0;
+      win_total_q <= '0;
+      wsum_q <= '0;
+      cap_key_q <= '0;
     end else begin
-      cool_q <= pop_fire;
-      if (pop_fire) begin
-        rr_ptr_q <= (pick == FUNC_W'(NUM_FUNC - 1)) ? '0 : pick + 1'b1;
-      end
+      logic [WSUM_W-1:0] wsum;
+      logic [7:0] scale;
       bucket_ptr_q <= (bucket_ptr_q == FUNC_W'(NUM_FUNC - 1)) ? '0 : bucket_ptr_q + 1'b1;
       if (ret_any) begin
         ret_ptr_q <= (ret_pick == FUNC_W'(NUM_FUNC - 1)) ? '0 : ret_pick + 1'b1;
       end
-      shr_total_q <= shr_total_q + (pop_fire ? take_pool : '0) - (ret_any ? give_pool : '0);
+      shr_total_q <= shr_total_q + (pop_io ? fn_take_pool[pick_func_q] : '0) -
+          (ret_any ? fn_give_pool[ret_pick] : '0);
+      win_total_q <= win_total_q + (pop_io ? CRD_W'(pick_budget_q) : '0) -
+          (ret_any ? fn_win_dec[ret_pick] : '0);
+      wsum = '0;
+      for (int unsigned f = 0; f < NUM_FUNC; f++) begin
+        if (fn_active[f]) wsum = wsum + WSUM_W'(fn_weight[f]);
+      end
+      wsum_q <= wsum;
+      scale = (quantum_scale == '0) ? 8'd1 : quantum_scale;
+      cap_key_q <= KEY_W'(admit_window) + KEY_W'((8 + WSUM_W)'(scale) * (8 + WSUM_W)'(wsum_q));
     end
   end
 
@@ -241,184 +369,183 @@ module bnv_arb_fn
     logic signed [BKT_W-1:0] bw_bucket_q;
     logic [RSV_W-1:0] rsv_used_q;
     logic [CRD_W-1:0] shr_used_q;
+    logic [CRD_W-1:0] win_used_q;
+    logic [CRD_W-1:0] orphan_q;
+    logic [ADM_W-1:0] adm_used_q;
     logic [CRD_W-1:0] ret_acc_q;
-    logic [ADM_W-1:0] adm_own_q;
-    logic [CRD_W-1:0] adm_reg_q;
     logic [CRD_W-1:0] adm_ret_q;
+    logic win_ret_q;
+    logic fatal_q;
     logic [1:0] inflight_q;
     logic [2:0][WRR_W:0] wrr_count_q;
     logic [2:0][WRR_W:0] wrr_count_d;
-    logic [1:0] wrr_idx;
     logic [DEF_W-1:0] quantum_q;
-    logic armed_q;
-    logic express_used_q;
     logic active_q;
     logic ok_q;
-    logic adm_ok_q;
-    logic adm_own_ok_q;
-    logic [BUDGET_W-1:0] lim_stat_q;
-    logic [BUDGET_W-1:0] lim_def_q;
-    logic [BUDGET_W-1:0] lim_ref_q;
+    logic [BUDGET_W-1:0] lim_q;
     logic [GEN_W-1:0] gen_q;
 
-    logic popped;
+    logic popped_io;
+    logic popped_admin;
     logic resolved;
     logic returned;
+    logic win_ret_set;
     logic signed [DEF_W-1:0] deficit_d;
     logic signed [BKT_W-1:0] iops_d;
     logic signed [BKT_W-1:0] bw_d;
     logic [CRD_W-1:0] ret_in;
     logic [CRD_W-1:0] adm_in;
     logic [BUDGET_W-1:0] lim_d;
-    logic avail_pos;
-    logic pool_free;
     logic buckets_ok;
-    logic adm_class;
-    logic [BUDGET_W-1:0] budget;
+    logic res_io;
     logic [RSV_W-1:0] take_rsv;
     logic [CRD_W-1:0] take_shr;
-    logic take_own;
     logic [RSV_W-1:0] give_rsv;
     logic [CRD_W-1:0] give_shr;
-    logic [CRD_W-1:0] adm_give_reg;
-    logic [ADM_W-1:0] adm_give_own;
+    logic [CRD_W-1:0] pay_orphan;
+    logic [CRD_W-1:0] give_all;
+    logic [ADM_W-1:0] give_adm;
+    logic [CLASS_W-1:0] class_d;
+    logic class_ready_d;
+    logic newround_d;
+    logic [2:0][WRR_W:0] wrr_reload;
+    logic io_listed;
+    logic capped_d;
     logic [3:0] weight;
     logic [7:0] scale;
 
-    assign popped = pop_fire && (pick == FUNC_W'(unsigned'(f)));
+    assign popped_io = pop_io && (pick_func_q == FUNC_W'(unsigned'(f)));
+    assign popped_admin = pop_admin && (pick_func_q == FUNC_W'(unsigned'(f)));
     assign resolved = res_valid && (res_func == FUNC_W'(unsigned'(f)));
+    assign res_io = resolved && (res_class != CLASS_ADMIN);
     assign returned = ret_any && (ret_pick == FUNC_W'(unsigned'(f)));
     assign weight = (fw_fn_cfg[f].weight == '0) ? 4'd1 : fw_fn_cfg[f].weight;
     assign scale = (quantum_scale == '0) ? 8'd1 : quantum_scale;
+    assign fn_weight[f] = weight;
 
     assign fn_reset[f] = (gen_q != life_fn_gen[f]);
-    assign fn_any[f] = |fn_nonempty[f];
     assign fn_run[f] = (life_fn_state[f] == FN_RUN) && !fn_reset[f];
-    assign fn_active[f] = fn_any[f] || (inflight_q != '0);
+    assign fn_ok[f] = ok_q;
     assign fn_def_pos[f] = (deficit_q > 0);
-    assign fn_def_free[f] = (deficit_q >= 0);
-    assign adm_class = (fn_class[f] == CLASS_ADMIN) && fn_class_ready[f];
-    assign fn_ok[f] = adm_class ? adm_ok_q : ok_q;
-    assign fn_armed[f] = armed_q;
-    assign lim_stat[f] = adm_class ? BUDGET_W'(1) : lim_stat_q;
-    assign lim_def[f] = adm_class ? BUDGET_W'(1) : lim_def_q;
-    assign lim_ref[f] = adm_class ? BUDGET_W'(1) : lim_ref_q;
+    assign fn_debt[f] = (deficit_q < -signed'(DEF_W'(MAX_GRANT)));
+    assign fn_idle_io[f] = (rsv_used_q == '0) && (shr_used_q == '0) && (inflight_q == '0);
+    assign io_listed = |fn_nonempty[f][NUM_CLASS-1:1];
+    assign fn_active[f] = active_q;
+    assign fn_ret_pend[f] = (ret_acc_q != '0) || (adm_ret_q != '0) || win_ret_q;
 
-    // Budget if this function is the pick. An admin grant carries one command and takes an admin
-    // credit while one is free, else a regular one. Regular credits come from the reserved
-    // entries first.
+    // Budgets of a normal and a refill pick, from the deficit now in the flops
     always_comb begin
-      logic [RSV_W-1:0] rsv_room;
-      case (mode)
-        MODE_EXPRESS: budget = lim_stat_q;
-        MODE_REFILL: budget = lim_ref_q;
-        default: budget = lim_def_q;
-      endcase
-      if (adm_class) budget = BUDGET_W'(1);
-      take_own = adm_class && adm_own_ok_q;
-      rsv_room = RSV_W'(TAG_RSV_PER_FUNC) - rsv_used_q;
-      take_rsv = (RSV_W'(budget) < rsv_room) ? RSV_W'(budget) : rsv_room;
-      if (take_own) take_rsv = '0;
-      take_shr = take_own ? '0 : (CRD_W'(budget) - CRD_W'(take_rsv));
-      fn_take_pool[f] = take_own ? CRD_W'(1) : take_shr;
+      logic signed [DEF_W-1:0] def_ref;
+      def_ref = deficit_q + signed'(quantum_q);
+      bud_norm[f] = (deficit_q >= signed'(DEF_W'(lim_q))) ? lim_q :
+          ((deficit_q > 0) ? BUDGET_W'(deficit_q) : BUDGET_W'(1));
+      bud_ref[f] = (def_ref >= signed'(DEF_W'(lim_q))) ? lim_q :
+          ((def_ref > 0) ? BUDGET_W'(def_ref) : BUDGET_W'(1));
     end
 
-    // Credits given back if this function is the return pick. Admin credits go back to the
-    // regular count first, so the I/O SQs get their full share again as early as possible.
-    // Regular credits go back to the shared entries first.
+    // Slots taken by an I/O pop, reserved entries first
     always_comb begin
-      logic [CRD_W-1:0] reg_back;
-      adm_give_reg = (adm_ret_q < adm_reg_q) ? adm_ret_q : adm_reg_q;
-      adm_give_own = ADM_W'(adm_ret_q - adm_give_reg);
-      reg_back = ret_acc_q + adm_give_reg;
-      give_shr = (reg_back < shr_used_q) ? reg_back : shr_used_q;
-      give_rsv = RSV_W'(reg_back - give_shr);
+      logic [RSV_W-1:0] rsv_room;
+      rsv_room = RSV_W'(TAG_RSV_PER_FUNC) - rsv_used_q;
+      take_rsv = (RSV_W'(pick_budget_q) < rsv_room) ? RSV_W'(pick_budget_q) : rsv_room;
+      take_shr = CRD_W'(pick_budget_q) - CRD_W'(take_rsv);
+      fn_take_pool[f] = take_shr;
+    end
+
+    // Slots and places given back when this function is the return pick. Shared slots go back
+    // first. Places of commands already returned by a reset are paid off before the window.
+    always_comb begin
+      give_shr = (ret_acc_q < shr_used_q) ? ret_acc_q : shr_used_q;
+      give_rsv = RSV_W'(ret_acc_q - give_shr);
       if (give_rsv > rsv_used_q) begin
         give_rsv = rsv_used_q;
       end
-      fn_give_pool[f] = give_shr + CRD_W'(adm_give_own);
+      give_all = give_shr + CRD_W'(give_rsv);
+      pay_orphan = (give_all < orphan_q) ? give_all : orphan_q;
+      fn_give_pool[f] = give_shr;
+      fn_win_dec[f] = win_ret_q ? win_used_q : (give_all - pay_orphan);
+      give_adm = (adm_ret_q < CRD_W'(adm_used_q)) ? ADM_W'(adm_ret_q) : adm_used_q;
     end
 
-    // Class to serve next. A class whose SQ is still in the pipeline counts as occupied, so a
-    // lower class does not slip in while that SQ is on its way back to its list. The WRR counts are
-    // in commands: a pop charges its whole budget and the resolve refunds what was not granted, and
-    // an overdraft is carried into the next round.
+    // I/O class to serve next. A class whose SQ is still in the pipeline counts as occupied, so
+    // a lower class does not slip in while that SQ is on its way back to its list. The WRR
+    // counts are in commands: a pop charges its whole budget, the resolve refunds what was not
+    // granted, and an overdraft is carried into the next round.
     always_comb begin
       logic [NUM_CLASS-1:0] ne;
       logic [NUM_CLASS-1:0] occ;
       logic [2:0] wrr_have;
-      logic [2:0][WRR_W:0] wrr_weight;
       logic [1:0] idx;
       ne = fn_nonempty[f];
       occ = fn_nonempty[f] | fn_pending[f];
-      wrr_weight[0] = (WRR_W + 1)'(fw_fn_cfg[f].wrr_high) + 1'b1;
-      wrr_weight[1] = (WRR_W + 1)'(fw_fn_cfg[f].wrr_medium) + 1'b1;
-      wrr_weight[2] = (WRR_W + 1)'(fw_fn_cfg[f].wrr_low) + 1'b1;
+      wrr_reload[0] = (WRR_W + 1)'(fw_fn_cfg[f].wrr_high) + 1'b1;
+      wrr_reload[1] = (WRR_W + 1)'(fw_fn_cfg[f].wrr_medium) + 1'b1;
+      wrr_reload[2] = (WRR_W + 1)'(fw_fn_cfg[f].wrr_low) + 1'b1;
       for (int i = 0; i < 3; i++) begin
+        if ($signed(wrr_count_q[i]) < 0) wrr_reload[i] = wrr_reload[i] + wrr_count_q[i];
         wrr_have[i] = occ[2+i] && ($signed(wrr_count_q[i]) > 0);
       end
-      fn_wrr_next[f] = wrr_count_q;
-      fn_wrr_we[f] = 1'b0;
-      fn_class[f] = CLASS_ADMIN;
+      newround_d = 1'b0;
+      class_d = CLASS_URGENT;
       idx = '0;
       if (regs_fn_cc[f][13:11] == AMS_WRR) begin
-        if (occ[0] && adm_ok_q) begin
-          fn_class[f] = CLASS_ADMIN;
-        end else if (occ[1]) begin
-          fn_class[f] = CLASS_URGENT;
-        end else begin
-          fn_wrr_we[f] = 1'b1;
+        if (!occ[1]) begin
           if (wrr_have != '0) begin
             idx = wrr_have[0] ? 2'd0 : (wrr_have[1] ? 2'd1 : 2'd2);
           end else begin
-            // New WRR round: every class gets its weight again, less any overdraft
             idx = occ[2] ? 2'd0 : (occ[3] ? 2'd1 : 2'd2);
-            for (int i = 0; i < 3; i++) begin
-              fn_wrr_next[f][i] = wrr_weight[i] + (($signed(wrr_count_q[i]) < 0) ? wrr_count_q[i] : '0);
-            end
+            newround_d = 1'b1;
           end
-          fn_class[f] = CLASS_HIGH + CLASS_W'(idx);
+          class_d = CLASS_HIGH + CLASS_W'(idx);
         end
       end else begin
-        // The admin SQ has a list of its own and goes first while it has a credit
-        for (int i = NUM_CLASS - 1; i >= 0; i--) begin
-          if (ne[i] && ((i != 0) || adm_ok_q)) fn_class[f] = CLASS_W'(i);
+        for (int i = NUM_CLASS - 1; i >= 1; i--) begin
+          if (ne[i]) class_d = CLASS_W'(i);
         end
       end
-      fn_class_ready[f] = ne[fn_class[f]];
-      wrr_idx = idx;
+      class_ready_d = ne[class_d];
     end
+    assign fn_class_ready[f] = class_ready_d;
+
     // WRR counts after this cycle's pop and refund
     always_comb begin
+      logic [1:0] pop_idx;
       logic [1:0] res_idx;
       wrr_count_d = wrr_count_q;
-      if (popped && fn_wrr_we[f]) begin
-        wrr_count_d = fn_wrr_next[f];
-        wrr_count_d[wrr_idx] = wrr_count_d[wrr_idx] - (WRR_W + 1)'(budget);
+      pop_idx = 2'(pick_class_q - CLASS_HIGH);
+      if (popped_io && (pick_class_q >= CLASS_HIGH)) begin
+        if (pick_newround_q) wrr_count_d = wrr_reload;
+        wrr_count_d[pop_idx] = wrr_count_d[pop_idx] - (WRR_W + 1)'(pick_budget_q);
       end
       res_idx = 2'(res_class - CLASS_HIGH);
-      if (resolved && (res_class >= CLASS_HIGH) && (res_idx != 2'd3)) begin
+      if (res_io && (res_class >= CLASS_HIGH)) begin
         wrr_count_d[res_idx] = wrr_count_d[res_idx] + (WRR_W + 1)'(res_refund);
       end
     end
 
     assign rsv_used[f] = rsv_used_q;
     assign shr_used[f] = shr_used_q;
-    assign ret_acc[f]  = ret_acc_q;
-    assign adm_ret_acc[f] = adm_ret_q;
+    assign win_used[f] = win_used_q;
+    assign adm_used[f] = adm_used_q;
+    assign orphan[f]   = orphan_q;
 
-    // Deficit: refill, charge at the pop, refund at resolve
+    // Deficit: refill, charge at the pop, refund at resolve. At a refill a function with work
+    // keeps its debt and is capped at two quanta, and an idle one ends between -Q and 0. A
+    // function that could be granted is not capped, because its deficit is positive at a refill
+    // only when a refund landed after the refill was picked, and capping it would lose commands.
     always_comb begin
-      logic signed [DEF_W-1:0] def_cap;
       logic signed [DEF_W-1:0] def_sum;
-      def_cap   = fn_active[f] ? signed'(quantum_q << 1) : '0;
+      logic signed [DEF_W-1:0] def_top;
       def_sum   = deficit_q + signed'(quantum_q);
+      def_top   = active_q ? signed'(quantum_q << 1) : '0;
       deficit_d = deficit_q;
       if (refill) begin
-        deficit_d = (def_sum > def_cap) ? def_cap : def_sum;
+        deficit_d = ((def_sum > def_top) && !blockable_q[f]) ? def_top : def_sum;
+        if (!active_q && (deficit_d < -signed'(quantum_q))) deficit_d = -signed'(quantum_q);
       end
-      if (popped) deficit_d = deficit_d - signed'(DEF_W'(budget));
-      if (resolved) deficit_d = deficit_d + signed'(DEF_W'(res_refund));
+      if (popped_io) deficit_d = deficit_d - signed'(DEF_W'(pick_budget_q));
+      if (res_io) deficit_d = deficit_d + signed'(DEF_W'(res_refund));
+      if (deficit_d < DEF_MIN) deficit_d = DEF_MIN;
     end
 
     // Token buckets in 1/256 units, refilled when the rotating pointer visits
@@ -426,10 +553,10 @@ module bnv_arb_fn
       logic signed [BKT_W-1:0] iops_cap;
       logic signed [BKT_W-1:0] bw_cap;
       iops_cap = signed'(BKT_W'(fw_fn_cfg[f].iops_burst) << BKT_FRAC);
-      bw_cap = signed'(BKT_W'(fw_fn_cfg[f].bw_burst) << BKT_FRAC);
-      iops_d = iops_bucket_q;
-      if (popped) iops_d = iops_d - signed'(BKT_W'(budget) << BKT_FRAC);
-      if (resolved) iops_d = iops_d + signed'(BKT_W'(res_refund) << BKT_FRAC);
+      bw_cap   = signed'(BKT_W'(fw_fn_cfg[f].bw_burst) << BKT_FRAC);
+      iops_d   = iops_bucket_q;
+      if (popped_io) iops_d = iops_d - signed'(BKT_W'(pick_budget_q) << BKT_FRAC);
+      if (res_io) iops_d = iops_d + signed'(BKT_W'(res_refund) << BKT_FRAC);
       bw_d = bw_bucket_q;
       if (dma_bytes_valid_q && (dma_bytes_func_q == FUNC_W'(unsigned'(f)))) begin
         bw_d = bw_d - signed'(BKT_W'(dma_lines_q) << BKT_FRAC);
@@ -452,7 +579,7 @@ module bnv_arb_fn
       if (bw_d < BKT_MIN) bw_d = BKT_MIN;
     end
 
-    // Credits released to this function, applied later one function per cycle
+    // Slots released to this function, applied later one function per cycle
     always_comb begin
       ret_in = '0;
       adm_in = '0;
@@ -470,7 +597,12 @@ module bnv_arb_fn
       end
     end
 
-    // Budget limit for the next pop, from the state now in the flops
+    // Places return when a reset, a deletion or CFS begins
+    assign win_ret_set = fn_reset[f] || ((life_fn_state[f] == FN_FATAL) && !fatal_q) ||
+        (del_valid_q && (del_func_q == FUNC_W'(unsigned'(f))));
+
+    // Budget limit for the next pop, from the state now in the flops. The pool keeps one grant
+    // of margin because another function's pop in the last cycle is not in these flops yet.
     always_comb begin
       logic signed [CRD_W+1:0] avail;
       logic signed [CRD_W+1:0] shr_room;
@@ -478,7 +610,8 @@ module bnv_arb_fn
       logic [BUDGET_W-1:0] burst_lim;
       logic [BUDGET_W-1:0] mrrs_lim;
       shr_room = signed'((CRD_W + 2)'(fw_fn_cfg[f].shared_cap)) - signed'((CRD_W + 2)'(shr_used_q));
-      pool_room = signed'((CRD_W + 2)'(SHARED_TAGS)) - signed'((CRD_W + 2)'(shr_total_q));
+      pool_room = signed'((CRD_W + 2)'(SHARED_TAGS)) - signed'((CRD_W + 2)'(shr_total_q)) -
+          signed'((CRD_W + 2)'(MAX_GRANT));
       if (pool_room < shr_room) shr_room = pool_room;
       if (shr_room < 0) shr_room = '0;
       avail = signed'((CRD_W + 2)'(TAG_RSV_PER_FUNC)) - signed'((CRD_W + 2)'(rsv_used_q)) + shr_room;
@@ -488,12 +621,19 @@ module bnv_arb_fn
       lim_d = (avail > signed'((CRD_W + 2)'(MAX_GRANT))) ? BUDGET_W'(MAX_GRANT) : BUDGET_W'(avail);
       lim_d = min_grant(lim_d, burst_lim);
       lim_d = min_grant(lim_d, mrrs_lim);
-      avail_pos = (avail > 0);
-      pool_free = (pool_room > 0);
     end
 
     assign buckets_ok = ((fw_fn_cfg[f].iops_rate == '0) || (iops_bucket_q >= 0)) &&
         ((fw_fn_cfg[f].bw_rate == '0) || (bw_bucket_q >= 0));
+
+    // Cap: occupancy x S <= W x weight + Q x S, with W + scale x S kept in cap_key_q
+    always_comb begin
+      logic [PROD_W-1:0] lhs;
+      logic [PROD_W+3:0] rhs;
+      lhs = PROD_W'(win_used_q) * PROD_W'(wsum_q);
+      rhs = (PROD_W + 4)'(weight) * (PROD_W + 4)'(cap_key_q);
+      capped_d = (admit_window != '0) && ((PROD_W + 4)'(lhs) > rhs);
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -502,60 +642,71 @@ module bnv_arb_fn
         bw_bucket_q <= '0;
         rsv_used_q <= '0;
         shr_used_q <= '0;
+        win_used_q <= '0;
+        orphan_q <= '0;
+        adm_used_q <= '0;
         ret_acc_q <= '0;
-        adm_own_q <= '0;
-        adm_reg_q <= '0;
         adm_ret_q <= '0;
+        win_ret_q <= 1'b0;
+        fatal_q <= 1'b0;
         inflight_q <= '0;
         wrr_count_q <= '0;
         quantum_q <= DEF_W'(1);
-        armed_q <= 1'b0;
-        express_used_q <= 1'b0;
         active_q <= 1'b0;
         ok_q <= 1'b0;
-        adm_ok_q <= 1'b0;
-        adm_own_ok_q <= 1'b0;
-        lim_stat_q <= '0;
-        lim_def_q <= '0;
-        lim_ref_q <= '0;
+        lim_q <= '0;
         gen_q <= '0;
+        io_cand_q[f] <= 1'b0;
+        adm_cand_q[f] <= 1'b0;
+        blockable_q[f] <= 1'b0;
+        capped_q[f] <= 1'b0;
+        class_q[f] <= CLASS_URGENT;
+        newround_q[f] <= 1'b0;
       end else begin
         quantum_q <= DEF_W'(weight) * DEF_W'(scale);
         iops_bucket_q <= iops_d;
         bw_bucket_q <= bw_d;
-        rsv_used_q <= rsv_used_q + (popped ? take_rsv : '0) - (returned ? give_rsv : '0);
-        shr_used_q <= shr_used_q + (popped ? take_shr : '0) - (returned ? give_shr : '0);
+        rsv_used_q <= rsv_used_q + (popped_io ? take_rsv : '0) - (returned ? give_rsv : '0);
+        shr_used_q <= shr_used_q + (popped_io ? take_shr : '0) - (returned ? give_shr : '0);
+        adm_used_q <= adm_used_q + ADM_W'(popped_admin) - (returned ? give_adm : '0);
         ret_acc_q <= (returned ? '0 : ret_acc_q) + ret_in;
-        adm_own_q <= adm_own_q + ADM_W'(popped && take_own) - (returned ? adm_give_own : '0);
-        adm_reg_q <= adm_reg_q + CRD_W'(popped && adm_class && !take_own) -
-            (returned ? adm_give_reg : '0);
         adm_ret_q <= (returned ? '0 : adm_ret_q) + adm_in;
-        inflight_q <= inflight_q + (popped ? 2'd1 : 2'd0) - (resolved ? 2'd1 : 2'd0);
-        active_q <= fn_active[f];
+        inflight_q <= inflight_q + (popped_io ? 2'd1 : 2'd0) - (res_io ? 2'd1 : 2'd0);
+        fatal_q <= (life_fn_state[f] == FN_FATAL);
         gen_q <= life_fn_gen[f];
-        // An express grant takes at most one quantum. A full-size grant let a weight-1 function
-        // take eight rounds of commands at once and then sit out the next seven.
-        lim_stat_q <= (quantum_q < DEF_W'(lim_d)) ? BUDGET_W'(quantum_q) : lim_d;
-        lim_def_q <= (deficit_q >= signed'(DEF_W'(lim_d))) ? lim_d :
-            ((deficit_q > 0) ? BUDGET_W'(deficit_q) : 4'd1);
-        lim_ref_q <= ((deficit_q + signed'(quantum_q)) >= signed'(DEF_W'(lim_d))) ? lim_d :
-            (((deficit_q + signed'(quantum_q)) > 0) ? BUDGET_W'(deficit_q + signed'(quantum_q)) :
-             4'd1);
-        ok_q <= (lim_d != '0) && buckets_ok;
-        adm_own_ok_q <= (adm_own_q < ADM_W'(TAG_ADMIN_PER_FUNC)) && pool_free;
-        adm_ok_q <= buckets_ok && (((adm_own_q < ADM_W'(TAG_ADMIN_PER_FUNC)) && pool_free) || avail_pos);
 
-        // Function reset clears scheduling state, credits return as entries drain
+        // Window places of this function, and those handed back early by a reset
+        if (returned && win_ret_q) begin
+          win_used_q <= popped_io ? CRD_W'(pick_budget_q) : '0;
+          orphan_q   <= orphan_q + win_used_q - give_all;
+        end else begin
+          win_used_q <= win_used_q + (popped_io ? CRD_W'(pick_budget_q) : '0) -
+              (returned ? fn_win_dec[f] : '0);
+          orphan_q <= orphan_q - (returned ? pay_orphan : '0);
+        end
+        if (win_ret_set) begin
+          win_ret_q <= 1'b1;
+        end else if (returned) begin
+          win_ret_q <= 1'b0;
+        end
+
+        active_q <= io_listed || (rsv_used_q != '0) || (shr_used_q != '0) || (inflight_q != '0);
+        lim_q <= lim_d;
+        ok_q <= (lim_d != '0) && buckets_ok;
+        class_q[f] <= class_d;
+        newround_q[f] <= newround_d;
+        io_cand_q[f] <= class_ready_d && fn_run[f] && (lim_d != '0) && buckets_ok && !fn_block[f];
+        blockable_q[f] <= (io_listed || (inflight_q != '0)) && fn_run[f] && (lim_d != '0) && buckets_ok && !capped_d;
+        adm_cand_q[f] <= fn_nonempty[f][CLASS_ADMIN] && !fn_pending[f][CLASS_ADMIN] &&
+            fn_run[f] && !fn_block[f] && (adm_used_q < ADM_W'(TAG_ADMIN_PER_FUNC));
+        capped_q[f] <= capped_d;
+
+        // Function reset clears scheduling state, slots return as entries drain
         if (fn_reset[f]) begin
-          deficit_q <= '0;
-          armed_q <= 1'b0;
-          express_used_q <= 1'b0;
+          deficit_q   <= '0;
           wrr_count_q <= '0;
         end else begin
-          deficit_q <= deficit_d;
-          armed_q <= !popped && ((fn_active[f] && !active_q && !express_used_q) ||
-                                 (armed_q && fn_active[f]));
-          express_used_q <= !refill && (express_used_q || (popped && (mode == MODE_EXPRESS)));
+          deficit_q   <= deficit_d;
           wrr_count_q <= wrr_count_d;
         end
       end

@@ -17,13 +17,9 @@ module bnv_arb_list
     input logic clk,
     input logic rst_n,
 
-    // Pop of one list head. The list number drives only state updates. The head itself is picked
-    // from the wake list or, for a grant, from the function's head for the class it serves next.
+    // Pop of one list head
     input logic pop_valid,
     input logic [LIST_W-1:0] pop_list,
-    input logic pop_wake,
-    input logic [FUNC_W-1:0] pop_func,
-    input logic [NUM_FUNC-1:0][CLASS_W-1:0] pop_fn_class,
     output list_node_t pop_node,
 
     // List state
@@ -58,8 +54,6 @@ module bnv_arb_list
 
   list_node_t link_rd_data;
   logic pop_single;
-  list_node_t [NUM_FUNC-1:0] fn_head;
-  logic [NUM_FUNC-1:0] fn_single;
 
   logic chain_valid;
   logic [LIST_W-1:0] chain_list;
@@ -71,17 +65,8 @@ module bnv_arb_list
   logic [QADDR_W-1:0] ram_wr_addr;
   list_node_t ram_wr_data;
 
-  always_comb begin
-    for (int unsigned f = 0; f < NUM_FUNC; f++) begin
-      logic [LIST_W-1:0] l;
-      l = LIST_W'(f * NUM_CLASS) + LIST_W'(pop_fn_class[f]);
-      fn_head[f] = head_q[l];
-      fn_single[f] = (head_q[l].sqid == tail_q[l]);
-    end
-  end
-
-  assign pop_node = pop_wake ? head_q[WAKE_LIST] : fn_head[pop_func];
-  assign pop_single = pop_wake ? (head_q[WAKE_LIST].sqid == tail_q[WAKE_LIST]) : fn_single[pop_func];
+  assign pop_node = head_q[pop_list];
+  assign pop_single = (head_q[pop_list].sqid == tail_q[pop_list]);
   assign list_nonempty = nonempty_q;
   assign pend_valid = pend_valid_q;
   assign pend_list = pend_list_q;

@@ -45,6 +45,7 @@ package bnv_arb_pkg;
     logic [FUNC_W-1:0] func;
     logic [CLASS_W-1:0] list_class;
     logic [BUDGET_W-1:0] budget;
+    logic express;
     logic [QPTR_W-1:0] value;
     logic [HQID_W-1:0] host_qid;
     prio_e prio;

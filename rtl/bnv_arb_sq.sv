@@ -69,6 +69,10 @@ module bnv_arb_sq
     input logic [GRANT_W-1:0] done_count,
     output logic relist_valid,
 
+    // SQ deletion taken, which returns the function's window places
+    output logic del_start_valid,
+    output logic [FUNC_W-1:0] del_start_func,
+
     // Functions being reset or off get event slots without a CQ slot
     input logic [NUM_FUNC-1:0] fn_gone,
     input logic [NUM_FUNC-1:0] fn_reset,
@@ -366,7 +370,7 @@ module bnv_arb_sq
     d_grant.head = ptr_eff.head;
     d_grant.size = cfg_eff.size;
     d_grant.count = '0;
-    d_grant.express = 1'b0;
+    d_grant.express = b_op_q.express;
     d_res_valid = 1'b0;
     d_res_refund = b_op_q.budget;
     d_baddb_valid = 1'b0;
@@ -499,7 +503,7 @@ module bnv_arb_sq
 
         OP_AER_RETRY: begin
           d_slot_grant_tag = aer_tag_q[admin_func];
-          d_aer_retry_clr = 1'b1;
+          d_aer_retry_clr  = 1'b1;
           if (aer_wait_q[admin_func] && (gone || (cq_free != '0))) begin
             d_cq_we = !gone;
             cq_new.used = cq_eff.used + 1'b1;
@@ -786,6 +790,8 @@ module bnv_arb_sq
   assign baddb_valid = c_baddb_valid_q;
   assign baddb = c_baddb_q;
   assign init_done = c_init_done_q || del_done;
+  assign del_start_valid = c_del_start_q;
+  assign del_start_func = c_op_q.func;
   assign slot_grant_valid = c_slot_grant_valid_q;
   assign slot_grant_tag = c_slot_grant_tag_q;
 

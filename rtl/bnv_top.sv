@@ -317,6 +317,7 @@ module bnv_top
   // Firmware configuration
   fn_cfg_t [NUM_FUNC-1:0] fw_fn_cfg;
   glb_cfg_t fw_glb_cfg;
+  logic [ADMIT_W-1:0] fw_arb_admit_window;
 
   bnv_reset_sync u_reset_sync (
       .clk(clk),
@@ -507,6 +508,7 @@ module bnv_top
       .regs_fn_cc(regs_fn_cc),
       .fw_fn_cfg(fw_fn_cfg),
       .fw_glb_cfg(fw_glb_cfg),
+      .fw_arb_admit_window(fw_arb_admit_window),
       .fn_mrrs(fn_mrrs),
       .arb_fn_busy(arb_fn_busy)
   );
@@ -930,7 +932,8 @@ module bnv_top
       .fw_life_shn_ack_func(fw_life_shn_ack_func),
       .life_fn_state(life_fn_state),
       .fw_fn_cfg(fw_fn_cfg),
-      .fw_glb_cfg(fw_glb_cfg)
+      .fw_glb_cfg(fw_glb_cfg),
+      .fw_arb_admit_window(fw_arb_admit_window)
   );
 
 endmodule

@@ -11,13 +11,18 @@ module bnv_arb_fn_fv_sva
     input logic pop_take,
     input logic [FUNC_W-1:0] pop_func,
     input logic [BUDGET_W-1:0] pop_budget,
+    input logic [CLASS_W-1:0] pop_class,
+    input logic pop_express,
     input logic res_valid,
+    input logic [CLASS_W-1:0] res_class,
     input logic [FUNC_W-1:0] res_func,
     input logic [BUDGET_W-1:0] res_refund,
     input logic [NUM_FUNC-1:0] fn_class_ready,
     input logic [NUM_FUNC-1:0] fn_run,
     input logic [NUM_FUNC-1:0] fn_ok,
     input logic [NUM_FUNC-1:0] fn_block,
+    input logic [NUM_FUNC-1:0] fn_capped,
+    input logic [NUM_FUNC-1:0] fn_debt,
     input fn_cfg_t [NUM_FUNC-1:0] fw_fn_cfg,
     input logic [7:0] quantum_scale
 );
@@ -48,8 +53,9 @@ module bnv_arb_fn_fv_sva
   logic restart_q;
 
   always_comb begin
-    backlog = fn_class_ready & fn_run & fn_ok & ~fn_block;
-    quantum_moved = 1'b0;
+    // A capped function, or one in debt past a grant from express grants, is held back
+    backlog = fn_class_ready & fn_run & fn_ok & ~fn_block & ~fn_capped & ~fn_debt;
+    quantum_moved = pop_fire && pop_express && (pop_class != CLASS_ADMIN);
     for (int f = 0; f < NUM_FUNC; f++) begin
       quantum[f] = longint'((fw_fn_cfg[f].weight == '0) ? 4'd1 : fw_fn_cfg[f].weight) *
           longint'((quantum_scale == '0) ? 8'd1 : quantum_scale);
@@ -106,7 +112,8 @@ module bnv_arb_fn_fv_sva
       for (int f = 0; f < NUM_FUNC; f++) begin
         quantum_q[f] <= quantum[f];
         if (restart || restart_q) served_q[f] <= 0;
-        else if (res_valid && (32'(res_func) == f)) served_q[f] <= served_q[f] + longint'(granted);
+        else if (res_valid && (res_class != CLASS_ADMIN) && (32'(res_func) == f))
+          served_q[f] <= served_q[f] + longint'(granted);
       end
     end
   end
@@ -138,13 +145,18 @@ bind bnv_arb_fn bnv_arb_fn_fv_sva #(
     .pop_take(pop_take),
     .pop_func(pop_func),
     .pop_budget(pop_budget),
+    .pop_class(pop_class),
+    .pop_express(pop_express),
     .res_valid(res_valid),
+    .res_class(res_class),
     .res_func(res_func),
     .res_refund(res_refund),
     .fn_class_ready(fn_class_ready),
     .fn_run(fn_run),
     .fn_ok(fn_ok),
     .fn_block(fn_block),
+    .fn_capped(capped_q),
+    .fn_debt(fn_debt),
     .fw_fn_cfg(fw_fn_cfg),
     .quantum_scale(quantum_scale)
 );

@@ -7,7 +7,7 @@ module bnv_arb_sva
     parameter int unsigned NUM_POOL = bnv_pkg::FULL_NUM_POOL,
     parameter int unsigned NUM_TAG = bnv_pkg::FULL_NUM_TAG,
     localparam int unsigned NUM_QUEUE = NUM_FUNC + NUM_POOL,
-    localparam int unsigned SHARED_TAGS = NUM_TAG - TAG_RSV_PER_FUNC * NUM_FUNC
+    localparam int unsigned SHARED_TAGS = NUM_TAG - (TAG_RSV_PER_FUNC + TAG_ADMIN_PER_FUNC) * NUM_FUNC
 ) (
     input logic clk,
     input logic rst_n,
@@ -65,8 +65,18 @@ module bnv_arb_sva
     input logic [NUM_FUNC*6-1:0] rsv_used_flat,
     input logic [NUM_FUNC*(TAG_W+2)-1:0] shr_used_flat,
     input logic [TAG_W+1:0] shr_total,
+    input logic pop_req,
+    input logic pop_express,
+    input logic [CLASS_W-1:0] pop_class,
+    input logic [NUM_FUNC*(TAG_W+2)-1:0] win_used_flat,
+    input logic [NUM_FUNC*(TAG_W+2)-1:0] orphan_flat,
+    input logic [NUM_FUNC*ADM_W-1:0] adm_used_flat,
+    input logic [TAG_W+1:0] win_total,
+    input logic [ADMIT_W-1:0] admit_window,
     input fn_cfg_t [NUM_FUNC-1:0] fw_fn_cfg
 );
+
+  localparam int unsigned ADM_W = $clog2(TAG_ADMIN_PER_FUNC + 1);
 
   // Shadow of SQ pointers and configuration, from the pipeline writes
   logic [QPTR_W-1:0] shadow_tail[NUM_QUEUE];
@@ -180,6 +190,34 @@ module bnv_arb_sva
       shr_used_flat[f*(TAG_W+2)+:(TAG_W+2)] <= (TAG_W + 2)'(fw_fn_cfg[f].shared_cap));
   end
 
+  // Window: the count is the sum of every function's places, a grant other than an express or
+  // admin grant starts only below W, and a function's places and early returns add up to its slots
+  logic [TAG_W+5:0] win_sum;
+  always_comb begin
+    win_sum = '0;
+    for (int unsigned f = 0; f < NUM_FUNC; f++) begin
+      win_sum = win_sum + (TAG_W + 6)'(win_used_flat[f*(TAG_W+2)+:(TAG_W+2)]);
+    end
+  end
+
+  a_window_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) win_sum == (TAG_W + 6)'(win_total));
+
+  a_window_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pop_req && pop_take && !pop_express && (pop_class != CLASS_ADMIN) && (admit_window != '0) |->
+    win_total < (TAG_W + 2)'(admit_window));
+
+  for (genvar f = 0; f < NUM_FUNC; f++) begin : g_win
+    a_places_match :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (TAG_W + 2)'(rsv_used_flat[f*6+:6]) + shr_used_flat[f*(TAG_W+2)+:(TAG_W+2)] ==
+      win_used_flat[f*(TAG_W+2)+:(TAG_W+2)] + orphan_flat[f*(TAG_W+2)+:(TAG_W+2)]);
+    a_admin_slots :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      adm_used_flat[f*ADM_W+:ADM_W] <= ADM_W'(TAG_ADMIN_PER_FUNC));
+  end
+
   a_shared_pool :
   assert property (@(posedge clk) disable iff (!rst_n) shr_total <= (TAG_W + 2)'(SHARED_TAGS));
 
@@ -270,5 +308,13 @@ bind bnv_arb bnv_arb_sva #(
     .rsv_used_flat(u_fn.rsv_used),
     .shr_used_flat(u_fn.shr_used),
     .shr_total(u_fn.shr_total_q),
+    .pop_req(fn_pop_req),
+    .pop_express(fn_pop_express),
+    .pop_class(fn_pop_class),
+    .win_used_flat(u_fn.win_used),
+    .orphan_flat(u_fn.orphan),
+    .adm_used_flat(u_fn.adm_used),
+    .win_total(u_fn.win_total_q),
+    .admit_window(fw_arb_admit_window),
     .fw_fn_cfg(fw_fn_cfg)
 );
