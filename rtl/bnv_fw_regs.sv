@@ -36,7 +36,8 @@ module bnv_fw_regs
     output logic [FUNC_W-1:0] fw_life_shn_ack_func,
     input fn_state_e [NUM_FUNC-1:0] life_fn_state,
     output fn_cfg_t [NUM_FUNC-1:0] fw_fn_cfg,
-    output glb_cfg_t fw_glb_cfg
+    output glb_cfg_t fw_glb_cfg,
+    output logic [ADMIT_W-1:0] fw_arb_admit_window
 );
 
   localparam int unsigned FIDX_W = (NUM_FUNC > 1) ? $clog2(NUM_FUNC) : 1;
@@ -62,6 +63,7 @@ module bnv_fw_regs
   localparam logic [11:0] FW_IRQ_EN = 12'h02c;
   localparam logic [11:0] FW_RX_DROP_COUNT = 12'h030;
   localparam logic [11:0] FW_SHN_ACK = 12'h034;
+  localparam logic [11:0] FW_ADMIT_WINDOW = 12'h038;
   localparam logic [31:0] FW_ID_VALUE = 32'h424e_5600;
 
   // Per-function register index (offset / 4)
@@ -115,6 +117,7 @@ module bnv_fw_regs
   // Configuration
   fn_cfg_t [NUM_FUNC-1:0] fn_cfg_q;
   glb_cfg_t glb_cfg_q;
+  logic [ADMIT_W-1:0] admit_window_q;
   logic irq_en_q;
   logic [31:0] rx_drop_count_q;
   logic shn_ack_valid_q;
@@ -172,7 +175,7 @@ module bnv_fw_regs
         case (glb_offset)
           FW_ID, FW_QSCALE, FW_CAP_MQES, FW_CAP_MISC, FW_READ_TIMEOUT, FW_QUARANTINE_TIMEOUT,
           FW_TIMEOUT_UNIT, FW_EVQ_STATUS, FW_EVQ_POP, FW_EVQ_INFO, FW_IRQ_EN, FW_RX_DROP_COUNT,
-          FW_SHN_ACK:
+          FW_SHN_ACK, FW_ADMIT_WINDOW:
           addr_mapped = 1'b1;
           default: addr_mapped = 1'b0;
         endcase
@@ -202,6 +205,7 @@ module bnv_fw_regs
         FW_EVQ_INFO: read_word = evq_info_q;
         FW_IRQ_EN: read_word[0] = irq_en_q;
         FW_RX_DROP_COUNT: read_word = rx_drop_count_q;
+        FW_ADMIT_WINDOW: read_word[ADMIT_W-1:0] = admit_window_q;
         default: read_word = '0;
       endcase
     end else if (addr_mapped && addr_is_fn) begin
@@ -349,6 +353,7 @@ module bnv_fw_regs
       glb_cfg_q.read_timeout <= 24'd100000;
       glb_cfg_q.quarantine_timeout <= 24'd1000000;
       glb_cfg_q.timeout_unit <= 10'd1000;
+      admit_window_q <= ADMIT_W'(ADMIT_RESET);
       irq_en_q <= 1'b0;
     end else if (apb_write_fire && !decode_err_q && addr_is_glb) begin
       case (glb_offset)
@@ -361,6 +366,7 @@ module bnv_fw_regs
         FW_READ_TIMEOUT: glb_cfg_q.read_timeout <= apb_pwdata[23:0];
         FW_QUARANTINE_TIMEOUT: glb_cfg_q.quarantine_timeout <= apb_pwdata[23:0];
         FW_TIMEOUT_UNIT: glb_cfg_q.timeout_unit <= apb_pwdata[9:0];
+        FW_ADMIT_WINDOW: admit_window_q <= apb_pwdata[ADMIT_W-1:0];
         FW_IRQ_EN: irq_en_q <= apb_pwdata[0];
         default: ;
       endcase
@@ -368,6 +374,7 @@ module bnv_fw_regs
   end
 
   assign fw_glb_cfg = glb_cfg_q;
+  assign fw_arb_admit_window = admit_window_q;
 
   // Shutdown acknowledge
   always_ff @(posedge clk or negedge rst_n) begin

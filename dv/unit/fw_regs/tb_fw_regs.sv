@@ -22,6 +22,7 @@ module tb_fw_regs;
   localparam logic [15:0] A_IRQ_EN = 16'h002c;
   localparam logic [15:0] A_RX_DROP = 16'h0030;
   localparam logic [15:0] A_SHN_ACK = 16'h0034;
+  localparam logic [15:0] A_ADMIT_WINDOW = 16'h0038;
 
   logic clk;
   logic rst_n;
@@ -50,6 +51,7 @@ module tb_fw_regs;
   fn_state_e [NUM_FUNC-1:0] life_fn_state;
   fn_cfg_t [NUM_FUNC-1:0] fw_fn_cfg;
   glb_cfg_t fw_glb_cfg;
+  logic [ADMIT_W-1:0] fw_arb_admit_window;
 
   bnv_fw_regs #(
       .NUM_FUNC(NUM_FUNC),
@@ -82,7 +84,8 @@ module tb_fw_regs;
       .fw_life_shn_ack_func(fw_life_shn_ack_func),
       .life_fn_state(life_fn_state),
       .fw_fn_cfg(fw_fn_cfg),
-      .fw_glb_cfg(fw_glb_cfg)
+      .fw_glb_cfg(fw_glb_cfg),
+      .fw_arb_admit_window(fw_arb_admit_window)
   );
 
   string test_name;
@@ -227,6 +230,8 @@ module tb_fw_regs;
     read_expect(A_IRQ_EN, 32'd0);
     read_expect(A_RX_DROP, 32'd0);
     read_expect(A_SHN_ACK, 32'd0);
+    read_expect(A_ADMIT_WINDOW, 32'd512);
+    check(fw_arb_admit_window == 13'd512, "ADMIT_WINDOW reset value export");
     check(
         fw_glb_cfg.quantum_scale == 8'd1 && fw_glb_cfg.cap_mqes == 16'hffff &&
           fw_glb_cfg.cap_mpsmax == 4'd4 && fw_glb_cfg.cap_to == 8'h28 &&
@@ -286,6 +291,13 @@ module tb_fw_regs;
     apb_write(A_TIMEOUT_UNIT, value);
     read_expect(A_TIMEOUT_UNIT, value & 32'h3ff);
     check(fw_glb_cfg.timeout_unit == value[9:0], "TIMEOUT_UNIT export");
+    value = $urandom;
+    apb_write(A_ADMIT_WINDOW, value);
+    read_expect(A_ADMIT_WINDOW, value & 32'h1fff);
+    check(fw_arb_admit_window == value[12:0], "ADMIT_WINDOW export");
+    apb_write(A_ADMIT_WINDOW, 32'h0);
+    read_expect(A_ADMIT_WINDOW, 32'h0);
+    check(fw_arb_admit_window == 13'd0, "ADMIT_WINDOW off");
     // Read-only registers ignore writes without an error
     apb_write(A_ID, 32'hffff_ffff);
     read_expect(A_ID, 32'h424e_5600);
@@ -319,7 +331,7 @@ module tb_fw_regs;
     apb_read(16'h001c, data, 1'b1);
     check(data == 0, "unmapped read must return zero");
     apb_write(16'h001c, 32'h1, 1'b1);
-    apb_read(16'h0038, data, 1'b1);
+    apb_read(16'h003c, data, 1'b1);
     apb_read(16'h0ffc, data, 1'b1);
     apb_read(16'h0006, data, 1'b1);
     apb_read(fn_addr(1, 'h34), data, 1'b1);
@@ -526,6 +538,7 @@ module tb_fw_regs;
   // Reset in the middle of an event flood and configuration traffic
   task automatic test_reset_mid();
     apb_write(A_QSCALE, 32'h5);
+    apb_write(A_ADMIT_WINDOW, 32'h7);
     apb_write(fn_addr(1, 'h04), 32'h0003_0008);
     apb_write(A_IRQ_EN, 32'h1);
     fork
