@@ -108,6 +108,7 @@ module bnv_fetch
   logic [NUM_SLOT-1:0] slot_pred_valid_d;
   logic [NUM_SLOT-1:0] slot_unrel_q;
   logic [NUM_SLOT-1:0] slot_unrel_d;
+  logic [NUM_SLOT-1:0] slot_express_q;
   logic [NUM_SLOT-1:0][STAMP_W-1:0] slot_stamp_q;
   logic [NUM_SLOT-1:0] slot_stamp_wr;
   logic [NUM_SLOT-1:0] slot_free;
@@ -728,6 +729,7 @@ module bnv_fetch
       slot_cut_q <= '0;
       slot_pred_valid_q <= '0;
       slot_unrel_q <= '0;
+      slot_express_q <= '0;
       slot_func_q <= '0;
       slot_gen_q <= '0;
       slot_sqid_q <= '0;
@@ -752,8 +754,9 @@ module bnv_fetch
         slot_count_q[alloc_slot] <= arb_fetch_grant.count;
       end
       if (g1_fire) begin
-        slot_pred_q[g1_slot_q]   <= g1_last;
+        slot_pred_q[g1_slot_q] <= g1_last;
         slot_offset_q[g1_slot_q] <= g1_grant_q.head[PAGE_LINES_W-1:0];
+        slot_express_q[g1_slot_q] <= g1_grant_q.express;
       end
       if (rsp_en) begin
         slot_epoch_q[rsp_slot] <= rsp_q.epoch;
@@ -782,6 +785,7 @@ module bnv_fetch
       .rst_n(rst_n),
       .rel_hold(init_rel_hold),
       .rel_cand(rel_cand),
+      .rel_express(rel_cand & slot_express_q),
       .rel_pick_slot(rel_pick_slot),
       .rel_pick_func(slot_func_q[rel_pick_slot]),
       .rel_pick_gen(slot_gen_q[rel_pick_slot]),

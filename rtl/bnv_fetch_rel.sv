@@ -3,6 +3,7 @@
 // tracker one per cycle or discards them (error, stale generation, function
 // not running, read cut by bus master off) with the credits returned. Every slot ends with one fetch-done
 // to the arbiter, and a slot that delivered its SQEs moves the SQ head.
+// A finished slot of an express grant is released before the others, and its SQE carries the flag.
 // The slot's fields are registered when it is picked, with its function also one-hot, so the
 // discard decision compares against every function's state at once instead of selecting it.
 module bnv_fetch_rel
@@ -20,6 +21,7 @@ module bnv_fetch_rel
     // Candidates and the chosen slot
     input logic rel_hold,
     input logic [NUM_SLOT-1:0] rel_cand,
+    input logic [NUM_SLOT-1:0] rel_express,
     output logic [SLOT_W-1:0] rel_pick_slot,
     input logic [FUNC_W-1:0] rel_pick_func,
     input logic [GEN_W-1:0] rel_pick_gen,
@@ -87,10 +89,11 @@ module bnv_fetch_rel
 
   typedef struct packed {
     logic [FUNC_W-1:0] func;
-    logic [GEN_W-1:0]  gen;
-    logic [QID_W-1:0]  sqid;
+    logic [GEN_W-1:0] gen;
+    logic [QID_W-1:0] sqid;
     logic [HQID_W-1:0] host_sqid;
-    logic [QID_W-1:0]  cqid;
+    logic [QID_W-1:0] cqid;
+    logic express;
   } sqe_meta_t;
 
   typedef struct packed {
@@ -111,6 +114,7 @@ module bnv_fetch_rel
   logic rel_slot_cut;
   logic rel_slot_epoch_held;
   logic [EPOCH_W-1:0] rel_slot_epoch;
+  logic rel_slot_express;
   logic [NUM_FUNC-1:0] fn_gen_moved;
   logic [NUM_FUNC-1:0] fn_active;
   logic [SLOT_W-1:0] last_pick_q;
@@ -135,6 +139,8 @@ module bnv_fetch_rel
 
   logic pick_en;
   logic [SLOT_W-1:0] pick_slot;
+  logic pick_express;
+  logic [NUM_SLOT-1:0] pick_cand;
   logic discard;
   logic stale;
   logic fn_running;
@@ -155,7 +161,10 @@ module bnv_fetch_rel
   logic [SQE_CNT_W-1:0] sqe_count;
   sqe_msg_t sqe_push_data;
 
-  // Round-robin pick among finished slots
+  // Round-robin pick among finished slots, express slots first
+  assign pick_express = |rel_express;
+  assign pick_cand = pick_express ? rel_express : rel_cand;
+
   always_comb begin
     logic found_high;
     logic found_any;
@@ -166,7 +175,7 @@ module bnv_fetch_rel
     first_high = '0;
     first_any  = '0;
     for (int i = NUM_SLOT - 1; i >= 0; i--) begin
-      if (rel_cand[i]) begin
+      if (pick_cand[i]) begin
         found_any = 1'b1;
         first_any = SLOT_W'(i);
         if (SLOT_W'(i) > last_pick_q) begin
@@ -193,6 +202,7 @@ module bnv_fetch_rel
       rel_slot_cut <= rel_pick_cut;
       rel_slot_epoch_held <= rel_pick_epoch_held;
       rel_slot_epoch <= rel_pick_epoch;
+      rel_slot_express <= pick_express;
       for (int f = 0; f < NUM_FUNC; f++) begin
         rel_slot_func_sel[f] <= (rel_pick_func == FUNC_W'(f));
       end
@@ -296,6 +306,7 @@ module bnv_fetch_rel
       meta_q.sqid <= rel_slot_sqid;
       meta_q.host_sqid <= info_rd.host_sqid;
       meta_q.cqid <= info_rd.cqid;
+      meta_q.express <= rel_slot_express;
       head_q <= info_rd.head;
       head_next_q <= info_rd.head_next;
       meta_count_q <= rel_slot_count;
@@ -395,7 +406,7 @@ module bnv_fetch_rel
     sqe_push_data.sqid = meta_q.sqid;
     sqe_push_data.host_sqid = meta_q.host_sqid;
     sqe_push_data.cqid = meta_q.cqid;
-    sqe_push_data.express = 1'b0;
+    sqe_push_data.express = meta_q.express;
     sqe_push_data.sqe = buf_rd_data;
     sqe_push_entry.last = rd_last_q;
     sqe_push_entry.count = meta_count_q;

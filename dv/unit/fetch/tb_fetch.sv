@@ -137,9 +137,18 @@ module tb_fetch;
     bit must_discard;
     bit expect_fatal;
     bit hold_cpl;
+    bit express;
     int unsigned delivered;
     logic [SQE_W-1:0] sqe[8];
   } rec_t;
+
+  // Express grants: the share drawn at random, a stalled tracker, and SQEs taken ahead of the
+  // first express SQE
+  int unsigned express_pct;
+  bit track_stall;
+  int unsigned express_taken;
+  int unsigned normal_taken;
+  int unsigned normal_before_express;
 
   rec_t recs[$];
   int unsigned order_q[NUM_QUEUE][$];
@@ -227,6 +236,7 @@ module tb_fetch;
     r.must_discard = fail_func[func];
     r.expect_fatal = fail_func[func];
     r.hold_cpl = 0;
+    r.express = (express_pct != 0) && ($urandom_range(99) < express_pct);
     r.delivered = 0;
     for (int i = 0; i < 8; i++) begin
       r.sqe[i] = '0;
@@ -244,6 +254,7 @@ module tb_fetch;
     g.head = QPTR_W'(r.head);
     g.size = QPTR_W'(RING_SIZE - 1);
     g.count = GRANT_W'(count);
+    g.express = r.express;
     grant_pend.push_back(g);
     grant_rec_pend.push_back(r.id);
     sq_head[sqid] = r.head_next;
@@ -504,7 +515,7 @@ module tb_fetch;
   // Tracker sink
   always @(posedge clk) begin
     if (rst_n) begin
-      fetch_track_sqe_ready <= ($urandom_range(99) < ready_pct);
+      fetch_track_sqe_ready <= !track_stall && ($urandom_range(99) < ready_pct);
       if (fetch_track_sqe_valid && fetch_track_sqe_ready) begin
         int unsigned sq;
         int unsigned id;
@@ -530,6 +541,13 @@ module tb_fetch;
               fetch_track_sqe.host_sqid != HQID_W'(sq + 100) ||
               fetch_track_sqe.cqid != QID_W'(sq ^ 1)) begin
             fail("SQE message fields");
+          end
+          if (fetch_track_sqe.express != recs[id].express) fail("SQE express flag");
+          if (recs[id].express) begin
+            if (express_taken == 0) normal_before_express = normal_taken;
+            express_taken++;
+          end else begin
+            normal_taken++;
           end
           recs[id].delivered++;
           delivered_total++;
@@ -735,6 +753,11 @@ module tb_fetch;
     fatal_ok = '0;
     quiet_func = '0;
     poll_en = 0;
+    express_pct = 0;
+    track_stall = 0;
+    express_taken = 0;
+    normal_taken = 0;
+    normal_before_express = 0;
     rst_n = 1'b0;
     arb_fetch_grant_valid = 1'b0;
     arb_fetch_grant = '0;
@@ -779,6 +802,31 @@ module tb_fetch;
       "fetch_ooo_rcb": begin
         run_traffic(600);
         wait_idle(100000);
+      end
+      "fetch_express": begin
+        // Six finished slots of eight SQEs wait for a stalled tracker, then an express slot of
+        // one SQE finishes. It must leave right after the slot already being streamed.
+        ready_pct = 100;
+        track_stall = 1;
+        for (int k = 0; k < 6; k++) void'(make_grant(k % 3, NUM_FUNC + (k % 3) * 4 + k / 3, 8));
+        repeat (300) @(posedge clk);
+        express_pct = 100;
+        void'(make_grant(3, NUM_FUNC + 12, 1));
+        express_pct = 0;
+        repeat (300) @(posedge clk);
+        track_stall = 0;
+        wait_idle(5000);
+        $display("fetch: %0d SQEs ahead of the express one", normal_before_express);
+        if (express_taken != 1 || normal_before_express > 8) begin
+          fail($sformatf("express SQE after %0d others", normal_before_express));
+        end
+        // Random traffic with the flag on a fifth of the grants
+        ready_pct = 80;
+        express_pct = 20;
+        run_traffic(600);
+        wait_idle(100000);
+        $display("fetch: %0d express SQEs carried", express_taken);
+        if (express_taken < 50) fail("too few express grants");
       end
       "fetch_order4": begin
         // Four fetches of one SQ, completions in reverse issue order
