@@ -1,5 +1,7 @@
 +define+BNV_ASAP7_MACROS
 rtl/common/bnv_ram_1r1w.sv
+rtl/common/bnv_ram_1r1w_mask.sv
+rtl/common/bnv_ram_1r1w_lane.sv
 rtl/common/bnv_ram_1p.sv
 rtl/common/bnv_fifo_ram.sv
 rtl/sva/bnv_fifo_ram_sva.sv
