@@ -5,6 +5,7 @@ rtl/common/bnv_ram_1p.sv
 rtl/common/bnv_ram_1r1w.sv
 rtl/common/bnv_ram_1r1w_mask.sv
 rtl/common/bnv_ram_1r1w_lane.sv
+rtl/common/bnv_link_list.sv
 rtl/common/bnv_fifo.sv
 rtl/common/bnv_fifo_ram.sv
 rtl/bnv_rr_pick.sv

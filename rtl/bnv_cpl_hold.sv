@@ -8,7 +8,8 @@ module bnv_cpl_hold
 #(
     parameter  int unsigned NUM_FUNC = bnv_pkg::FULL_NUM_FUNC,
     parameter  int unsigned NUM_TAG  = bnv_pkg::FULL_NUM_TAG,
-    localparam int unsigned LINK_W   = $clog2(NUM_TAG)
+    localparam int unsigned LINK_W   = $clog2(NUM_TAG),
+    localparam int unsigned LIST_W   = (NUM_FUNC > 1) ? $clog2(NUM_FUNC) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,52 +30,63 @@ module bnv_cpl_hold
     input logic [NUM_FUNC-1:0][GEN_W-1:0] life_fn_gen
 );
 
-  logic [NUM_FUNC-1:0] list_valid_q;
-  logic [NUM_FUNC-1:0][LINK_W-1:0] list_head_q;
-  logic [NUM_FUNC-1:0][LINK_W-1:0] list_tail_q;
+  logic [NUM_FUNC-1:0] list_valid;
+  logic [NUM_FUNC-1:0][LINK_W-1:0] list_head;
   logic [NUM_FUNC-1:0][GEN_W-1:0] list_gen_q;
 
   logic [NUM_FUNC-1:0] drain_ready;
   logic drain_pick_valid;
   logic [FUNC_W-1:0] drain_pick_func;
   logic drain_fire;
-  logic drain_last;
   logic link_wait_q;
   logic [FUNC_W-1:0] link_func_q;
-
-  logic link_wr_en;
-  logic [LINK_W-1:0] link_wr_addr;
-  logic [LINK_W-1:0] link_wr_data;
   logic [LINK_W-1:0] link_rd_data;
 
-  bnv_ram_1r1w #(
-      .DEPTH(NUM_TAG),
-      .WIDTH(LINK_W)
-  ) u_link (
+  // The links are written by the list itself, so its write outputs are not needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic link_wr_en;
+  logic [LINK_W-1:0] link_wr_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // A drained tag leaves its list in the next cycle, when its link has been read
+  bnv_link_list #(
+      .NUM_LIST(NUM_FUNC),
+      .NUM_TAG (NUM_TAG)
+  ) u_lists (
       .clk(clk),
-      .rd_en(drain_fire),
-      .rd_addr(list_head_q[drain_pick_func]),
-      .rd_data(link_rd_data),
-      .wr_en(link_wr_en),
-      .wr_addr(link_wr_addr),
-      .wr_data(link_wr_data)
+      .rst_n(rst_n),
+      .append_valid(hold_push_valid),
+      .append_list(LIST_W'(hold_push_func)),
+      .append_tag(LINK_W'(hold_push_tag)),
+      .pop_valid(link_wait_q),
+      .pop_list(LIST_W'(link_func_q)),
+      .pop_next(link_rd_data),
+      .link_rd_en(drain_fire),
+      .link_rd_addr(list_head[drain_pick_func]),
+      .link_rd_data(link_rd_data),
+      .link_wr_en(link_wr_en),
+      .link_wr_addr(link_wr_addr),
+      .list_valid(list_valid),
+      .list_head(list_head)
   );
 
   // Push side
   always_comb begin
     for (int f = 0; f < NUM_FUNC; f++) begin
-      hold_fn_accept[f] = !list_valid_q[f] || (list_gen_q[f] == life_fn_gen[f]);
+      hold_fn_accept[f] = !list_valid[f] || (list_gen_q[f] == life_fn_gen[f]);
     end
   end
 
-  assign link_wr_en   = hold_push_valid && list_valid_q[hold_push_func];
-  assign link_wr_addr = list_tail_q[hold_push_func];
-  assign link_wr_data = LINK_W'(hold_push_tag);
+  always_ff @(posedge clk) begin
+    if (hold_push_valid && !list_valid[hold_push_func]) begin
+      list_gen_q[hold_push_func] <= hold_push_gen;
+    end
+  end
 
   // Drain pick, one list at a time
   always_comb begin
     for (int f = 0; f < NUM_FUNC; f++) begin
-      drain_ready[f] = list_valid_q[f] && (list_gen_q[f] != life_fn_gen[f]);
+      drain_ready[f] = list_valid[f] && (list_gen_q[f] != life_fn_gen[f]);
     end
     drain_pick_valid = 1'b0;
     drain_pick_func  = '0;
@@ -87,44 +99,22 @@ module bnv_cpl_hold
   end
 
   assign drain_fire = drain_pick_valid && !link_wait_q && hold_free_grant;
-  assign drain_last = list_head_q[drain_pick_func] == list_tail_q[drain_pick_func];
   assign hold_free_valid = drain_fire;
-  assign hold_free_tag = TAG_W'(list_head_q[drain_pick_func]);
+  assign hold_free_tag = TAG_W'(list_head[drain_pick_func]);
 
-  // List heads and tails
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      list_valid_q <= '0;
-      link_wait_q  <= 1'b0;
-      link_func_q  <= '0;
+      link_wait_q <= 1'b0;
+      link_func_q <= '0;
     end else begin
-      link_wait_q <= drain_fire && !drain_last;
+      link_wait_q <= drain_fire;
       if (drain_fire) begin
         link_func_q <= drain_pick_func;
-        if (drain_last) begin
-          list_valid_q[drain_pick_func] <= 1'b0;
-        end
-      end
-      if (hold_push_valid) begin
-        list_valid_q[hold_push_func] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (link_wait_q) begin
-      list_head_q[link_func_q] <= link_rd_data;
-    end
-    if (hold_push_valid) begin
-      list_tail_q[hold_push_func] <= LINK_W'(hold_push_tag);
-      if (!list_valid_q[hold_push_func]) begin
-        list_head_q[hold_push_func] <= LINK_W'(hold_push_tag);
-        list_gen_q[hold_push_func]  <= hold_push_gen;
       end
     end
   end
 
   // A list in the middle of a drain also counts as busy
-  assign hold_fn_busy = list_valid_q;
+  assign hold_fn_busy = list_valid;
 
 endmodule

@@ -9,7 +9,8 @@ module bnv_track_list
 #(
     parameter  int unsigned NUM_FUNC = bnv_pkg::FULL_NUM_FUNC,
     parameter  int unsigned NUM_TAG  = bnv_pkg::FULL_NUM_TAG,
-    localparam int unsigned TADDR_W  = $clog2(NUM_TAG)
+    localparam int unsigned TADDR_W  = $clog2(NUM_TAG),
+    localparam int unsigned LIST_W   = $clog2(2 * NUM_FUNC)
 ) (
     input logic clk,
     input logic rst_n,
@@ -38,12 +39,15 @@ module bnv_track_list
     output logic [NUM_FUNC-1:0] aer_waiting
 );
 
-  logic [NUM_FUNC-1:0] cqe_valid_q;
-  logic [NUM_FUNC-1:0][TADDR_W-1:0] cqe_head_q;
-  logic [NUM_FUNC-1:0][TADDR_W-1:0] cqe_tail_q;
-  logic [NUM_FUNC-1:0] aer_valid_q;
-  logic [NUM_FUNC-1:0][TADDR_W-1:0] aer_head_q;
-  logic [NUM_FUNC-1:0][TADDR_W-1:0] aer_tail_q;
+  // CQE lists come first, then the event request lists
+  logic [2*NUM_FUNC-1:0] lists_valid;
+  logic [2*NUM_FUNC-1:0][TADDR_W-1:0] lists_head;
+  logic [NUM_FUNC-1:0] cqe_listed;
+  logic [NUM_FUNC-1:0][TADDR_W-1:0] cqe_head;
+  logic [NUM_FUNC-1:0] aer_listed;
+  logic [NUM_FUNC-1:0][TADDR_W-1:0] aer_head;
+  logic [LIST_W-1:0] append_list;
+  logic [LIST_W-1:0] pop_list;
   logic [NUM_FUNC-1:0] flush_q;
 
   logic [NUM_FUNC-1:0] cqe_cand;
@@ -88,10 +92,10 @@ module bnv_track_list
 
   always_comb begin
     for (int f = 0; f < NUM_FUNC; f++) begin
-      cqe_cand[f] = cqe_valid_q[f] && (cqe_room[f] || flush_q[f]) &&
+      cqe_cand[f] = cqe_listed[f] && (cqe_room[f] || flush_q[f]) &&
           !(stage_valid_q && !stage_aer_q && (stage_func_q == FUNC_W'(f))) &&
           !(pick_valid_q && !pick_aer_q && (pick_func_q == FUNC_W'(f)));
-      aer_cand[f] = aer_valid_q[f] && (aer_room[f] || flush_q[f]) &&
+      aer_cand[f] = aer_listed[f] && (aer_room[f] || flush_q[f]) &&
           !(stage_valid_q && stage_aer_q && (stage_func_q == FUNC_W'(f))) &&
           !(pick_valid_q && pick_aer_q && (pick_func_q == FUNC_W'(f)));
     end
@@ -123,7 +127,7 @@ module bnv_track_list
   assign pick_aer  = aer_pick_valid && (prefer_aer_q || !cqe_pick_valid);
   assign pick_any  = cqe_pick_valid || aer_pick_valid;
   assign pick_load = pick_any && (!pick_valid_q || list_ready);
-  assign pick_head = pick_aer ? aer_head_q[aer_pick_func] : cqe_head_q[cqe_pick_func];
+  assign pick_head = pick_aer ? aer_head[aer_pick_func] : cqe_head[cqe_pick_func];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -143,9 +147,9 @@ module bnv_track_list
       end
       if (pick_load) begin
         pick_valid_q <= 1'b1;
-        pick_aer_q <= pick_aer;
-        pick_tag_q <= pick_head;
-        pick_func_q <= pick_aer ? aer_pick_func : cqe_pick_func;
+        pick_aer_q   <= pick_aer;
+        pick_tag_q   <= pick_head;
+        pick_func_q  <= pick_aer ? aer_pick_func : cqe_pick_func;
         prefer_aer_q <= !pick_aer;
       end else if (list_ready) begin
         pick_valid_q <= 1'b0;
@@ -154,28 +158,39 @@ module bnv_track_list
   end
 
   assign list_valid = pick_valid_q;
-  assign list_aer   = pick_aer_q;
-  assign list_tag   = TAG_W'(pick_tag_q);
+  assign list_aer = pick_aer_q;
+  assign list_tag = TAG_W'(pick_tag_q);
 
-  // Links. An append writes the old tail's link, which can be the picked head itself, so the
+  // Lists. An append writes the old tail's link, which can be the picked head itself, so the
   // next pointer of the pick follows every write to its tag until the pop.
-  assign link_wr_en   = list_append && (list_append_aer ? aer_valid_q[list_append_func] :
-      cqe_valid_q[list_append_func]);
-  assign link_wr_addr = list_append_aer ? aer_tail_q[list_append_func] :
-      cqe_tail_q[list_append_func];
+  assign append_list = (list_append_aer ? LIST_W'(NUM_FUNC) : '0) + LIST_W'(list_append_func);
+  assign pop_list = (stage_aer_q ? LIST_W'(NUM_FUNC) : '0) + LIST_W'(stage_func_q);
 
-  bnv_ram_1r1w #(
-      .DEPTH(NUM_TAG),
-      .WIDTH(TADDR_W)
-  ) u_link_ram (
+  bnv_link_list #(
+      .NUM_LIST(2 * NUM_FUNC),
+      .NUM_TAG (NUM_TAG)
+  ) u_lists (
       .clk(clk),
-      .rd_en(pick_any),
-      .rd_addr(pick_head),
-      .rd_data(link_rd),
-      .wr_en(link_wr_en),
-      .wr_addr(link_wr_addr),
-      .wr_data(append_tag)
+      .rst_n(rst_n),
+      .append_valid(list_append),
+      .append_list(append_list),
+      .append_tag(append_tag),
+      .pop_valid(list_pop),
+      .pop_list(pop_list),
+      .pop_next(pop_next_q),
+      .link_rd_en(pick_any),
+      .link_rd_addr(pick_head),
+      .link_rd_data(link_rd),
+      .link_wr_en(link_wr_en),
+      .link_wr_addr(link_wr_addr),
+      .list_valid(lists_valid),
+      .list_head(lists_head)
   );
+
+  assign cqe_listed = lists_valid[NUM_FUNC-1:0];
+  assign aer_listed = lists_valid[2*NUM_FUNC-1:NUM_FUNC];
+  assign cqe_head = lists_head[NUM_FUNC-1:0];
+  assign aer_head = lists_head[2*NUM_FUNC-1:NUM_FUNC];
 
   // Next pointer of the pick as of this cycle, and then its own write of this cycle
   assign pick_next = next_pending_q ? (next_fwd_q ? next_fwd_data_q : link_rd) : next_q;
@@ -202,32 +217,13 @@ module bnv_track_list
     end
   end
 
-  // Heads and tails
+  // Flushes of reset functions
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cqe_valid_q <= '0;
-      aer_valid_q <= '0;
       flush_q <= '0;
     end else begin
-      if (list_pop) begin
-        if (stage_aer_q) begin
-          if (aer_head_q[stage_func_q] == aer_tail_q[stage_func_q]) begin
-            aer_valid_q[stage_func_q] <= 1'b0;
-          end
-        end else if (cqe_head_q[stage_func_q] == cqe_tail_q[stage_func_q]) begin
-          cqe_valid_q[stage_func_q] <= 1'b0;
-        end
-      end
-      if (list_append) begin
-        if (list_append_aer) begin
-          aer_valid_q[list_append_func] <= 1'b1;
-        end else begin
-          cqe_valid_q[list_append_func] <= 1'b1;
-        end
-      end
-
       for (int f = 0; f < NUM_FUNC; f++) begin
-        if (!cqe_valid_q[f] && !aer_valid_q[f]) begin
+        if (!cqe_listed[f] && !aer_listed[f]) begin
           flush_q[f] <= 1'b0;
         end
       end
@@ -240,30 +236,7 @@ module bnv_track_list
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (list_pop) begin
-      if (stage_aer_q) begin
-        aer_head_q[stage_func_q] <= pop_next_q;
-      end else begin
-        cqe_head_q[stage_func_q] <= pop_next_q;
-      end
-    end
-    if (list_append) begin
-      if (list_append_aer) begin
-        aer_tail_q[list_append_func] <= append_tag;
-        if (!aer_valid_q[list_append_func]) begin
-          aer_head_q[list_append_func] <= append_tag;
-        end
-      end else begin
-        cqe_tail_q[list_append_func] <= append_tag;
-        if (!cqe_valid_q[list_append_func]) begin
-          cqe_head_q[list_append_func] <= append_tag;
-        end
-      end
-    end
-  end
-
-  assign cqe_waiting = cqe_valid_q;
-  assign aer_waiting = aer_valid_q;
+  assign cqe_waiting = cqe_listed;
+  assign aer_waiting = aer_listed;
 
 endmodule

@@ -1,5 +1,8 @@
 rtl/bnv_pkg.sv
 rtl/common/bnv_ram_1r1w.sv
+rtl/common/bnv_ram_1r1w_mask.sv
+rtl/common/bnv_ram_1r1w_lane.sv
+rtl/common/bnv_link_list.sv
 rtl/common/bnv_fifo.sv
 rtl/bnv_rr_pick.sv
 rtl/bnv_track_free.sv
