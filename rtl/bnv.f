@@ -25,6 +25,7 @@ rtl/bnv_track_free.sv
 rtl/bnv_track_sweep.sv
 rtl/bnv_track_list.sv
 rtl/bnv_track_abort.sv
+rtl/bnv_track_dispatch.sv
 rtl/bnv_track.sv
 rtl/bnv_prp_fetch.sv
 rtl/bnv_prp.sv

@@ -4,7 +4,8 @@
 // source enters only when every output FIFO it could push to has room, so
 // the second stage never stalls. COMMAND, XFER_DONE and ABORT share one FIFO
 // in pipeline order, so a reused tag's COMMAND never passes the old XFER_DONE
-// and an ABORT never passes a COMMAND of its scope.
+// and an ABORT never passes a COMMAND of its scope. Only the COMMAND of an
+// express grant goes ahead of that FIFO, in a lane of its own.
 module bnv_track
   import bnv_pkg::*;
 #(
@@ -74,6 +75,8 @@ module bnv_track
   localparam int unsigned COUNT_W = TADDR_W + 1;
   localparam int unsigned QUEUE_DEPTH = 4;
   localparam int unsigned QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned EXPRESS_DEPTH = 2;
+  localparam int unsigned EXPRESS_CNT_W = $clog2(EXPRESS_DEPTH + 1);
   // A function has at most one event slot request outstanding, and its other event completions
   // wait on its own list, so the grant queue holds one grant per function.
   localparam int unsigned GRANT_DEPTH = NUM_FUNC;
@@ -169,11 +172,14 @@ module bnv_track
 
   // Output queue room
   logic [QUEUE_CNT_W-1:0] beq_count;
+  logic [EXPRESS_CNT_W-1:0] expq_count;
   logic [QUEUE_CNT_W-1:0] dmaq_count;
   logic [QUEUE_CNT_W-1:0] cqeq_count;
   logic [QUEUE_CNT_W-1:0] qcq_count;
   logic [QUEUE_CNT_W-1:0] slotq_count;
   logic be_ok;
+  logic express_ok;
+  logic alloc_lane_ok;
   logic dma_ok;
   logic cqe_ok;
   logic qc_ok;
@@ -213,6 +219,9 @@ module bnv_track
   /* verilator lint_on UNUSEDSIGNAL */
   logic dyn_wr_en;
   logic info_wr_en;
+  logic [$bits(info_t)+$bits(dyn_t)-1:0] entry_wr_mask;
+  logic [$bits(info_t)+$bits(dyn_t)-1:0] entry_wr_data;
+  logic [$bits(info_t)+$bits(dyn_t)-1:0] entry_rd_data;
 
   // Second stage decisions
   logic e1_stale;
@@ -243,6 +252,7 @@ module bnv_track
   logic xd_push;
   logic [STATUS_W-1:0] xd_status;
   logic beq_push;
+  logic beq_express;
   be_cmd_t beq_data;
   logic dmaq_push;
   logic qcq_push;
@@ -351,6 +361,7 @@ module bnv_track
 
   // Room in the output FIFOs for one more push beyond the second stage
   assign be_ok = (32'(beq_count) + 2) <= QUEUE_DEPTH;
+  assign express_ok = (32'(expq_count) + 2) <= EXPRESS_DEPTH;
   assign dma_ok = (32'(dmaq_count) + 2) <= QUEUE_DEPTH;
   assign cqe_ok = (32'(cqeq_count) + 2) <= QUEUE_DEPTH;
   assign qc_ok = (32'(qcq_count) + 2) <= QUEUE_DEPTH;
@@ -368,7 +379,8 @@ module bnv_track
     endcase
   end
 
-  assign alloc_stale = fetch_track_sqe.gen != life_fn_gen[fetch_track_sqe.func];
+  assign alloc_stale   = fetch_track_sqe.gen != life_fn_gen[fetch_track_sqe.func];
+  assign alloc_lane_ok = fetch_track_sqe.express ? express_ok : be_ok;
 
   // Source requests
   always_comb begin
@@ -380,7 +392,7 @@ module bnv_track
     // A stale SQE also waits for a free tag, which its reserved credit guarantees. Leaving the
     // generation compare out of the request keeps it off the path to the ready outputs.
     src_req[3'(SRC_ALLOC)] = fetch_track_sqe_valid && free_head_valid &&
-        be_ok && qc_ok && slot_ok && cqe_ok;
+        alloc_lane_ok && qc_ok && slot_ok && cqe_ok;
     src_req[3'(SRC_SWEEP)] = sweep_valid && cqe_ok && slot_ok && dma_idle;
     src_req[3'(SRC_ABORT)] = abort_msg_valid && be_ok;
     src_req[3'(SRC_LIST)] = list_valid && cqe_ok && slot_ok;
@@ -441,31 +453,23 @@ module bnv_track
     endcase
   end
 
-  // Entry arrays
-  bnv_ram_1r1w #(
-      .DEPTH(NUM_TAG),
-      .WIDTH($bits(dyn_t))
-  ) u_dyn_ram (
-      .clk(clk),
-      .rd_en(e0_fire),
-      .rd_addr(e0_tag[TADDR_W-1:0]),
-      .rd_data(dyn_rd),
-      .wr_en(dyn_wr_en || !init_done),
-      .wr_addr(init_done ? e1_tag_q[TADDR_W-1:0] : fill_index_q),
-      .wr_data(init_done ? dyn_new : '0)
-  );
+  // Entry state and information share one word per tag, written through the mask
+  assign entry_wr_mask = {{$bits(info_t) {info_wr_en}}, {$bits(dyn_t) {dyn_wr_en || !init_done}}};
+  assign entry_wr_data = {info_new, init_done ? dyn_new : dyn_t'('0)};
+  assign {info_rd, dyn_rd} = entry_rd_data;
 
-  bnv_ram_1r1w #(
+  bnv_ram_1r1w_mask #(
       .DEPTH(NUM_TAG),
-      .WIDTH($bits(info_t))
-  ) u_info_ram (
+      .WIDTH($bits(info_t) + $bits(dyn_t))
+  ) u_entry_ram (
       .clk(clk),
       .rd_en(e0_fire),
       .rd_addr(e0_tag[TADDR_W-1:0]),
-      .rd_data(info_rd),
-      .wr_en(info_wr_en),
-      .wr_addr(e1_tag_q[TADDR_W-1:0]),
-      .wr_data(info_new)
+      .rd_data(entry_rd_data),
+      .wr_en(dyn_wr_en || info_wr_en || !init_done),
+      .wr_addr(init_done ? e1_tag_q[TADDR_W-1:0] : fill_index_q),
+      .wr_mask(entry_wr_mask),
+      .wr_data(entry_wr_data)
   );
 
   // First to second stage
@@ -582,7 +586,7 @@ module bnv_track
       unique case (e1_src_q)
         SRC_ALLOC: begin
           if (e1_alloc_stale_q) begin
-            credit_en   = 1'b1;
+            credit_en = 1'b1;
             credit_func = e1_sqe_q.func;
             credit_admin = (e1_sqe_q.sqid < QID_W'(NUM_FUNC));
           end else begin
@@ -826,7 +830,8 @@ module bnv_track
   assign count_dec = want_free;
 
   // Output payloads
-  assign beq_push  = cmd_push || xd_push || (e1_valid_q && (e1_src_q == SRC_ABORT));
+  assign beq_push = cmd_push || xd_push || (e1_valid_q && (e1_src_q == SRC_ABORT));
+  assign beq_express = cmd_push && e1_sqe_q.express;
 
   always_comb begin
     beq_data = '0;
@@ -881,19 +886,21 @@ module bnv_track
   end
 
   // Output FIFOs
-  bnv_fifo #(
+  bnv_track_dispatch #(
       .DEPTH(QUEUE_DEPTH),
-      .WIDTH($bits(be_cmd_t))
+      .EXPRESS_DEPTH(EXPRESS_DEPTH)
   ) u_beq (
       .clk(clk),
       .rst_n(rst_n),
       .push_valid(beq_push),
+      .push_express(beq_express),
       .push_ready(beq_push_ready),
       .push_data(beq_data),
-      .pop_valid(be_cmd_valid),
-      .pop_ready(be_cmd_ready),
-      .pop_data(be_cmd),
-      .count(beq_count)
+      .queue_count(beq_count),
+      .express_count(expq_count),
+      .be_cmd_valid(be_cmd_valid),
+      .be_cmd_ready(be_cmd_ready),
+      .be_cmd(be_cmd)
   );
 
   bnv_fifo #(

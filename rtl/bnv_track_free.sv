@@ -81,9 +81,10 @@ module bnv_track_free
     end
   end
 
-  bnv_ram_1r1w #(
+  bnv_ram_1r1w_lane #(
       .DEPTH(NUM_TAG),
-      .WIDTH(TADDR_W)
+      .WIDTH(TADDR_W),
+      .LANES(16)
   ) u_ram (
       .clk(clk),
       .rd_en(rd_en),

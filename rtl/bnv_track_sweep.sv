@@ -36,8 +36,8 @@ module bnv_track_sweep
 );
 
   typedef struct packed {
-    logic [FUNC_W-1:0] func;
-    logic [QID_W-1:0] sqid;
+    logic [FUNC_W-1:0]  func;
+    logic [QID_W-1:0]   sqid;
     logic [STAMP_W-1:0] stamp;
   } sweep_entry_t;
 
@@ -60,13 +60,14 @@ module bnv_track_sweep
   logic s2_load;
   logic advance;
 
-  assign wr_data.func = sweep_wr_func;
-  assign wr_data.sqid = sweep_wr_sqid;
+  assign wr_data.func  = sweep_wr_func;
+  assign wr_data.sqid  = sweep_wr_sqid;
   assign wr_data.stamp = sweep_wr_stamp;
 
-  bnv_ram_1r1w #(
+  bnv_ram_1r1w_lane #(
       .DEPTH(NUM_TAG),
-      .WIDTH($bits(sweep_entry_t))
+      .WIDTH($bits(sweep_entry_t)),
+      .LANES(16)
   ) u_ram (
       .clk(clk),
       .rd_en(advance),

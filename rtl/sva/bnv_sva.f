@@ -17,4 +17,5 @@ rtl/sva/bnv_regs_db_fv_sva.sv
 rtl/sva/bnv_regs_db_sva.sv
 rtl/sva/bnv_regs_sva.sv
 rtl/sva/bnv_track_sva.sv
+rtl/sva/bnv_track_dispatch_sva.sv
 rtl/sva/bnv_fifo_ram_sva.sv

@@ -58,7 +58,11 @@ module bnv_track_sva
     input logic slotq_push_ready,
     input logic grant_push_ready,
     input logic abort_sq_active,
-    input logic qctx_track_sqabort_valid
+    input logic qctx_track_sqabort_valid,
+    input logic alloc_admin,
+    input logic [FUNC_W-1:0] alloc_func,
+    input logic credit_admin,
+    input logic [FUNC_W-1:0] credit_func
 );
 
   logic reset_seen;
@@ -195,6 +199,29 @@ module bnv_track_sva
   a_free_live_tag :
   assert property (@(posedge clk) disable iff (!rst_n) free_push |-> live_q[e1_tag_q[TADDR_W-1:0]]);
 
+  // Admin commands of a function hold at most its own admin slots. The arbiter grants an admin
+  // command only against a free admin slot, and a slot comes back with the tag's credit release.
+  localparam int unsigned ADMIN_CNT_W = $clog2(NUM_TAG + 1);
+  logic [NUM_FUNC-1:0][ADMIN_CNT_W-1:0] admin_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admin_held_q <= '0;
+    end else begin
+      for (int f = 0; f < NUM_FUNC; f++) begin
+        admin_held_q[f] <= admin_held_q[f] +
+            ADMIN_CNT_W'(info_wr_en && alloc_admin && (alloc_func == FUNC_W'(f))) -
+            ADMIN_CNT_W'(free_push && credit_admin && (credit_func == FUNC_W'(f)));
+      end
+    end
+  end
+
+  for (genvar f = 0; f < NUM_FUNC; f++) begin : g_admin
+    a_admin_slots :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      admin_held_q[f] <= ADMIN_CNT_W'(TAG_ADMIN_PER_FUNC));
+  end
+
   // One SQ deletion at a time
   a_one_sq_scope :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -259,5 +286,9 @@ bind bnv_track bnv_track_sva #(
     .slotq_push_ready(slotq_push_ready),
     .grant_push_ready(grant_push_ready),
     .abort_sq_active(abort_sq_active),
-    .qctx_track_sqabort_valid(qctx_track_sqabort_valid)
+    .qctx_track_sqabort_valid(qctx_track_sqabort_valid),
+    .alloc_admin(alloc_admin),
+    .alloc_func(e1_sqe_q.func),
+    .credit_admin(credit_admin),
+    .credit_func(credit_func)
 );

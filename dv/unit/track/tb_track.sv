@@ -141,6 +141,11 @@ module tb_track;
   bit [NUM_FUNC-1:0] slot_hold;
   bit hold_func1;
   bit be_quiet;
+  bit be_stall;
+  int unsigned express_pct;
+  int unsigned express_seen;
+  int unsigned express_overtakes;
+  int unsigned express_passed;
   int unsigned batch_first;
   int unsigned batch_count;
   int unsigned early_return[$];
@@ -158,6 +163,8 @@ module tb_track;
   sqe_rec_t sqdel_exp[$];
   int unsigned sqe_total[NUM_FUNC];
   int unsigned credit_total[NUM_FUNC];
+  int unsigned sqe_admin_total[NUM_FUNC];
+  int unsigned credit_admin_total[NUM_FUNC];
 
   // One record per live tag, written from what the ports show
   typedef struct {
@@ -229,6 +236,7 @@ module tb_track;
     m.sqid = QID_W'(global_sq(func, host));
     m.host_sqid = HQID_W'(host);
     m.cqid = QID_W'(global_sq(func, host) ^ 1);
+    m.express = 1'b0;
     return m;
   endfunction
 
@@ -245,14 +253,19 @@ module tb_track;
         r.accept_cycle = cycle;
         r.accept_time = $time;
         sqe_total[r.msg.func]++;
+        if (r.msg.sqid < NUM_FUNC) sqe_admin_total[r.msg.func]++;
         if (r.msg.gen == life_fn_gen[r.msg.func]) begin
           if (hold_sqdel && r.msg.sqid == QID_W'(sqdel_sqid)) sqdel_exp.push_back(r);
           else if (is_hw_admin(r.msg)) qc_exp.push_back(r);
           else be_exp.push_back(r);
         end
       end
+      // As the arbiter does, an admin SQE waits for a free admin slot of its function
       if (!fetch_track_sqe_valid || fetch_track_sqe_ready) begin
-        if (sqe_pend.size() != 0 && ($urandom_range(99) < ready_pct)) begin
+        if (sqe_pend.size() != 0 && ($urandom_range(99) < ready_pct) &&
+            !((sqe_pend[0].sqid < NUM_FUNC) &&
+              (sqe_admin_total[sqe_pend[0].func] - credit_admin_total[sqe_pend[0].func] >=
+               TAG_ADMIN_PER_FUNC))) begin
           fetch_track_sqe_valid <= 1'b1;
           fetch_track_sqe <= sqe_pend[0];
         end else begin
@@ -303,13 +316,14 @@ module tb_track;
   // Back-end command port
   always @(posedge clk) begin
     if (rst_n) begin
-      be_cmd_ready <= ($urandom_range(99) < ready_pct);
+      be_cmd_ready <= !be_stall && ($urandom_range(99) < ready_pct);
       if (be_cmd_valid && be_cmd_ready) begin
         int unsigned tag;
         tag = be_cmd.tag;
         unique case (be_cmd.kind)
           BE_COMMAND: begin
             sqe_rec_t r;
+            int k;
             commands_seen++;
             if (be_quiet) begin
               if (batch_count == 0) batch_first = cycle;
@@ -317,10 +331,25 @@ module tb_track;
             end
             if (commands_seen == 1) first_cmd_cycle = cycle;
             last_cmd_cycle = cycle;
-            if (be_exp.size() == 0) begin
+            // An express command may pass the others, which keep their order
+            k = -1;
+            foreach (be_exp[i]) begin
+              if (k < 0 && be_exp[i].msg.sqe == be_cmd.sqe) k = i;
+            end
+            if (k < 0) begin
               fail("COMMAND without an SQE");
             end else begin
-              r = be_exp.pop_front();
+              r = be_exp[k];
+              be_exp.delete(k);
+              if (r.msg.express) begin
+                express_seen++;
+                if (k > 0) express_overtakes++;
+                express_passed = k;
+              end else begin
+                for (int i = 0; i < k; i++) begin
+                  if (!be_exp[i].msg.express) fail($sformatf("COMMAND passed an earlier SQE, tag %0d", tag));
+                end
+              end
               if (int'(($time - r.accept_time) / 10) > dispatch_lat_max) begin
                 dispatch_lat_max = int'(($time - r.accept_time) / 10);
               end
@@ -716,6 +745,11 @@ module tb_track;
       if (track_arb_credit_valid) begin
         if (track_arb_credit.count != 1) fail("credit count");
         credit_total[track_arb_credit.func]++;
+        if (track_arb_credit.admin) begin
+          credit_admin_total[track_arb_credit.func]++;
+          if (credit_admin_total[track_arb_credit.func] > sqe_admin_total[track_arb_credit.func])
+            fail("admin credit released ahead of its SQE");
+        end
       end
       if (track_arb_slot_valid && track_arb_slot_ready) begin
         int unsigned t;
@@ -807,6 +841,7 @@ module tb_track;
       while (!func_mask[f]) f = $urandom_range(NUM_FUNC - 1);
       while (sqe_pend.size() > 8) @(posedge clk);
       sqe_pend.push_back(make_sqe(f, $urandom_range(4, 1), 8'h02));
+      sqe_pend[$].express = ($urandom_range(99) < express_pct);
     end
   endtask
 
@@ -828,6 +863,10 @@ module tb_track;
     for (int f = 0; f < NUM_FUNC; f++) begin
       if (credit_total[f] != sqe_total[f]) begin
         fail($sformatf("function %0d credits %0d for %0d SQEs", f, credit_total[f], sqe_total[f]));
+      end
+      if (credit_admin_total[f] != sqe_admin_total[f]) begin
+        fail($sformatf("function %0d admin credits %0d for %0d admin SQEs", f,
+                       credit_admin_total[f], sqe_admin_total[f]));
       end
     end
     if (track_fn_busy != '0) begin
@@ -886,6 +925,10 @@ module tb_track;
     room_parked = 0;
     for (int f = 0; f < NUM_FUNC; f++) cpl_track_room[f] = '1;
     be_quiet = 0;
+    be_stall = 0;
+    express_pct = 0;
+    express_seen = 0;
+    express_overtakes = 0;
     batch_count = 0;
     rst_n = 1'b0;
     fetch_track_sqe_valid = 1'b0;
@@ -953,6 +996,103 @@ module tb_track;
         ready_pct = 70;
         drain(20000);
         if (commands_seen != 201) fail($sformatf("%0d COMMANDs", commands_seen));
+      end
+      "track_express": begin
+        // Stall the back end behind a queued backlog, then send one express command
+        ready_pct = 100;
+        xfer_max  = 0;
+        drain(2000);
+        be_stall = 1;
+        for (int i = 0; i < 3; i++) sqe_pend.push_back(make_sqe(1 + i % 3, 1 + i, 8'h02));
+        while ((sqe_pend.size() != 0 || fetch_track_sqe_valid) && cycle < WATCHDOG - 1000) begin
+          @(posedge clk);
+        end
+        repeat (10) @(posedge clk);
+        if (dut.beq_count != 3) fail($sformatf("backlog of %0d, expected 3", dut.beq_count));
+        begin
+          int unsigned seen_before;
+          seen_before = commands_seen;
+          sqe_pend.push_back(make_sqe(0, 1, 8'h02));
+          sqe_pend[0].express = 1'b1;
+          repeat (10) @(posedge clk);
+          if (fetch_track_sqe_valid) fail("express SQE not taken while the back end stalls");
+          // The head already shown to the back end stays, and the express command goes next
+          be_stall = 0;
+          while (commands_seen < seen_before + 2 && cycle < WATCHDOG - 1000) @(posedge clk);
+          if (express_seen != 1 || express_passed != 2) begin
+            fail($sformatf("express COMMAND not second after the stall (%0d seen, passed %0d)",
+                           express_seen, express_passed));
+          end
+        end
+        drain(5000);
+        if (commands_seen != 5) fail($sformatf("%0d COMMANDs", commands_seen));
+        // Random traffic with express commands, transfers, errors and stalls
+        ready_pct = 60;
+        xfer_max = 2;
+        express_pct = 20;
+        fork
+          push_io(1200, 4'b1111);
+          begin
+            repeat (60) begin
+              repeat ($urandom_range(300, 50)) @(posedge clk);
+              be_stall = 1;
+              repeat ($urandom_range(40, 5)) @(posedge clk);
+              be_stall = 0;
+            end
+          end
+        join
+        drain(100000);
+        $display("track: %0d express COMMANDs, %0d passed queued ones", express_seen,
+                 express_overtakes);
+        if (express_overtakes < 10) fail("express commands seldom passed the queue");
+      end
+      "track_admin_slots": begin
+        // Every I/O slot is held by a command the back end keeps: each function's reserved
+        // entries and the whole shared pool. Each function then sends TAG_ADMIN_PER_FUNC admin
+        // commands, half of them event requests, and every one must still find a tag and reach
+        // the back end, which leaves the free list exactly empty.
+        int unsigned pool;
+        int unsigned io_total;
+        int unsigned admin_start;
+        pool = NUM_TAG - (TAG_RSV_PER_FUNC + TAG_ADMIN_PER_FUNC) * NUM_FUNC;
+        io_total = TAG_RSV_PER_FUNC * NUM_FUNC + pool;
+        ready_pct = 100;
+        xfer_max = 0;
+        be_quiet = 1;
+        for (int i = 0; i < io_total; i++) begin
+          int unsigned f;
+          f = (i < TAG_RSV_PER_FUNC * NUM_FUNC) ? i % NUM_FUNC : 0;
+          while (sqe_pend.size() > 8) @(posedge clk);
+          sqe_pend.push_back(make_sqe(f, 1 + i % 4, 8'h02));
+        end
+        while (commands_seen < io_total && cycle < WATCHDOG - 5000) @(posedge clk);
+        if (commands_seen != io_total) fail($sformatf("%0d of %0d I/O COMMANDs", commands_seen,
+                                                      io_total));
+        admin_start = cycle;
+        for (int k = 0; k < TAG_ADMIN_PER_FUNC; k++) begin
+          for (int f = 0; f < NUM_FUNC; f++) begin
+            sqe_pend.push_back(make_sqe(f, 0, (k % 2 == 0) ? OPC_ASYNC_EVENT : 8'h06));
+          end
+        end
+        while (commands_seen < io_total + TAG_ADMIN_PER_FUNC * NUM_FUNC &&
+               cycle - admin_start < 2000) begin
+          @(posedge clk);
+        end
+        $display("track: %0d admin COMMANDs in %0d cycles with every I/O slot held",
+                 commands_seen - io_total, cycle - admin_start);
+        if (commands_seen != io_total + TAG_ADMIN_PER_FUNC * NUM_FUNC) begin
+          fail($sformatf("%0d of %0d admin COMMANDs", commands_seen - io_total,
+                         TAG_ADMIN_PER_FUNC * NUM_FUNC));
+        end
+        repeat (10) @(posedge clk);
+        if (dut.free_head_valid) fail("a tag is left free with every slot in use");
+        be_quiet = 0;
+        drain(100000);
+        for (int f = 0; f < NUM_FUNC; f++) begin
+          if (credit_admin_total[f] != TAG_ADMIN_PER_FUNC) begin
+            fail($sformatf("function %0d released %0d admin slots", f, credit_admin_total[f]));
+          end
+        end
       end
       "track_xfer": begin
         err_pct = 25;
@@ -1088,15 +1228,18 @@ module tb_track;
         drain(50000);
       end
       "track_aer_isolate": begin
-        // Function 0's admin CQ stays full with 16 event requests completed and waiting for
-        // slots, and function 1's event request still completes within 40 cycles of its grant
+        // Function 0's admin CQ stays full with every admin slot of the function taken by an
+        // event request completed and waiting for its CQ slot, and function 1's event request
+        // still completes within 40 cycles of its grant
         int unsigned done0;
         drain(2000);
         grant_delay = 20;
         slot_hold[0] = 1'b1;
-        for (int i = 0; i < 16; i++) sqe_pend.push_back(make_sqe(0, 0, OPC_ASYNC_EVENT));
+        for (int i = 0; i < TAG_ADMIN_PER_FUNC; i++) begin
+          sqe_pend.push_back(make_sqe(0, 0, OPC_ASYNC_EVENT));
+        end
         done0 = 0;
-        while (done0 < 16 && cycle < WATCHDOG - 1000) begin
+        while (done0 < TAG_ADMIN_PER_FUNC && cycle < WATCHDOG - 1000) begin
           @(posedge clk);
           done0 = 0;
           for (int t = 0; t < NUM_TAG; t++)
@@ -1227,6 +1370,8 @@ module tb_track;
         for (int f = 0; f < NUM_FUNC; f++) begin
           sqe_total[f] = 0;
           credit_total[f] = 0;
+          sqe_admin_total[f] = 0;
+          credit_admin_total[f] = 0;
         end
         fetch_track_sqe_valid <= 1'b0;
         be_rsp_valid <= 1'b0;
