@@ -3,6 +3,9 @@ rtl/bnv_arb_pkg.sv
 rtl/common/bnv_reset_sync.sv
 rtl/common/bnv_ram_1p.sv
 rtl/common/bnv_ram_1r1w.sv
+rtl/common/bnv_ram_1r1w_mask.sv
+rtl/common/bnv_ram_1r1w_lane.sv
+rtl/common/bnv_link_list.sv
 rtl/common/bnv_fifo.sv
 rtl/common/bnv_fifo_ram.sv
 rtl/bnv_rr_pick.sv
@@ -22,6 +25,7 @@ rtl/bnv_track_free.sv
 rtl/bnv_track_sweep.sv
 rtl/bnv_track_list.sv
 rtl/bnv_track_abort.sv
+rtl/bnv_track_dispatch.sv
 rtl/bnv_track.sv
 rtl/bnv_prp_fetch.sv
 rtl/bnv_prp.sv
