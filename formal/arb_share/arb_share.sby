@@ -10,7 +10,7 @@ prove: mode prove
 prove: depth 6
 prove: timeout 900
 cover: mode cover
-cover: depth 26
+cover: depth 30
 cover: timeout 1200
 multiclock off
 
