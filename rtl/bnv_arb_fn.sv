@@ -531,16 +531,20 @@ module bnv_arb_fn
 
     // Deficit: refill, charge at the pop, refund at resolve. At a refill a function with work
     // keeps its debt and is capped at two quanta, and an idle one ends between -Q and 0. A
-    // function that could be granted is not capped, because its deficit is positive at a refill
-    // only when a refund landed after the refill was picked, and capping it would lose commands.
+    // function that could be granted is capped at Q + 8 if that is more, because its deficit is
+    // positive at a refill only when a refund of up to 7 landed after the refill was picked, and
+    // capping that would lose commands.
     always_comb begin
       logic signed [DEF_W-1:0] def_sum;
+      logic signed [DEF_W-1:0] def_room;
       logic signed [DEF_W-1:0] def_top;
-      def_sum   = deficit_q + signed'(quantum_q);
-      def_top   = active_q ? signed'(quantum_q << 1) : '0;
+      def_sum = deficit_q + signed'(quantum_q);
+      def_room = (blockable_q[f] && (quantum_q < DEF_W'(MAX_GRANT))) ?
+          signed'(DEF_W'(MAX_GRANT)) : signed'(quantum_q);
+      def_top = active_q ? (signed'(quantum_q) + def_room) : '0;
       deficit_d = deficit_q;
       if (refill) begin
-        deficit_d = ((def_sum > def_top) && !blockable_q[f]) ? def_top : def_sum;
+        deficit_d = (def_sum > def_top) ? def_top : def_sum;
         if (!active_q && (deficit_d < -signed'(quantum_q))) deficit_d = -signed'(quantum_q);
       end
       if (popped_io) deficit_d = deficit_d - signed'(DEF_W'(pick_budget_q));

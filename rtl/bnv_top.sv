@@ -198,6 +198,10 @@ module bnv_top
   logic fetch_arb_done_valid;
   logic fetch_arb_done_ready;
   fetch_done_t fetch_arb_done;
+  // Slot releases. Every command the arbiter granted comes back exactly once, from the fetch
+  // engine when its SQE is discarded or from the tracker when its tag is freed (an SQE dropped as
+  // stale included), with admin set for an admin SQ. The window count, the slot counts and the
+  // express rule all hang on these.
   logic fetch_arb_credit_valid;
   credit_rel_t fetch_arb_credit;
   logic track_arb_credit_valid;
