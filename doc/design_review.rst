@@ -273,8 +273,9 @@ whole plan worked cases through it.
        follow the weights only up to 4 (52.93% off).
      - serious
      - A global admission window of W I/O commands in flight, refilled by the deficit pick.
-     - Arbiter unit tests ``window_full`` and ``window_overrun``, top-level tests ``fairness``,
-       ``fairness_link`` and ``fairness_backend`` at the reset values but the weights
+     - Arbiter unit test ``window_full`` (shares and the W + 7 bound at every grant), top-level
+       tests ``fairness`` and ``fairness_link`` at the reset values but the weights, and
+       ``fairness_backend`` (not written yet)
    * - R18
      - With the window full a place frees about every 120 cycles and a deficit round lasts about
        34,000 cycles. A queue-depth-1 function allowed one express grant per round waits a round
@@ -283,15 +284,16 @@ whole plan worked cases through it.
      - serious
      - A function with no command in flight passes the full window with one command every time,
        and express commands go to the back end ahead of queued ones.
-     - Arbiter unit test ``express``, top-level tests ``latency_loaded`` and
-       ``latency_loaded_backend``
+     - Arbiter unit test ``express``, top-level test ``latency_loaded``, and
+       ``latency_loaded_backend`` (not written yet)
    * - R19
      - A guest rings its doorbell each time its last command completes, takes an express grant
        each time, and its debt vanishes whenever its lists empty, so it gets twice its share.
      - serious
      - An express grant carries one command and is charged to the deficit. The debt is kept when
        the lists empty, clamped at one quantum, and repaid from later quanta.
-     - Arbiter unit test ``express``, top-level test ``share_drain_guest``
+     - Arbiter unit test ``express`` and the formal task ``arb_share`` (a guest that runs dry
+       beside backlogged functions), top-level test ``share_drain_guest`` (not written yet)
    * - R20
      - Five guests whose commands the back end holds about 1 ms climb to their slot caps and fill
        a window of 300, so every other function runs at the rate those commands finish. An FLR'd
@@ -299,8 +301,8 @@ whole plan worked cases through it.
      - serious
      - A per-function cap at the weighted share of the window among active functions plus one
        quantum. A function's places return when its reset, a deletion or CFS begins.
-     - Arbiter unit tests ``cap`` and ``window_reset``, top-level tests ``share_slow_guests`` and
-       ``flr_containment_full``
+     - Arbiter unit tests ``cap``, ``win_reset`` and ``win_delete``, top-level test
+       ``flr_containment_full``, and ``share_slow_guests`` (not written yet)
    * - R21
      - With one SQ per function the SQ leaves its list at the fetch limit, the function's lists
        read empty and it loses its deficit, so weights 5 to 8 get the same commands per round.
@@ -316,4 +318,5 @@ whole plan worked cases through it.
      - 8 admin slots per function taken from the 4,096 (the shared pool is the rest), at most 4
        Asynchronous Event Requests per function, and a round-robin admin lane outside the window
        and the deficit.
-     - Arbiter unit test ``admin_lane``, top-level test ``admin_lane_full``
+     - Arbiter unit tests ``admin_lane`` and ``admin_hold``, top-level test ``admin_lane_full``
+       (not written yet)

@@ -799,7 +799,9 @@ commands, charged to the deficit. A round ends when no function that could be gr
 deficit left. Every function then gets its quantum at once:
 
 * A function that has unfetched entries or I/O commands in flight adds Q to its deficit, up to
-  2 x Q. A negative deficit (a debt) is kept and repaid in this way.
+  2 x Q. A negative deficit (a debt) is kept and repaid in this way. A function that could be
+  granted at that moment may reach Q + 8 where that is more, because its deficit is positive
+  then only when the unused budget of an earlier grant came back after the round ended.
 * A function with neither loses a positive deficit, and a debt is reduced by Q but kept down to
   at most one quantum, so its deficit ends between -Q and 0.
 
@@ -896,8 +898,8 @@ until one of its admin commands completes. Firmware keeps at most 4 Asynchronous
 outstanding per function and advertises AERL = 3 in Identify Controller to match, so at least 4
 admin slots stay free for other admin commands.
 
-An admin command whose function has a free admin slot and whose admin CQ has a free slot is
-granted within 2 x NUM_FUNC grants of the arbiter after its doorbell event reaches the arbiter,
+An admin command at the head of its admin SQ, whose function has a free admin slot and whose
+admin CQ has a free slot, is granted within 2 x NUM_FUNC grants of the arbiter after its doorbell event reaches the arbiter,
 whatever the I/O load, the window and other functions' admin commands. At the default sizes, and
 while the fetch engine takes grants, that is within 272 cycles of the doorbell write being taken
 on RX (16 cycles until the arbiter can pick the SQ, then at most 64 admin grants at one every 4
