@@ -453,8 +453,10 @@ module bnv_track
     endcase
   end
 
-  // Entry state and information share one word per tag, written through the mask
-  assign entry_wr_mask = {{$bits(info_t) {info_wr_en}}, {$bits(dyn_t) {dyn_wr_en || !init_done}}};
+  // Entry state and information share one word per tag. An allocation writes both, and every
+  // other write only the state, so the mask is taken from the source alone and never waits for
+  // the late state decision.
+  assign entry_wr_mask = {{$bits(info_t) {info_wr_en}}, {$bits(dyn_t) {1'b1}}};
   assign entry_wr_data = {info_new, init_done ? dyn_new : dyn_t'('0)};
   assign {info_rd, dyn_rd} = entry_rd_data;
 
@@ -466,7 +468,7 @@ module bnv_track
       .rd_en(e0_fire),
       .rd_addr(e0_tag[TADDR_W-1:0]),
       .rd_data(entry_rd_data),
-      .wr_en(dyn_wr_en || info_wr_en || !init_done),
+      .wr_en(dyn_wr_en || !init_done),
       .wr_addr(init_done ? e1_tag_q[TADDR_W-1:0] : fill_index_q),
       .wr_mask(entry_wr_mask),
       .wr_data(entry_wr_data)

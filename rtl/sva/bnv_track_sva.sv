@@ -41,6 +41,7 @@ module bnv_track_sva
     input logic init_done,
     input logic free_push,
     input logic info_wr_en,
+    input logic dyn_wr_en,
     input logic [TAG_W-1:0] e1_tag_q,
     input logic [1:0] e1_xfer_out,
     input logic beq_push,
@@ -222,6 +223,11 @@ module bnv_track_sva
       admin_held_q[f] <= ADMIN_CNT_W'(TAG_ADMIN_PER_FUNC));
   end
 
+  // The entry's command fields are written only together with its state, which the entry RAM's
+  // write enable relies on
+  a_info_with_state :
+  assert property (@(posedge clk) disable iff (!rst_n) info_wr_en |-> dyn_wr_en);
+
   // One SQ deletion at a time
   a_one_sq_scope :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -269,6 +275,7 @@ bind bnv_track bnv_track_sva #(
     .init_done(init_done),
     .free_push(free_push),
     .info_wr_en(info_wr_en),
+    .dyn_wr_en(dyn_wr_en),
     .e1_tag_q(e1_tag_q),
     .e1_xfer_out(dyn_new.xfer_out),
     .beq_push(beq_push),
