@@ -474,6 +474,15 @@ Block to back end (``be_cmd_t``)
   scope (``abort_sq`` is 0 for the whole function and 1 for one SQ), the host SQID for an SQ
   scope and a sequence number.
 
+Messages on ``be_cmd`` leave in the order the block produces them, with one exception. The
+COMMAND of an express grant goes ahead of the messages already waiting for the port, except a
+waiting message with its own tag (the XFER_DONE of the tag's previous command), and a message
+already offered with ``be_cmd_valid`` stays until it is taken. An XFER_DONE therefore always
+reaches the back end before a later COMMAND with its tag, and an ABORT always follows the
+COMMANDs of its scope, because no COMMAND of a scope is produced after its ABORT. For example,
+with three COMMANDs waiting behind a stalled back end, an express COMMAND that arrives next is
+taken second, right after the one already offered.
+
 Back end to block (``be_rsp_t``)
   XFER carries the tag, the direction (``to_ctrl`` is 0 for controller-to-host, used by host
   reads, and 1 for host-to-controller), the byte offset within the command's data, the length in
@@ -1026,8 +1035,12 @@ Two functions' requests for one shared pool
 Memories
 --------
 
-Every array below is a ``bnv_ram_1r1w`` with one read port and one write port, both used only by
-the unit that owns it, so each array takes at most one read and one write per cycle. Reads
+Every array below has one read port and one write port, both used only by the unit that owns
+it, so each array takes at most one read and one write per cycle. Most are a ``bnv_ram_1r1w``.
+The tracker's entry array is a ``bnv_ram_1r1w_mask``, whose write mask lets the state and the
+command fields of one tag be written apart. Arrays of narrow entries marked as lanes keep 16
+entries in one word of a ``bnv_ram_1r1w_lane``, and a write changes only its own entry through
+the mask. A 4,096 x 12 array then takes 6 register-file macros instead of 32. Reads
 return data one cycle after the address, and a read of a word written in the same cycle returns
 the old word, so every owner that reads and later writes its own array forwards its in-flight
 writes. Sizes are at the default parameters. Arrays above 4,096 bits are built from ASAP7
@@ -1051,11 +1064,11 @@ fetch       SQ last slot       1,088 x 6       Youngest fetch slot per SQ
 fetch       SQHD               1,088 x 16      Consumed head per SQ
 fetch       Issue and info     2 x 64 x 59     Per-slot fetch state
 fetch       SQE buffer         512 x 512       Reassembly, 8 lines per slot
-track       Entry state        4,096 x 104     Dynamic state per tag
-track       Entry info         4,096 x 214     Command fields and PRP pointers per tag
-track       Free list          4,096 x 12      Free tags
-track       Sweep              4,096 x 34      Function, SQ and time stamp per tag
-track       Wait lists         4,096 x 12      Per-function list links by tag
+track       Entry              4,096 x 318     Dynamic state (104 bits), command fields and
+                                               PRP pointers (214 bits) per tag
+track       Free list          4,096 x 12      Free tags, in lanes
+track       Sweep              4,096 x 34      Function, SQ and time stamp per tag, in lanes
+track       Wait lists         4,096 x 12      Per-function list links by tag, in lanes
 prp         Cursor             4,096 x 173     PRP walk position per tag
 prp         List prefetch      8 x 256 x 64    List entries per transfer context
 dma         Queued XFERs       4,096 x 275,    Per-function XFER lists
@@ -1066,7 +1079,7 @@ atc         Ways               8 x 128 x 116   One word per set and way
 atc         Parked misses      256 x 52        Page per parked request
 cpl         CQ context         1,088 x 81      Base, size, vector, function
 cpl         CQ pointers        1,088 x 17      Tail and phase
-cpl         Held CQEs          4,096 x 12      Per-function list links by tag
+cpl         Held CQEs          4,096 x 12      Per-function list links by tag, in lanes
 cpl         CQE rings          512 x 216       Eight built CQEs per function
 cpl         CQ page            2 x 64 x 52     Untranslated and translated page per function
 cpl         MSI-X table        2,048 x 128     32 vectors per function

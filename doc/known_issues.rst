@@ -177,9 +177,6 @@ Weaknesses
 * The sweep is one of eight sources of the tracker's entry pipeline and waits while an XFER is
   queued toward the DMA engine, so under heavy load a lap takes longer than 4,096 cycles. The lap
   time under saturation has not been measured.
-* Every 4,096-entry array is 32 register-file macros deep whatever its width, so the tracker's
-  free list, wait-list links and sweep copy (12 to 34 bits wide) leave most of their 64-bit
-  macro words unused. The tracker holds 288 macros.
 * Each function's four admin tracker slots come from the shared pool, so while every shared slot
   is held (every function at 32 + ``SHARED_CAP``, at the reset values) an admin command waits
   until any function frees one. A fifth admin command in flight, for example a fifth
