@@ -122,6 +122,7 @@ module bnv_dma_c2h
   logic [XFER_LEN_W-1:0] last_end_q;
   logic [LINE_W-1:0] free_to;
   logic [LINE_W-1:0] freed;
+  logic keep_last;
   desc_t p1_desc;
   logic [LINE_W-1:0] alloc_q;
   logic [LINE_W:0] used_q;
@@ -281,11 +282,9 @@ module bnv_dma_c2h
     p1_to_mps = p1_mps_bytes - (p1_addr_q & (p1_mps_bytes - 13'd1));
     p1_len = (p1_rem_q < p1_to_mps) ? p1_rem_q : p1_to_mps;
     p1_lines = (LINE_W + 1)'((14'(p1_pos_q[5:0]) + 14'(p1_len) + 14'd63) >> 6);
-    // The first line is shared when the context's previous MWr, the last one planned, ends in it.
-    // Not while that MWr frees its lines from an empty queue, which would free the shared line.
+    // The first line is shared when the context's previous MWr, the last one planned, ends in it
     p1_share = (used_q != '0) && (last_ctx_q == p1_ctx_q) &&
-        (last_end_q == p1_pos_q) && (p1_pos_q[5:0] != 6'd0) &&
-        !(tlp_done_valid && !txq_valid);
+        (last_end_q == p1_pos_q) && (p1_pos_q[5:0] != 6'd0);
     p1_new_lines = p1_lines - (p1_share ? (LINE_W + 1)'(1) : '0);
     p1_fit = (p1_new_lines <= free_lines) && ((p1_new_lines == '0) || arq_push_ready) &&
         txq_push_ready;
@@ -531,9 +530,12 @@ module bnv_dma_c2h
   assign bytes_func = t1_desc_q.func;
   assign bytes_count = (t1_desc_q.len + 13'd63) >> 6;
 
-  // A finished MWr frees its lines up to the first line of the next one, which may share its last
+  // A finished MWr frees its lines up to the first line of the next one, which may share its last.
+  // When the queue is empty and the MWr planned in this cycle shares that line, the line is kept,
+  // so the plan never waits on the stream's ready.
   assign free_to = txq_valid ? txq_head.base : t1_desc_q.base + LINE_W'(t1_desc_q.lines);
   assign freed = free_to - t1_desc_q.base;
+  assign keep_last = !txq_valid && p1_take && p1_share;
 
   // Line ownership: set on read data, cleared when the TLP that reserved them has left
   always_comb begin
@@ -545,7 +547,8 @@ module bnv_dma_c2h
     for (int unsigned l = 0; l < RING_LINES; l++) begin
       logic [LINE_W-1:0] distance;
       distance = LINE_W'(l) - t1_desc_q.base;
-      if (tlp_done_valid && (distance < freed)) begin
+      if (tlp_done_valid && (distance < freed) &&
+          !(keep_last && (LINE_W'(l) == alloc_q - LINE_W'(1)))) begin
         line_clr[l] = 1'b1;
       end
     end
@@ -564,7 +567,7 @@ module bnv_dma_c2h
         alloc_q <= alloc_q + LINE_W'(p1_new_lines);
       end
       used_q <= used_q + (p1_take ? p1_new_lines : '0) -
-          (tlp_done_valid ? (LINE_W + 1)'(freed) : '0);
+          (tlp_done_valid ? (LINE_W + 1)'(freed) - (LINE_W + 1)'(keep_last) : '0);
     end
   end
 
