@@ -2,7 +2,8 @@
 // A read is issued only with a free data tag and its lines of the 32 KiB completion buffer
 // reserved, so completions are always taken at line rate. Completion beats are rotated into 16
 // dword banks at the transfer's own 64-byte alignment, and each finished read becomes one AXI
-// burst with byte strobes. Timed-out tags stay quarantined until their completion or a second timer.
+// burst with byte strobes. The fields of each read sit in RAM, one copy per reader, and only the
+// tag states are flops. Timed-out tags stay quarantined until their completion or a second timer.
 module bnv_dma_h2c
   import bnv_pkg::*;
 #(
@@ -76,7 +77,7 @@ module bnv_dma_h2c
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  logic run_q;
+
   localparam int unsigned NUM_RTAG = DATA_TAG_NUM;
   localparam int unsigned RTAG_W = $clog2(NUM_RTAG);
   localparam int unsigned CBUF_LINES = 512;
@@ -85,6 +86,8 @@ module bnv_dma_h2c
   localparam int unsigned FUNC_IDX_W = (NUM_FUNC > 1) ? $clog2(NUM_FUNC) : 1;
   localparam int unsigned GROUP_N = 16;
   localparam int unsigned NUM_GROUP = (NUM_RTAG + GROUP_N - 1) / GROUP_N;
+  localparam int unsigned LINE_ADDR_W = AXI_ADDR_W - 6;
+  localparam int unsigned HELD_W = $clog2(NUM_RTAG + 1);
 
   typedef enum logic [2:0] {
     TAG_READ  = 3'd0,
@@ -94,43 +97,81 @@ module bnv_dma_h2c
     TAG_END   = 3'd4
   } tag_state_e;
 
-  // Tag table
+  // Read fields, one RAM copy per reader: completions, the AXI writer and the timeout sweep
+  typedef struct packed {
+    logic [FUNC_W-1:0] func;
+    logic [CTX_W-1:0] ctx;
+    logic [CLINE_W-1:0] base;
+    logic [5:0] off;
+    logic [12:0] len;
+  } cpl_rec_t;
+
+  typedef struct packed {
+    logic [FUNC_W-1:0] func;
+    logic [CTX_W-1:0] ctx;
+    logic [LINE_ADDR_W-1:0] axi_line;
+    logic [CLINE_W-1:0] base;
+    logic [5:0] off;
+    logic [12:0] len;
+  } wr_rec_t;
+
+  typedef struct packed {
+    logic [FUNC_W-1:0] func;
+    logic [CTX_W-1:0] ctx;
+    logic [STAMP_W-1:0] stamp;
+  } time_rec_t;
+
+  typedef struct packed {
+    logic [RTAG_W-1:0] tag;
+    logic [6:0] lines;
+  } order_t;
+
+  typedef struct packed {
+    logic [FUNC_W-1:0] func;
+    logic [6:0] count;
+  } bytes_t;
+
+  logic run_q;
+
+  // Tag states
   logic [NUM_RTAG-1:0] alloc_q;
   logic [NUM_RTAG-1:0] queued_q;
   logic [NUM_RTAG-1:0] lines_free_q;
+  logic [NUM_RTAG-1:0] got_q;
   tag_state_e [NUM_RTAG-1:0] state_q;
   logic [NUM_RTAG-1:0] cut_q;
   logic cut_hit;
   logic [RTAG_W-1:0] cut_tag;
-  logic [NUM_RTAG-1:0][CTX_W-1:0] tctx_q;
-  logic [NUM_RTAG-1:0][FUNC_W-1:0] tfunc_q;
-  logic [NUM_RTAG-1:0][CLINE_W-1:0] tbase_q;
-  logic [NUM_RTAG-1:0][6:0] tlines_q;
-  logic [NUM_RTAG-1:0][5:0] toff_q;
-  logic [NUM_RTAG-1:0][12:0] tlen_q;
-  logic [NUM_RTAG-1:0][12:0] trecv_q;
-  logic [NUM_RTAG-1:0][10:0] tdw_q;
-  logic [NUM_RTAG-1:0][12:0] tdst_q;
-  logic [NUM_RTAG-1:0][STAMP_W-1:0] tstamp_q;
-  logic [NUM_RTAG-1:0][AXI_ADDR_W-1:0] taxi_q;
   logic [STAMP_W-1:0] now_q;
-  logic [NUM_RTAG-1:0] tag_held;
+  logic [NUM_FUNC-1:0][HELD_W-1:0] held_q;
 
   // Planner
   logic [CTX_W-1:0] plan_rr_q;
   logic plan_found;
   logic [CTX_W-1:0] plan_ctx;
+  logic [FUNC_W-1:0] plan_func;
+  logic [2:0] plan_mrrs;
   logic p1_valid_q;
   logic [CTX_W-1:0] p1_ctx_q;
-  logic [2:0] plan_mrrs;
+  logic [FUNC_W-1:0] p1_func_q;
   logic [2:0] p1_mrrs_q;
   logic [12:0] p1_addr_q;
   logic [12:0] p1_rem_q;
   logic [11:0] p1_buf_offset_q;
-  logic [5:0] p1_pos_q;
+  logic [LINE_ADDR_W-1:0] p1_buf_line_q;
+  logic [XFER_LEN_W-1:0] p1_pos_q;
   logic [12:0] p1_len;
   logic [6:0] p1_lines;
-  logic p1_take;
+  logic p2_valid_q;
+  logic [CTX_W-1:0] p2_ctx_q;
+  logic [FUNC_W-1:0] p2_func_q;
+  logic [12:0] p2_len_q;
+  logic [6:0] p2_lines_q;
+  logic [6:0] p2_count_q;
+  logic [5:0] p2_off_q;
+  logic [LINE_ADDR_W-1:0] p2_axi_line_q;
+  logic [CLINE_W:0] cbuf_free;
+  logic p2_take;
   logic tag_found;
   logic [RTAG_W-1:0] tag_free;
   logic tag_next_found;
@@ -139,37 +180,58 @@ module bnv_dma_h2c
   logic [CLINE_W:0] used_q;
   logic mrd_valid_q;
   tx_hdr_t mrd_hdr_q;
-
-  // Allocation order of completion buffer space
-  logic [RTAG_W-1:0] order_head;
-  logic order_valid;
-  logic order_pop;
-  logic order_push_ready;
-  // Queue occupancy is not needed, push_ready is enough
+  logic bytes_push_ready;
+  bytes_t bytes_head;
+  // Queue occupancies are not needed, push_ready is enough
   /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] bytes_fifo_count;
   wire [$clog2(NUM_RTAG+1)-1:0] order_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Allocation order of completion buffer space
+  order_t order_head;
+  logic order_valid;
+  logic order_pop;
+  logic order_push_ready;
+
   // Completion pipeline
+  logic cin_rd_en;
+  logic [RTAG_W-1:0] cin_rd_tag;
   logic cin_valid_q;
   logic [RTAG_W-1:0] cin_tag_q;
   // The tag travels separately and the lower address is not needed
   /* verilator lint_off UNUSEDSIGNAL */
   rx_cpl_t cin_beat_q;
   /* verilator lint_on UNUSEDSIGNAL */
+  cpl_rec_t c0_rec;
+  logic [12:0] recv_rd_data;
   logic c0_hit;
   logic [RTAG_W-1:0] c0_tag;
+  logic c0_first;
   logic c0_bad;
   logic c0_final;
   logic c0_tlp_final;
+  logic c0_open;
+  logic [12:0] c0_len;
+  logic [CLINE_W-1:0] c0_base;
+  logic [12:0] c0_recv;
+  logic [12:0] c0_recv_next;
   logic [12:0] c0_dst;
   logic [12:0] c0_byte_count;
   logic [10:0] c0_len_dw;
   logic [10:0] c0_dw;
   logic [4:0] c0_beat_dw;
   logic c0_write;
+  logic c0_err_event;
+  logic cur_ok_q;
+  logic [10:0] cur_dw_q;
+  logic [12:0] cur_dst_q;
+  logic [12:0] cur_recv_q;
+  logic [12:0] cur_len_q;
+  logic [CLINE_W-1:0] cur_base_q;
   logic c1_write_q;
   logic [RTAG_W-1:0] c1_tag_q;
+  logic [CLINE_W-1:0] c1_base_q;
   // Beats start on dword boundaries
   /* verilator lint_off UNUSEDSIGNAL */
   logic [12:0] c1_dst_q;
@@ -180,21 +242,56 @@ module bnv_dma_h2c
   logic [15:0][CLINE_W-1:0] bank_wr_row;
   logic [15:0][31:0] bank_wr_data;
   logic [15:0][31:0] bank_rd_data;
-  logic c0_err_event;
 
-  // Timeout sweep
+  // Timeout sweep: read, age, decide
   logic [RTAG_W-1:0] sweep_q;
+  time_rec_t sweep_rec;
+  logic [RTAG_W-1:0] sa_tag_q;
+  logic sa_stale_q;
+  logic [RTAG_W-1:0] sd_tag_q;
+  logic sd_stale_q;
+  logic [FUNC_W-1:0] sd_func_q;
+  logic [CTX_W-1:0] sd_ctx_q;
+  logic [STAMP_W-1:0] sd_age_q;
+  logic sd_cut;
   logic sweep_timeout;
   logic sweep_release;
+  logic time_wr_en;
+  logic [RTAG_W-1:0] time_wr_addr;
+  time_rec_t time_wr_data;
 
-  // Writer
-  logic wr_busy_q;
-  logic [RTAG_W-1:0] wr_tag_q;
-  logic wr_aw_done_q;
-  logic [6:0] wr_beat_q;
+  // Registered error report
+  logic err_next;
+  logic err_valid_q;
+  logic [RTAG_W-1:0] err_tag_q;
+  logic [FUNC_W-1:0] err_func_q;
+  logic [CTX_W-1:0] err_ctx_q;
+  logic err_quar_q;
+  logic quar_write;
+
+  // Writer: pick, record read, next, current
   logic wr_pick_found;
   logic [RTAG_W-1:0] wr_pick;
   logic [RTAG_W-1:0] wr_rr_q;
+  logic wr_pick_go;
+  logic pend_q;
+  logic [RTAG_W-1:0] pend_tag_q;
+  wr_rec_t pend_rec;
+  logic [6:0] pend_lines;
+  logic next_valid_q;
+  logic next_kept;
+  logic [RTAG_W-1:0] next_tag_q;
+  wr_rec_t next_rec_q;
+  logic [6:0] next_lines_q;
+  logic cur_free;
+  logic cur_from_next;
+  logic cur_from_pend;
+  logic wr_busy_q;
+  logic [RTAG_W-1:0] wr_tag_q;
+  wr_rec_t wr_rec_q;
+  logic [6:0] wr_lines_q;
+  logic wr_aw_done_q;
+  logic [6:0] wr_beat_q;
   logic w0_fire;
   logic w0_last;
   logic w1_valid_q;
@@ -203,6 +300,8 @@ module bnv_dma_h2c
   logic w_all_sent_q;
   logic wr_finish;
   logic wr_start;
+  logic fin_valid_q;
+  logic [FUNC_W-1:0] fin_func_q;
 
   function automatic logic [CTX_W-1:0] rr_pick(input logic [NUM_CTX-1:0] req,
                                                input logic [CTX_W-1:0] start, output logic found);
@@ -243,44 +342,59 @@ module bnv_dma_h2c
     found = |group_any;
   endfunction
 
-  // Planner stage 0
+  // Ready only once out of reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
+  // Planner stage 0: pick a context that neither later stage holds and copy its segment. The
+  // segment moves only when this mover takes from it, so the copy stays good until stage 2.
   always_comb begin
     logic [NUM_CTX-1:0] req;
     req = offer;
     if (p1_valid_q) begin
       req[p1_ctx_q] = 1'b0;
     end
+    if (p2_valid_q) begin
+      req[p2_ctx_q] = 1'b0;
+    end
     plan_ctx  = rr_pick(req, plan_rr_q, plan_found);
-    plan_mrrs = fn_mrrs[ctx_func[plan_ctx][FUNC_IDX_W-1:0]];
+    plan_func = ctx_func[plan_ctx];
+    plan_mrrs = fn_mrrs[plan_func[FUNC_IDX_W-1:0]];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      plan_rr_q <= '0;
+      plan_rr_q  <= '0;
       p1_valid_q <= 1'b0;
-      p1_ctx_q <= '0;
-      p1_mrrs_q <= '0;
-      p1_addr_q <= '0;
-      p1_rem_q <= '0;
-      p1_buf_offset_q <= '0;
-      p1_pos_q <= '0;
+      p2_valid_q <= 1'b0;
     end else begin
       p1_valid_q <= plan_found;
+      p2_valid_q <= p1_valid_q;
       if (plan_found) begin
-        p1_ctx_q <= plan_ctx;
-        p1_mrrs_q <= (plan_mrrs > 3'd5) ? 3'd5 : plan_mrrs;
-        p1_addr_q <= ctx_addr[plan_ctx][12:0];
-        p1_rem_q <= ctx_rem[plan_ctx];
-        p1_buf_offset_q <= ctx_buf[plan_ctx][11:0] + ctx_pos[plan_ctx][11:0];
-        p1_pos_q <= ctx_pos[plan_ctx][5:0];
         plan_rr_q <= plan_ctx + 1'b1;
       end
     end
   end
 
-  // Planner stage 1: read length at MRRS, granule and buffer 4 KiB, then tag and space. Stage 0
-  // copies the context's segment, which cannot move before stage 1 because stage 0 never picks the
-  // context that stage 1 holds, so only offer and the ready inputs reach take_valid.
+  always_ff @(posedge clk) begin
+    if (plan_found) begin
+      p1_ctx_q <= plan_ctx;
+      p1_func_q <= plan_func;
+      p1_mrrs_q <= (plan_mrrs > 3'd5) ? 3'd5 : plan_mrrs;
+      p1_addr_q <= ctx_addr[plan_ctx][12:0];
+      p1_rem_q <= ctx_rem[plan_ctx];
+      p1_buf_offset_q <= ctx_buf[plan_ctx][11:0] + ctx_pos[plan_ctx][11:0];
+      p1_buf_line_q <= ctx_buf[plan_ctx][AXI_ADDR_W-1:6];
+      p1_pos_q <= ctx_pos[plan_ctx];
+    end
+  end
+
+  // Planner stage 1: read length at MRRS and at the buffer's 4 KiB, its lines and buffer address
   always_comb begin
     logic [12:0] mrrs_bytes;
     logic [12:0] to_mrrs;
@@ -295,19 +409,38 @@ module bnv_dma_h2c
     if (to_buf_4k < p1_len) begin
       p1_len = to_buf_4k;
     end
-    p1_lines = 7'((14'(p1_pos_q) + 14'(p1_len) + 14'd63) >> 6);
-
-    p1_take = p1_valid_q && offer[p1_ctx_q] && tag_found && order_push_ready &&
-        ((CLINE_W + 1)'(p1_lines) <= ((CLINE_W + 1)'(CBUF_LINES) - used_q)) &&
-        (!mrd_valid_q || dma_tx_rd_ready) && bytes_ready;
+    p1_lines = 7'((14'(p1_pos_q[5:0]) + 14'(p1_len) + 14'd63) >> 6);
   end
 
-  // Free tag search, a cycle ahead and off the planner's path. The tag taken now is left out, and a
-  // tag freed now is found a cycle later.
+  always_ff @(posedge clk) begin
+    if (p1_valid_q) begin
+      p2_ctx_q <= p1_ctx_q;
+      p2_func_q <= p1_func_q;
+      p2_len_q <= p1_len;
+      p2_lines_q <= p1_lines;
+      p2_count_q <= 7'((p1_len + 13'd63) >> 6);
+      p2_off_q <= p1_pos_q[5:0];
+      p2_axi_line_q <= p1_buf_line_q + LINE_ADDR_W'(p1_pos_q[XFER_LEN_W-1:6]);
+    end
+  end
+
+  // Planner stage 2: take with a tag, buffer space, an empty read request register and room
+  // for the byte report, all from flops. A quarantine stamp write owns the sweep copy's port.
+  assign cbuf_free = (CLINE_W + 1)'(CBUF_LINES) - used_q;
+  assign p2_take = p2_valid_q && offer[p2_ctx_q] && tag_found && order_push_ready &&
+      ((CLINE_W + 1)'(p2_lines_q) <= cbuf_free) && !mrd_valid_q && bytes_push_ready &&
+      !quar_write;
+
+  assign take_valid = p2_take;
+  assign take_ctx = p2_ctx_q;
+  assign take_len = p2_len_q;
+
+  // Free tag search, a cycle ahead. The tag taken now is left out, and a tag freed now is found
+  // a cycle later.
   always_comb begin
     logic [NUM_RTAG-1:0] free;
     for (int unsigned t = 0; t < NUM_RTAG; t++) begin
-      free[t] = !alloc_q[t] && !(p1_take && (tag_free == RTAG_W'(t)));
+      free[t] = !alloc_q[t] && !(p2_take && (tag_free == RTAG_W'(t)));
     end
     tag_next = first_tag(free, tag_next_found);
   end
@@ -322,18 +455,11 @@ module bnv_dma_h2c
     end
   end
 
-  assign take_valid = p1_take;
-  assign take_ctx = p1_ctx_q;
-  assign take_len = p1_len;
-  assign bytes_valid = p1_take;
-  assign bytes_func = ctx_func[p1_ctx_q];
-  assign bytes_count = (p1_len + 13'd63) >> 6;
-
   // Read request register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mrd_valid_q <= 1'b0;
-    end else if (p1_take) begin
+    end else if (p2_take) begin
       mrd_valid_q <= 1'b1;
     end else if (dma_tx_rd_ready) begin
       mrd_valid_q <= 1'b0;
@@ -341,17 +467,17 @@ module bnv_dma_h2c
   end
 
   always_ff @(posedge clk) begin
-    if (p1_take) begin
+    if (p2_take) begin
       mrd_hdr_q <= '0;
       mrd_hdr_q.kind <= TX_MRD;
-      mrd_hdr_q.func <= ctx_func[p1_ctx_q];
-      mrd_hdr_q.addr <= ctx_addr[p1_ctx_q];
-      mrd_hdr_q.at <= ctx_at[p1_ctx_q];
-      mrd_hdr_q.len_dw <= 10'(p1_len[12:2]);
+      mrd_hdr_q.func <= p2_func_q;
+      mrd_hdr_q.addr <= ctx_addr[p2_ctx_q];
+      mrd_hdr_q.at <= ctx_at[p2_ctx_q];
+      mrd_hdr_q.len_dw <= 10'(p2_len_q[12:2]);
       mrd_hdr_q.first_be <= 4'hf;
-      mrd_hdr_q.last_be <= (p1_len == 13'd4) ? 4'h0 : 4'hf;
+      mrd_hdr_q.last_be <= (p2_len_q == 13'd4) ? 4'h0 : 4'hf;
       mrd_hdr_q.tag <= 8'(DATA_TAG_BASE) + tag_free;
-      mrd_hdr_q.req_id <= fn_rid[ctx_func[p1_ctx_q]];
+      mrd_hdr_q.req_id <= fn_rid[p2_func_q[FUNC_IDX_W-1:0]];
     end
   end
 
@@ -360,15 +486,34 @@ module bnv_dma_h2c
   assign dma_tx_rd_data  = '0;
   assign dma_tx_rd_last  = 1'b1;
 
+  // Byte report, two deep, so a take never waits on the writes' report of the same cycle
   bnv_fifo #(
+      .DEPTH(2),
+      .WIDTH($bits(bytes_t))
+  ) u_bytes (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(p2_take),
+      .push_ready(bytes_push_ready),
+      .push_data({p2_func_q, p2_count_q}),
+      .pop_valid(bytes_valid),
+      .pop_ready(bytes_ready),
+      .pop_data(bytes_head),
+      .count(bytes_fifo_count)
+  );
+
+  assign bytes_func  = bytes_head.func;
+  assign bytes_count = 13'(bytes_head.count);
+
+  bnv_fifo_ram #(
       .DEPTH(NUM_RTAG),
-      .WIDTH(RTAG_W)
+      .WIDTH($bits(order_t))
   ) u_order (
       .clk(clk),
       .rst_n(rst_n),
-      .push_valid(p1_take),
+      .push_valid(p2_take),
       .push_ready(order_push_ready),
-      .push_data(tag_free),
+      .push_data({tag_free, p2_lines_q}),
       .pop_valid(order_valid),
       .pop_ready(order_pop),
       .pop_data(order_head),
@@ -376,7 +521,7 @@ module bnv_dma_h2c
   );
 
   // Space returns in allocation order, as soon as the oldest read no longer needs its lines
-  assign order_pop = order_valid && lines_free_q[order_head];
+  assign order_pop = order_valid && lines_free_q[order_head.tag];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -385,15 +530,66 @@ module bnv_dma_h2c
       now_q <= '0;
     end else begin
       now_q <= now_q + 1'b1;
-      if (p1_take) begin
-        alloc_ptr_q <= alloc_ptr_q + CLINE_W'(p1_lines);
+      if (p2_take) begin
+        alloc_ptr_q <= alloc_ptr_q + CLINE_W'(p2_lines_q);
       end
-      used_q <= used_q + (p1_take ? (CLINE_W + 1)'(p1_lines) : '0) -
-          (order_pop ? (CLINE_W + 1)'(tlines_q[order_head]) : '0);
+      used_q <= used_q + (p2_take ? (CLINE_W + 1)'(p2_lines_q) : '0) -
+          (order_pop ? (CLINE_W + 1)'(order_head.lines) : '0);
     end
   end
 
-  // Completion input register, so the tag table lookups start from a flop
+  // Tag table copies, written at issue
+  bnv_dma_tag_ram #(
+      .DEPTH(NUM_RTAG),
+      .WIDTH($bits(cpl_rec_t))
+  ) u_cpl_rec (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_en(cin_rd_en),
+      .rd_addr(cin_rd_tag),
+      .rd_data(c0_rec),
+      .wr_en(p2_take),
+      .wr_addr(tag_free),
+      .wr_data({p2_func_q, p2_ctx_q, alloc_ptr_q, p2_off_q, p2_len_q})
+  );
+
+  bnv_dma_tag_ram #(
+      .DEPTH(NUM_RTAG),
+      .WIDTH($bits(wr_rec_t))
+  ) u_wr_rec (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_en(wr_pick_go),
+      .rd_addr(wr_pick),
+      .rd_data(pend_rec),
+      .wr_en(p2_take),
+      .wr_addr(tag_free),
+      .wr_data({p2_func_q, p2_ctx_q, p2_axi_line_q, alloc_ptr_q, p2_off_q, p2_len_q})
+  );
+
+  // The sweep copy also takes the stamp of a tag entering quarantine, and a take waits for it
+  assign time_wr_en = p2_take || quar_write;
+  assign time_wr_addr = quar_write ? err_tag_q : tag_free;
+  assign time_wr_data = quar_write ? {err_func_q, err_ctx_q, now_q} : {p2_func_q, p2_ctx_q, now_q};
+
+  bnv_dma_tag_ram #(
+      .DEPTH(NUM_RTAG),
+      .WIDTH($bits(time_rec_t))
+  ) u_time_rec (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_en(1'b1),
+      .rd_addr(sweep_q),
+      .rd_data(sweep_rec),
+      .wr_en(time_wr_en),
+      .wr_addr(time_wr_addr),
+      .wr_data(time_wr_data)
+  );
+
+  // Completion input register, with the table reads of a first beat issued alongside
+  assign cin_rd_en  = rx_dma_cpl_valid && (rx_cpl_beat.tag >= 8'(DATA_TAG_BASE)) && rx_cpl_beat.first;
+  assign cin_rd_tag = RTAG_W'(rx_cpl_beat.tag - 8'(DATA_TAG_BASE));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cin_valid_q <= 1'b0;
@@ -401,7 +597,7 @@ module bnv_dma_h2c
     end else begin
       cin_valid_q <= rx_dma_cpl_valid && (rx_cpl_beat.tag >= 8'(DATA_TAG_BASE));
       if (rx_dma_cpl_valid) begin
-        cin_tag_q <= RTAG_W'(rx_cpl_beat.tag - 8'(DATA_TAG_BASE));
+        cin_tag_q <= cin_rd_tag;
       end
     end
   end
@@ -412,51 +608,82 @@ module bnv_dma_h2c
     end
   end
 
-  // Completion stage 0: check and place the beat
+  // Bytes received per tag, read with the first beat of each completion
+  bnv_dma_tag_ram #(
+      .DEPTH(NUM_RTAG),
+      .WIDTH(13)
+  ) u_recv (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_en(cin_rd_en),
+      .rd_addr(cin_rd_tag),
+      .rd_data(recv_rd_data),
+      .wr_en(c0_write),
+      .wr_addr(c0_tag),
+      .wr_data(c0_recv_next)
+  );
+
+  // Completion stage 0: check and place the beat. A completion's beats arrive together, so the
+  // later beats continue from registers that the first beat set up.
   always_comb begin
-    logic [12:0] offset;
     c0_tag = cin_tag_q;
+    c0_first = cin_beat_q.first;
     c0_hit = cin_valid_q && alloc_q[c0_tag];
     // Raw completion fields: a byte count of 0 is 4,096 and a length of 0 is 1,024 dwords
     c0_byte_count = (cin_beat_q.byte_count == '0) ? 13'd4096 : 13'(cin_beat_q.byte_count);
     c0_len_dw = (cin_beat_q.len_dw == '0) ? 11'd1024 : 11'(cin_beat_q.len_dw);
-    c0_dw = cin_beat_q.first ? c0_len_dw : tdw_q[c0_tag];
+    c0_len = c0_first ? c0_rec.len : cur_len_q;
+    c0_base = c0_first ? c0_rec.base : cur_base_q;
+    c0_recv = c0_first ? (got_q[c0_tag] ? recv_rd_data : '0) : cur_recv_q;
+    c0_dw = c0_first ? c0_len_dw : cur_dw_q;
     c0_beat_dw = (c0_dw >= 11'd16) ? 5'd16 : 5'(c0_dw);
     if (!cin_beat_q.has_data) begin
       c0_beat_dw = '0;
     end
-    offset = tlen_q[c0_tag] - c0_byte_count;
-    c0_dst = cin_beat_q.first ? 13'(toff_q[c0_tag]) + offset : tdst_q[c0_tag];
-    c0_bad = cin_beat_q.first && ((cin_beat_q.status != CPL_SC) || !cin_beat_q.has_data ||
-                                   (cin_beat_q.req_id != fn_rid[tfunc_q[c0_tag]]) ||
-                                   (c0_byte_count != (tlen_q[c0_tag] - trecv_q[c0_tag])) ||
-                                   ({c0_len_dw, 2'b00} > c0_byte_count));
-    c0_final = cin_beat_q.last && ((trecv_q[c0_tag] + 13'({c0_beat_dw, 2'b00})) == tlen_q[c0_tag]);
+    c0_dst = c0_first ? 13'(c0_rec.off) + (c0_rec.len - c0_byte_count) : cur_dst_q;
+    c0_bad = c0_first && ((cin_beat_q.status != CPL_SC) || !cin_beat_q.has_data ||
+                          (cin_beat_q.req_id != fn_rid[c0_rec.func[FUNC_IDX_W-1:0]]) ||
+                          (c0_byte_count != (c0_rec.len - c0_recv)) ||
+                          ({c0_len_dw, 2'b00} > c0_byte_count));
+    c0_recv_next = c0_recv + 13'({c0_beat_dw, 2'b00});
+    c0_final = cin_beat_q.last && (c0_recv_next == c0_len);
     c0_tlp_final = cin_beat_q.last &&
         ((cin_beat_q.status != CPL_SC) || !cin_beat_q.has_data ||
          (c0_byte_count <= {c0_len_dw, 2'b00}));
-    c0_write = c0_hit && (state_q[c0_tag] == TAG_READ) && !c0_bad;
-    c0_err_event = c0_hit && (state_q[c0_tag] == TAG_READ) && c0_bad;
+    // A later beat counts only when the first beat of its completion was taken
+    c0_open = c0_hit && (state_q[c0_tag] == TAG_READ) && (c0_first || cur_ok_q);
+    c0_write = c0_open && !c0_bad;
+    c0_err_event = c0_open && c0_bad;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      cur_ok_q <= 1'b0;
       c1_write_q <= 1'b0;
       c1_tag_q <= '0;
-      c1_dst_q <= '0;
-      c1_beat_dw_q <= '0;
     end else begin
+      if (cin_valid_q) begin
+        cur_ok_q <= c0_write;
+      end
       c1_write_q <= c0_write;
       if (c0_write) begin
         c1_tag_q <= c0_tag;
-        c1_dst_q <= c0_dst;
-        c1_beat_dw_q <= c0_beat_dw;
       end
     end
   end
 
   always_ff @(posedge clk) begin
+    if (cin_valid_q) begin
+      cur_dw_q <= c0_dw - 11'(c0_beat_dw);
+      cur_dst_q <= c0_dst + 13'({c0_beat_dw, 2'b00});
+      cur_recv_q <= c0_recv_next;
+      cur_len_q <= c0_len;
+      cur_base_q <= c0_base;
+    end
     if (c0_write) begin
+      c1_base_q <= c0_base;
+      c1_dst_q <= c0_dst;
+      c1_beat_dw_q <= c0_beat_dw;
       c1_data_q <= cin_beat_q.data;
     end
   end
@@ -467,14 +694,28 @@ module bnv_dma_h2c
       logic [3:0] lane;
       lane = 4'(b) - c1_dst_q[5:2];
       bank_wr_en[b] = c1_write_q && (5'(lane) < c1_beat_dw_q);
-      bank_wr_row[b] = tbase_q[c1_tag_q] + CLINE_W'(c1_dst_q[12:6]) +
+      bank_wr_row[b] = c1_base_q + CLINE_W'(c1_dst_q[12:6]) +
           ((4'(b) < c1_dst_q[5:2]) ? CLINE_W'(1) : '0);
       bank_wr_data[b] = c1_data_q[{lane, 5'd0}+:32];
     end
   end
 
-  // Writer: one finished read at a time, address and data together. The round-robin pick looks
-  // at or after the pointer first and then from tag 0, which keeps both searches shallow.
+  for (genvar b = 0; b < 16; b++) begin : g_bank
+    bnv_ram_1r1w #(
+        .DEPTH(CBUF_LINES),
+        .WIDTH(32)
+    ) u_cbuf (
+        .clk(clk),
+        .rd_en(w0_fire),
+        .rd_addr(wr_rec_q.base + CLINE_W'(wr_beat_q)),
+        .rd_data(bank_rd_data[b]),
+        .wr_en(bank_wr_en[b]),
+        .wr_addr(bank_wr_row[b]),
+        .wr_data(bank_wr_data[b])
+    );
+  end
+
+  // Writer pick, round robin over finished reads: at or after the pointer first, then from tag 0
   always_comb begin
     logic [NUM_RTAG-1:0] full;
     logic [NUM_RTAG-1:0] upper;
@@ -490,36 +731,30 @@ module bnv_dma_h2c
     wr_pick = upper_found ? upper_pick : any_pick;
   end
 
+  // A picked read's record arrives a cycle later and goes to the current slot when that is free,
+  // else to the next slot. A pick is made only when the next slot will be empty, so the current
+  // read is followed without a gap.
+  assign cur_free = !wr_busy_q || wr_finish;
+  assign cur_from_next = cur_free && next_valid_q;
+  assign cur_from_pend = cur_free && !next_valid_q && pend_q;
+  assign next_kept = next_valid_q ? (!cur_free || pend_q) : (pend_q && !cur_free);
+  assign wr_pick_go = wr_pick_found && !next_kept;
+  assign wr_start = cur_from_next || cur_from_pend;
+  assign pend_lines = 7'((14'(pend_rec.off) + 14'(pend_rec.len) + 14'd63) >> 6);
+
   assign axi_awvalid = wr_busy_q && !wr_aw_done_q;
-  assign axi_awid = AXI_ID_W'(tctx_q[wr_tag_q]);
-  assign axi_awaddr = taxi_q[wr_tag_q];
-  assign axi_awlen = 8'(tlines_q[wr_tag_q] - 1'b1);
+  assign axi_awid = AXI_ID_W'(wr_rec_q.ctx);
+  assign axi_awaddr = {wr_rec_q.axi_line, 6'd0};
+  assign axi_awlen = 8'(wr_lines_q - 1'b1);
   assign axi_awsize = 3'd6;
   assign axi_awburst = 2'b01;
 
-  assign w0_last = (wr_beat_q + 1'b1) == tlines_q[wr_tag_q];
+  assign w0_last = (wr_beat_q + 1'b1) == wr_lines_q;
   assign w0_fire = wr_busy_q && !w_all_sent_q && (!w1_valid_q || axi_wready);
 
-  // A read is done once its last line has been read out and its address taken, so the next one
-  // follows without a gap
+  // A read is done once its last line has been read out and its address taken
   assign wr_finish = wr_busy_q && (w_all_sent_q || (w0_fire && w0_last)) &&
       (wr_aw_done_q || (axi_awvalid && axi_awready));
-  assign wr_start = (!wr_busy_q || wr_finish) && wr_pick_found;
-
-  for (genvar b = 0; b < 16; b++) begin : g_bank
-    bnv_ram_1r1w #(
-        .DEPTH(CBUF_LINES),
-        .WIDTH(32)
-    ) u_cbuf (
-        .clk(clk),
-        .rd_en(w0_fire),
-        .rd_addr(tbase_q[wr_tag_q] + CLINE_W'(wr_beat_q)),
-        .rd_data(bank_rd_data[b]),
-        .wr_en(bank_wr_en[b]),
-        .wr_addr(bank_wr_row[b]),
-        .wr_data(bank_wr_data[b])
-    );
-  end
 
   always_comb begin
     for (int unsigned b = 0; b < 16; b++) begin
@@ -530,20 +765,14 @@ module bnv_dma_h2c
   assign axi_wvalid = w1_valid_q;
   assign axi_wlast  = w1_last_q;
   assign axi_wstrb  = w1_strb_q;
-
-  // Ready only once out of reset
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      run_q <= 1'b0;
-    end else begin
-      run_q <= 1'b1;
-    end
-  end
-
   assign axi_bready = run_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      pend_q <= 1'b0;
+      pend_tag_q <= '0;
+      next_valid_q <= 1'b0;
+      next_tag_q <= '0;
       wr_busy_q <= 1'b0;
       wr_tag_q <= '0;
       wr_aw_done_q <= 1'b0;
@@ -553,16 +782,28 @@ module bnv_dma_h2c
       w1_last_q <= 1'b0;
       w1_strb_q <= '0;
       w_all_sent_q <= 1'b0;
+      fin_valid_q <= 1'b0;
+      fin_func_q <= '0;
     end else begin
+      pend_q <= wr_pick_go;
+      if (wr_pick_go) begin
+        pend_tag_q <= wr_pick;
+        wr_rr_q <= (wr_pick == RTAG_W'(NUM_RTAG - 1)) ? '0 : wr_pick + 1'b1;
+      end
+      if (pend_q && !cur_from_pend) begin
+        next_valid_q <= 1'b1;
+        next_tag_q <= pend_tag_q;
+      end else if (cur_from_next) begin
+        next_valid_q <= 1'b0;
+      end
       if (axi_awvalid && axi_awready) begin
         wr_aw_done_q <= 1'b1;
       end
       if (w0_fire) begin
         logic [6:0] lo;
         logic [6:0] hi;
-        lo = (wr_beat_q == '0) ? 7'(toff_q[wr_tag_q]) : 7'd0;
-        hi = w0_last ? 7'((13'(toff_q[wr_tag_q]) + tlen_q[wr_tag_q] - 13'd1) & 13'h3f) + 7'd1 :
-            7'd64;
+        lo = (wr_beat_q == '0) ? 7'(wr_rec_q.off) : 7'd0;
+        hi = w0_last ? 7'((13'(wr_rec_q.off) + wr_rec_q.len - 13'd1) & 13'h3f) + 7'd1 : 7'd64;
         wr_beat_q <= wr_beat_q + 1'b1;
         w_all_sent_q <= w0_last;
         w1_valid_q <= 1'b1;
@@ -577,12 +818,26 @@ module bnv_dma_h2c
       end
       if (wr_start) begin
         wr_busy_q <= 1'b1;
-        wr_tag_q <= wr_pick;
+        wr_tag_q <= cur_from_next ? next_tag_q : pend_tag_q;
         wr_aw_done_q <= 1'b0;
         wr_beat_q <= '0;
         w_all_sent_q <= 1'b0;
-        wr_rr_q <= (wr_pick == RTAG_W'(NUM_RTAG - 1)) ? '0 : wr_pick + 1'b1;
       end
+      fin_valid_q <= wr_finish;
+      if (wr_finish) begin
+        fin_func_q <= wr_rec_q.func;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pend_q && !cur_from_pend) begin
+      next_rec_q   <= pend_rec;
+      next_lines_q <= pend_lines;
+    end
+    if (wr_start) begin
+      wr_rec_q   <= cur_from_next ? next_rec_q : pend_rec;
+      wr_lines_q <= cur_from_next ? next_lines_q : pend_lines;
     end
   end
 
@@ -605,72 +860,100 @@ module bnv_dma_h2c
     end
   end
 
-  // Timeout sweep, one tag per cycle; it stands aside when the completion path acts
-  always_comb begin
-    logic [STAMP_W-1:0] age;
-    age = now_q - tstamp_q[sweep_q];
-    sweep_timeout = alloc_q[sweep_q] && (state_q[sweep_q] == TAG_READ) &&
-        ((age > STAMP_W'(fw_glb_cfg.read_timeout)) || cut_q[sweep_q]) && !c0_err_event &&
-        !(c0_hit && (c0_tag == sweep_q)) && !(c1_write_q && (c1_tag_q == sweep_q));
-    sweep_release = alloc_q[sweep_q] && (state_q[sweep_q] == TAG_QUAR) &&
-        (age > STAMP_W'(fw_glb_cfg.quarantine_timeout)) && !(c0_hit && (c0_tag == sweep_q));
+  // Timeout sweep, one tag per cycle in three steps: the sweep copy is read, the tag's age is
+  // registered, and the tag is decided on. A visit is void when the tag's state or stamp changed
+  // after its read, because the age would then belong to the old state.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_q <= '0;
+      sa_tag_q <= '0;
+      sa_stale_q <= 1'b1;
+      sd_tag_q <= '0;
+      sd_stale_q <= 1'b1;
+      sd_func_q <= '0;
+      sd_ctx_q <= '0;
+      sd_age_q <= '0;
+    end else begin
+      sweep_q <= (sweep_q == RTAG_W'(NUM_RTAG - 1)) ? '0 : sweep_q + 1'b1;
+      sa_tag_q <= sweep_q;
+      sa_stale_q <= c0_err_event && (c0_tag == sweep_q);
+      sd_tag_q <= sa_tag_q;
+      sd_stale_q <= sa_stale_q || (c0_err_event && (c0_tag == sa_tag_q)) ||
+          (time_wr_en && (time_wr_addr == sa_tag_q));
+      sd_func_q <= sweep_rec.func;
+      sd_ctx_q <= sweep_rec.ctx;
+      sd_age_q <= now_q - sweep_rec.stamp;
+    end
   end
 
-  assign err_valid = c0_err_event || sweep_timeout;
-  assign err_ctx = c0_err_event ? tctx_q[c0_tag] : tctx_q[sweep_q];
-  assign drop_valid = c0_err_event || sweep_timeout;
-  assign drop_ctx = c0_err_event ? tctx_q[c0_tag] : tctx_q[sweep_q];
+  // The decision stands aside when the completion path acts on the tag
+  always_comb begin
+    sd_cut = cut_q[sd_tag_q] || (cut_hit && (cut_tag == sd_tag_q));
+    sweep_timeout = !sd_stale_q && alloc_q[sd_tag_q] && (state_q[sd_tag_q] == TAG_READ) &&
+        ((sd_age_q > STAMP_W'(fw_glb_cfg.read_timeout)) || sd_cut) && !c0_err_event &&
+        !(c0_hit && (c0_tag == sd_tag_q)) && !(c1_write_q && (c1_tag_q == sd_tag_q));
+    sweep_release = !sd_stale_q && alloc_q[sd_tag_q] && (state_q[sd_tag_q] == TAG_QUAR) &&
+        (sd_age_q > STAMP_W'(fw_glb_cfg.quarantine_timeout)) && !(c0_hit && (c0_tag == sd_tag_q));
+  end
+
+  // Error report, registered. A tag that enters quarantine gets its new stamp from it.
+  assign err_next = c0_err_event || sweep_timeout;
+  assign quar_write = err_valid_q && err_quar_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_valid_q <= 1'b0;
+      err_tag_q <= '0;
+      err_func_q <= '0;
+      err_ctx_q <= '0;
+      err_quar_q <= 1'b0;
+    end else begin
+      err_valid_q <= err_next;
+      if (c0_err_event) begin
+        err_tag_q  <= c0_tag;
+        err_func_q <= c0_rec.func;
+        err_ctx_q  <= c0_rec.ctx;
+        err_quar_q <= !c0_tlp_final;
+      end else if (sweep_timeout) begin
+        err_tag_q  <= sd_tag_q;
+        err_func_q <= sd_func_q;
+        err_ctx_q  <= sd_ctx_q;
+        err_quar_q <= !sd_cut;
+      end
+    end
+  end
+
+  assign err_valid = err_valid_q;
+  assign err_ctx = err_ctx_q;
+  assign drop_valid = err_valid_q;
+  assign drop_ctx = err_ctx_q;
   assign done_valid = axi_bvalid;
   assign done_ctx = CTX_W'(axi_bid);
   assign done_err = (axi_bresp != 2'b00);
 
-  // Tag table
+  // Tag states
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sweep_q <= '0;
       alloc_q <= '0;
       queued_q <= '0;
       lines_free_q <= '0;
+      got_q <= '0;
       for (int unsigned t = 0; t < NUM_RTAG; t++) begin
         state_q[t] <= TAG_END;
-        tctx_q[t] <= '0;
-        tfunc_q[t] <= '0;
-        tbase_q[t] <= '0;
-        tlines_q[t] <= '0;
-        toff_q[t] <= '0;
-        tlen_q[t] <= '0;
-        trecv_q[t] <= '0;
-        tdw_q[t] <= '0;
-        tdst_q[t] <= '0;
-        tstamp_q[t] <= '0;
-        taxi_q[t] <= '0;
       end
     end else begin
-      sweep_q <= (sweep_q == RTAG_W'(NUM_RTAG - 1)) ? '0 : sweep_q + 1'b1;
-
       // Issue
-      if (p1_take) begin
+      if (p2_take) begin
         alloc_q[tag_free] <= 1'b1;
         queued_q[tag_free] <= 1'b1;
         lines_free_q[tag_free] <= 1'b0;
+        got_q[tag_free] <= 1'b0;
         state_q[tag_free] <= TAG_READ;
-        tctx_q[tag_free] <= p1_ctx_q;
-        tfunc_q[tag_free] <= ctx_func[p1_ctx_q];
-        tbase_q[tag_free] <= alloc_ptr_q;
-        tlines_q[tag_free] <= p1_lines;
-        toff_q[tag_free] <= p1_pos_q;
-        tlen_q[tag_free] <= p1_len;
-        trecv_q[tag_free] <= '0;
-        tstamp_q[tag_free] <= now_q;
-        taxi_q[tag_free] <= ctx_buf[p1_ctx_q] +
-            AXI_ADDR_W'({ctx_pos[p1_ctx_q][XFER_LEN_W-1:6], 6'd0});
       end
 
       // Completions
       if (c0_write) begin
-        trecv_q[c0_tag] <= trecv_q[c0_tag] + 13'({c0_beat_dw, 2'b00});
-        tdw_q[c0_tag]   <= c0_dw - 11'(c0_beat_dw);
-        tdst_q[c0_tag]  <= c0_dst + 13'({c0_beat_dw, 2'b00});
+        got_q[c0_tag] <= 1'b1;
         if (c0_final) begin
           state_q[c0_tag] <= TAG_FULL;
         end
@@ -678,7 +961,6 @@ module bnv_dma_h2c
       if (c0_err_event) begin
         lines_free_q[c0_tag] <= 1'b1;
         state_q[c0_tag] <= c0_tlp_final ? TAG_END : TAG_QUAR;
-        tstamp_q[c0_tag] <= now_q;
       end
       if (c0_hit && (state_q[c0_tag] == TAG_QUAR) && c0_tlp_final) begin
         state_q[c0_tag] <= TAG_END;
@@ -686,12 +968,11 @@ module bnv_dma_h2c
 
       // Timeouts
       if (sweep_timeout) begin
-        lines_free_q[sweep_q] <= 1'b1;
-        state_q[sweep_q] <= cut_q[sweep_q] ? TAG_END : TAG_QUAR;
-        tstamp_q[sweep_q] <= now_q;
+        lines_free_q[sd_tag_q] <= 1'b1;
+        state_q[sd_tag_q] <= sd_cut ? TAG_END : TAG_QUAR;
       end
       if (sweep_release) begin
-        state_q[sweep_q] <= TAG_END;
+        state_q[sd_tag_q] <= TAG_END;
       end
 
       // Writer
@@ -699,40 +980,49 @@ module bnv_dma_h2c
         state_q[wr_tag_q] <= TAG_END;
         lines_free_q[wr_tag_q] <= 1'b1;
       end
-      if (wr_start) begin
+      if (wr_pick_go) begin
         state_q[wr_pick] <= TAG_WRITE;
       end
 
       // Space and tag return
       if (order_pop) begin
-        queued_q[order_head] <= 1'b0;
+        queued_q[order_head.tag] <= 1'b0;
       end
       for (int unsigned t = 0; t < NUM_RTAG; t++) begin
         if (alloc_q[t] && (state_q[t] == TAG_END) && !queued_q[t] &&
-            !(p1_take && (tag_free == RTAG_W'(t)))) begin
+            !(p2_take && (tag_free == RTAG_W'(t)))) begin
           alloc_q[t] <= 1'b0;
         end
       end
     end
   end
 
-  // Busy while a read tag of the function is held. A quarantined tag has given back its lines and
-  // drops its late completion, so it does not hold the function's reset, which would otherwise
-  // wait up to QUARANTINE_TIMEOUT cycles.
-  always_comb begin
-    for (int unsigned t = 0; t < NUM_RTAG; t++) begin
-      tag_held[t] = alloc_q[t] && (state_q[t] != TAG_QUAR);
+  // Read tags held per function, from issue until the read's data is written, it fails or it
+  // enters quarantine. A quarantined tag has given back its lines and drops its late completion,
+  // so it does not hold the function's reset, which would otherwise wait up to
+  // QUARANTINE_TIMEOUT cycles.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+    end else begin
+      for (int unsigned f = 0; f < NUM_FUNC; f++) begin
+        logic inc;
+        logic err_dec;
+        logic fin_dec;
+        inc = p2_take && (p2_func_q[FUNC_IDX_W-1:0] == FUNC_IDX_W'(f));
+        err_dec = err_valid_q && (err_func_q[FUNC_IDX_W-1:0] == FUNC_IDX_W'(f));
+        fin_dec = fin_valid_q && (fin_func_q[FUNC_IDX_W-1:0] == FUNC_IDX_W'(f));
+        if (inc || err_dec || fin_dec) begin
+          held_q[f] <= held_q[f] + HELD_W'(inc) - HELD_W'(err_dec) - HELD_W'(fin_dec);
+        end
+      end
     end
   end
 
-  for (genvar f = 0; f < NUM_FUNC; f++) begin : g_busy
-    logic [NUM_RTAG-1:0] mine;
-    always_comb begin
-      for (int unsigned t = 0; t < NUM_RTAG; t++) begin
-        mine[t] = tag_held[t] && (tfunc_q[t][FUNC_IDX_W-1:0] == FUNC_IDX_W'(f));
-      end
+  always_comb begin
+    for (int unsigned f = 0; f < NUM_FUNC; f++) begin
+      h2c_fn_busy[f] = (held_q[f] != '0);
     end
-    assign h2c_fn_busy[f] = |mine;
   end
 
 endmodule

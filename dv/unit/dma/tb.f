@@ -6,6 +6,7 @@ rtl/bnv_prp_fetch.sv
 rtl/bnv_prp.sv
 rtl/bnv_dma_queue.sv
 rtl/bnv_dma_c2h.sv
+rtl/bnv_dma_tag_ram.sv
 rtl/bnv_dma_h2c.sv
 rtl/bnv_dma.sv
 rtl/sva/bnv_sva_reset.sv
