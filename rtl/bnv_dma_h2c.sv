@@ -77,7 +77,6 @@ module bnv_dma_h2c
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-
   localparam int unsigned NUM_RTAG = DATA_TAG_NUM;
   localparam int unsigned RTAG_W = $clog2(NUM_RTAG);
   localparam int unsigned CBUF_LINES = 512;
@@ -116,8 +115,8 @@ module bnv_dma_h2c
   } wr_rec_t;
 
   typedef struct packed {
-    logic [FUNC_W-1:0] func;
-    logic [CTX_W-1:0] ctx;
+    logic [FUNC_W-1:0]  func;
+    logic [CTX_W-1:0]   ctx;
     logic [STAMP_W-1:0] stamp;
   } time_rec_t;
 
@@ -568,7 +567,7 @@ module bnv_dma_h2c
   );
 
   // The sweep copy also takes the stamp of a tag entering quarantine, and a take waits for it
-  assign time_wr_en = p2_take || quar_write;
+  assign time_wr_en   = p2_take || quar_write;
   assign time_wr_addr = quar_write ? err_tag_q : tag_free;
   assign time_wr_data = quar_write ? {err_func_q, err_ctx_q, now_q} : {p2_func_q, p2_ctx_q, now_q};
 
@@ -587,7 +586,8 @@ module bnv_dma_h2c
   );
 
   // Completion input register, with the table reads of a first beat issued alongside
-  assign cin_rd_en  = rx_dma_cpl_valid && (rx_cpl_beat.tag >= 8'(DATA_TAG_BASE)) && rx_cpl_beat.first;
+  assign cin_rd_en = rx_dma_cpl_valid && (rx_cpl_beat.tag >= 8'(DATA_TAG_BASE)) &&
+      rx_cpl_beat.first;
   assign cin_rd_tag = RTAG_W'(rx_cpl_beat.tag - 8'(DATA_TAG_BASE));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -658,15 +658,13 @@ module bnv_dma_h2c
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cur_ok_q <= 1'b0;
+      cur_ok_q   <= 1'b0;
       c1_write_q <= 1'b0;
-      c1_tag_q <= '0;
+      c1_tag_q   <= '0;
     end else begin
+      c1_write_q <= c0_write;
       if (cin_valid_q) begin
         cur_ok_q <= c0_write;
-      end
-      c1_write_q <= c0_write;
-      if (c0_write) begin
         c1_tag_q <= c0_tag;
       end
     end
@@ -674,13 +672,14 @@ module bnv_dma_h2c
 
   always_ff @(posedge clk) begin
     if (cin_valid_q) begin
-      cur_dw_q <= c0_dw - 11'(c0_beat_dw);
-      cur_dst_q <= c0_dst + 13'({c0_beat_dw, 2'b00});
+      cur_dw_q   <= c0_dw - 11'(c0_beat_dw);
+      cur_dst_q  <= c0_dst + 13'({c0_beat_dw, 2'b00});
       cur_recv_q <= c0_recv_next;
-      cur_len_q <= c0_len;
+      cur_len_q  <= c0_len;
       cur_base_q <= c0_base;
     end
-    if (c0_write) begin
+    // Loaded with every beat, so the checks of stage 0 do not drive the wide data register
+    if (cin_valid_q) begin
       c1_base_q <= c0_base;
       c1_dst_q <= c0_dst;
       c1_beat_dw_q <= c0_beat_dw;
@@ -792,7 +791,7 @@ module bnv_dma_h2c
       end
       if (pend_q && !cur_from_pend) begin
         next_valid_q <= 1'b1;
-        next_tag_q <= pend_tag_q;
+        next_tag_q   <= pend_tag_q;
       end else if (cur_from_next) begin
         next_valid_q <= 1'b0;
       end
@@ -897,16 +896,16 @@ module bnv_dma_h2c
   end
 
   // Error report, registered. A tag that enters quarantine gets its new stamp from it.
-  assign err_next = c0_err_event || sweep_timeout;
+  assign err_next   = c0_err_event || sweep_timeout;
   assign quar_write = err_valid_q && err_quar_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_valid_q <= 1'b0;
-      err_tag_q <= '0;
-      err_func_q <= '0;
-      err_ctx_q <= '0;
-      err_quar_q <= 1'b0;
+      err_tag_q   <= '0;
+      err_func_q  <= '0;
+      err_ctx_q   <= '0;
+      err_quar_q  <= 1'b0;
     end else begin
       err_valid_q <= err_next;
       if (c0_err_event) begin
