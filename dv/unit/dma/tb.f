@@ -12,5 +12,6 @@ rtl/bnv_dma.sv
 rtl/sva/bnv_sva_reset.sv
 rtl/sva/bnv_prp_sva.sv
 rtl/sva/bnv_dma_sva.sv
+rtl/sva/bnv_dma_h2c_sva.sv
 rtl/sva/bnv_fifo_ram_sva.sv
 dv/unit/dma/tb_dma.sv
