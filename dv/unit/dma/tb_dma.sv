@@ -231,6 +231,31 @@ module tb_dma;
       .fw_glb_cfg(fw_glb_cfg)
   );
 
+  // Read tag table RAM of the host-to-controller mover, on its own at the width of its widest copy
+  localparam int unsigned TRAM_DEPTH = DATA_TAG_NUM;
+  localparam int unsigned TRAM_WIDTH = 64;
+  localparam int unsigned TRAM_ADDR_W = $clog2(TRAM_DEPTH);
+  logic tram_rd_en = 1'b0;
+  logic [TRAM_ADDR_W-1:0] tram_rd_addr = '0;
+  logic [TRAM_WIDTH-1:0] tram_rd_data;
+  logic tram_wr_en = 1'b0;
+  logic [TRAM_ADDR_W-1:0] tram_wr_addr = '0;
+  logic [TRAM_WIDTH-1:0] tram_wr_data = '0;
+
+  bnv_dma_tag_ram #(
+      .DEPTH(TRAM_DEPTH),
+      .WIDTH(TRAM_WIDTH)
+  ) u_tag_ram (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_en(tram_rd_en),
+      .rd_addr(tram_rd_addr),
+      .rd_data(tram_rd_data),
+      .wr_en(tram_wr_en),
+      .wr_addr(tram_wr_addr),
+      .wr_data(tram_wr_data)
+  );
+
   string test_name;
   int errors = 0;
   int cycle_count = 0;
@@ -399,6 +424,12 @@ module tb_dma;
   localparam int BME_FATAL_CYCLE = 1100;
   bit cut_test = 0;
   bit cut_read_held = 0;
+  // Completer knobs: data reads answered at once, completions split at every RCB boundary, and
+  // the next completion of a read following its previous one without a gap
+  bit mrd_fast = 0;
+  int cpl_rcb_pct = 50;
+  int cpl_follow_pct = 0;
+  int cpl_follow_tag = -1;
 
   task automatic take_mrd(tx_hdr_t h, bit is_prp);
     read_t r;
@@ -406,7 +437,7 @@ module tb_dma;
     r.addr = h.at ? (h.addr ^ XLATE) : h.addr;
     r.bytes = (h.len_dw == 0) ? 4096 : h.len_dw * 4;
     r.sent = 0;
-    r.wait_cycles = 4 + rnd(40);
+    r.wait_cycles = (mrd_fast && !is_prp) ? 0 : 4 + rnd(40);
     r.rid = fn_rid[h.func];
     r.is_prp = is_prp;
     // Function 1's reads stay open long enough to be cut in the cut test, and its first data read
@@ -635,6 +666,164 @@ module tb_dma;
     end
   end
 
+  // Read tag table ports of the host-to-controller mover: each must see accesses in consecutive
+  // cycles, and a read of a word in the cycle it is written. The completion copy is read by the
+  // first beat of every completion, the writer copy by every pick, and the sweep copy every cycle.
+  bit port_test = 0;
+  int port_cpl_rd_b2b = 0;
+  int port_recv_wr_b2b = 0;
+  int port_recv_same = 0;
+  int port_wr_rd_b2b = 0;
+  int port_take_b2b = 0;
+  int port_time_same = 0;
+  int port_axi_b2b = 0;
+  int port_rec_gap_min = 1 << 30;
+  int take_cycle_of_tag[int];
+  bit prev_cin_rd = 0;
+  bit prev_c0_write = 0;
+  bit prev_pick = 0;
+  bit [1:0] prev_take = '0;
+  bit prev_wlast = 0;
+  always @(posedge clk) begin
+    if (port_test && rst_n) begin
+      if (dut.u_h2c.cin_rd_en && prev_cin_rd) port_cpl_rd_b2b++;
+      if (dut.u_h2c.c0_write && prev_c0_write) port_recv_wr_b2b++;
+      if (dut.u_h2c.cin_rd_en && dut.u_h2c.c0_write && (dut.u_h2c.cin_rd_tag == dut.u_h2c.c0_tag))
+        port_recv_same++;
+      if (dut.u_h2c.wr_pick_go && prev_pick) port_wr_rd_b2b++;
+      if (dut.u_h2c.p2_take && prev_take[1]) port_take_b2b++;
+      if (dut.u_h2c.time_wr_en && (dut.u_h2c.time_wr_addr == dut.u_h2c.sweep_q)) port_time_same++;
+      if (axi_wvalid && axi_wready && prev_wlast) port_axi_b2b++;
+      if (dut.u_h2c.cin_rd_en && take_cycle_of_tag.exists(int'(dut.u_h2c.cin_rd_tag))) begin
+        int gap;
+        gap = cycle_count - take_cycle_of_tag[int'(dut.u_h2c.cin_rd_tag)];
+        if (gap < port_rec_gap_min) port_rec_gap_min = gap;
+        take_cycle_of_tag.delete(int'(dut.u_h2c.cin_rd_tag));
+      end
+      if (dut.u_h2c.p2_take) take_cycle_of_tag[int'(dut.u_h2c.tag_free)] = cycle_count;
+      prev_cin_rd = dut.u_h2c.cin_rd_en;
+      prev_c0_write = dut.u_h2c.c0_write;
+      prev_pick = dut.u_h2c.wr_pick_go;
+      prev_take = {prev_take[0], dut.u_h2c.p2_take};
+      prev_wlast = axi_wvalid && axi_wready && axi_wlast;
+    end
+  end
+
+  // Unloaded latencies of the mover: from a context's first offer to its MRd, and from the last
+  // completion beat of the first finished read to its AXI burst. The planner decides a take two
+  // stages after its pick and registers the MRd, and the writer reads the picked read's record
+  // from RAM before it starts the burst.
+  localparam int MRD_LATENCY_MAX = 3;
+  localparam int AW_LATENCY_MAX = 4;
+  bit lat_test = 0;
+  int lat_offer = -1;
+  int lat_mrd = -1;
+  int lat_cpl_done = -1;
+  int lat_aw = -1;
+  always @(posedge clk) begin
+    if (lat_test && rst_n) begin
+      if (lat_offer < 0 && dut.u_h2c.offer != '0) lat_offer = cycle_count;
+      if (lat_mrd < 0 && dma_tx_rd_valid) lat_mrd = cycle_count;
+      // A completion whose byte count fits in its own payload ends its read
+      if (lat_cpl_done < 0 && rx_dma_cpl_valid && rx_cpl_beat.last &&
+          (((rx_cpl_beat.byte_count == 0) ? 4096 : int'(rx_cpl_beat.byte_count)) <=
+           4 * ((rx_cpl_beat.len_dw == 0) ? 1024 : int'(rx_cpl_beat.len_dw))))
+        lat_cpl_done = cycle_count;
+      if (lat_aw < 0 && axi_awvalid) lat_aw = cycle_count;
+    end
+  end
+
+  // Read tag table RAM alone: a fill, then phases of random use, a read and write of one word in
+  // one cycle, a read of the word written in the previous cycle, and reads and writes of other
+  // words in every cycle. Back-to-back reads of changing words pin the read latency to one cycle.
+  bit tram_test = 0;
+  task automatic run_tag_ram();
+    logic [TRAM_WIDTH-1:0] model[TRAM_DEPTH];
+    logic [TRAM_WIDTH-1:0] want;
+    bit check;
+    int check_phase;
+    int prev_wr;
+    int checks[4];
+    int same[4];
+    check = 0;
+    check_phase = 0;
+    prev_wr = 0;
+    for (int p = 0; p < 4; p++) begin
+      checks[p] = 0;
+      same[p] = 0;
+    end
+    for (int a = 0; a < TRAM_DEPTH; a++) begin
+      @(negedge clk);
+      tram_rd_en = 1'b0;
+      tram_wr_en = 1'b1;
+      tram_wr_addr = TRAM_ADDR_W'(a);
+      tram_wr_data = {$urandom(), $urandom()};
+      model[a] = tram_wr_data;
+    end
+    for (int p = 0; p < 4; p++) begin
+      for (int cyc = 0; cyc < 2000; cyc++) begin
+        @(negedge clk);
+        if (check) begin
+          checks[check_phase]++;
+          if (tram_rd_data !== want)
+            fail($sformatf("tag RAM phase %0d: read %h, expected %h", check_phase, tram_rd_data,
+                           want));
+        end
+        tram_wr_data = {$urandom(), $urandom()};
+        case (p)
+          0: begin
+            tram_rd_en   = coin(75);
+            tram_wr_en   = coin(50);
+            tram_wr_addr = TRAM_ADDR_W'(rnd(TRAM_DEPTH));
+            tram_rd_addr = coin(25) ? tram_wr_addr :
+                coin(33) ? TRAM_ADDR_W'(prev_wr) : TRAM_ADDR_W'(rnd(TRAM_DEPTH));
+          end
+          1: begin
+            tram_rd_en   = 1'b1;
+            tram_wr_en   = 1'b1;
+            tram_wr_addr = TRAM_ADDR_W'(rnd(TRAM_DEPTH));
+            tram_rd_addr = tram_wr_addr;
+          end
+          2: begin
+            tram_rd_en   = 1'b1;
+            tram_wr_en   = 1'b1;
+            tram_rd_addr = TRAM_ADDR_W'(prev_wr);
+            tram_wr_addr = TRAM_ADDR_W'(rnd(TRAM_DEPTH));
+          end
+          default: begin
+            tram_rd_en   = 1'b1;
+            tram_wr_en   = 1'b1;
+            tram_rd_addr = TRAM_ADDR_W'(cyc % TRAM_DEPTH);
+            tram_wr_addr = TRAM_ADDR_W'((cyc + 1 + rnd(TRAM_DEPTH - 1)) % TRAM_DEPTH);
+          end
+        endcase
+        check = tram_rd_en;
+        check_phase = p;
+        if (tram_rd_en && tram_wr_en && (tram_rd_addr == tram_wr_addr)) begin
+          want = tram_wr_data;
+          same[p]++;
+        end else begin
+          want = model[tram_rd_addr];
+        end
+        if (tram_wr_en) begin
+          model[tram_wr_addr] = tram_wr_data;
+          prev_wr = int'(tram_wr_addr);
+        end
+      end
+    end
+    @(negedge clk);
+    if (check) begin
+      checks[check_phase]++;
+      if (tram_rd_data !== want) fail("tag RAM: last read wrong");
+    end
+    tram_rd_en = 1'b0;
+    tram_wr_en = 1'b0;
+    for (int p = 0; p < 4; p++) $display("TAG RAM phase %0d: %0d reads checked, %0d of a word written in the same cycle", p, checks[p], same[p]);
+    if (checks[0] < 1000 || checks[1] != 2000 || checks[2] != 2000 || checks[3] != 2000 ||
+        same[0] == 0 || same[1] != 2000)
+      fail("tag RAM phases ran short");
+  endtask
+
   always @(posedge clk) begin
     rx_prp_cpl_valid <= 1'b0;
     rx_dma_cpl_valid <= 1'b0;
@@ -649,10 +838,11 @@ module tb_dma;
           int to_rcb;
           int left;
           rx_read = cand[rnd(cand.size())];
+          foreach (cand[k]) if (int'(reads[cand[k]].tag) == cpl_follow_tag) rx_read = cand[k];
           a = reads[rx_read].addr + reads[rx_read].sent;
           to_rcb = 64 - int'(a % 64);
           left = reads[rx_read].bytes - reads[rx_read].sent;
-          rx_chunk = (left < to_rcb) ? left : (coin(50) ? to_rcb : left);
+          rx_chunk = (left < to_rcb) ? left : (coin(cpl_rcb_pct) ? to_rcb : left);
           rx_chunk_sent = 0;
         end
       end
@@ -677,8 +867,12 @@ module tb_dma;
         reads[rx_read].sent += n;
         rx_cpl_beat.last <= (rx_chunk_sent == rx_chunk);
         if (rx_chunk_sent == rx_chunk) begin
+          cpl_follow_tag = -1;
           if (reads[rx_read].sent == reads[rx_read].bytes) reads.delete(rx_read);
-          else reads[rx_read].wait_cycles = rnd(6);
+          else if (coin(cpl_follow_pct)) begin
+            reads[rx_read].wait_cycles = 0;
+            cpl_follow_tag = int'(reads[rx_read].tag);
+          end else reads[rx_read].wait_cycles = rnd(6);
           rx_read = -1;
         end
       end
@@ -1401,6 +1595,27 @@ module tb_dma;
       add_cmd(1, 1, 2048, 'h20, 0, 1);
       cmds[0].err_at = 0;
       cmds[0].err_status = ST_DATA_XFER_ERROR;
+    end else if (test_name == "dma_tag_ram") begin
+      tram_test = 1;
+    end else if (test_name == "dma_h2c_b2b") begin
+      // Host reads answered at once in 64-byte completions, which often follow their read's
+      // previous completion without a gap, with every port ready
+      port_test = 1;
+      mrd_fast = 1;
+      ready_pct = 100;
+      cpl_delay_pct = 0;
+      cpl_rcb_pct = 100;
+      cpl_follow_pct = 60;
+      for (int f = 0; f < NUM_FUNC; f++) fw_fn_cfg[f].xctx_limit = 5'd8;
+      for (int i = 0; i < 32; i++)
+      add_cmd(i % NUM_FUNC, 1, 4 * (1 + rnd(4000)), 4 * rnd(1024), 8 * rnd(500), 1 + rnd(2));
+    end else if (test_name == "dma_h2c_latency") begin
+      // One read transfer alone, every port ready and the host answering at once
+      lat_test = 1;
+      mrd_fast = 1;
+      ready_pct = 100;
+      cpl_delay_pct = 0;
+      add_cmd(0, 1, 2048, 0, 0, 1);
     end else if (test_name == "dma_abort") begin
       add_cmd(0, 0, 131072, 'h8, 'h40, 2);
       cmds[0].abort_at_xfer = 0;
@@ -1415,6 +1630,7 @@ module tb_dma;
     hinit = hmem;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
+    if (tram_test) run_tag_ram();
 
     for (int cyc = 0; cyc < WATCHDOG; cyc++) begin
       @(posedge clk);
@@ -1543,6 +1759,30 @@ module tb_dma;
       if (reads_4k == 0) fail("no 4,096-byte read was issued");
       for (int i = 0; i < 6; i++)
       if (cmds[i].failed) fail($sformatf("4 KiB command %0d failed", i));
+    end
+    if (port_test) begin
+      $display("PORTS: completion copy read in consecutive cycles %0d, received count written in consecutive cycles %0d, read in the cycle it is written %0d",
+               port_cpl_rd_b2b, port_recv_wr_b2b, port_recv_same);
+      $display("PORTS: writer copy read in consecutive cycles %0d, takes two cycles apart %0d, sweep copy read as written %0d, AXI bursts back to back %0d",
+               port_wr_rd_b2b, port_take_b2b, port_time_same, port_axi_b2b);
+      $display("PORTS: closest completion record read after its write: %0d cycles", port_rec_gap_min);
+      if (port_cpl_rd_b2b == 0 || port_recv_wr_b2b == 0 || port_recv_same == 0 ||
+          port_wr_rd_b2b == 0 || port_take_b2b == 0 || port_axi_b2b == 0)
+        fail("a read tag table port never saw back-to-back use");
+      if (port_time_same == 0) fail("the sweep copy was never read in the cycle of a write");
+      if (port_rec_gap_min > 4) fail("no completion came soon after its read was issued");
+      foreach (cmds[i]) if (cmds[i].failed) fail($sformatf("command %0d failed", i));
+    end
+    if (lat_test) begin
+      $display("LATENCY: offer to MRd %0d cycles (at most %0d), last completion beat to AXI address %0d cycles (at most %0d)",
+               lat_mrd - lat_offer, MRD_LATENCY_MAX, lat_aw - lat_cpl_done, AW_LATENCY_MAX);
+      if (lat_offer < 0 || lat_mrd < 0 || lat_cpl_done < 0 || lat_aw < 0)
+        fail("latency events not seen");
+      else begin
+        if (lat_mrd - lat_offer > MRD_LATENCY_MAX) fail("MRd later than planned");
+        if (lat_aw - lat_cpl_done > AW_LATENCY_MAX) fail("AXI burst later than planned");
+      end
+      if (cmds[0].failed) fail("latency command failed");
     end
     if (test_name == "dma_abort" && !cmds[0].failed && !cmds[1].failed)
       fail("no transfer was aborted");
