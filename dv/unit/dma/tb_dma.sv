@@ -534,9 +534,9 @@ module tb_dma;
         if (hdr_wait > 0) hdr_wait--;
         else begin
           hdr_pend = 0;
-          wr_cut = !fn_bme[wr_hdr.func];
+          wr_cut   = !fn_bme[wr_hdr.func];
           tx_dma_wr_hdr_valid <= 1'b1;
-          tx_dma_wr_hdr_cut <= wr_cut;
+          tx_dma_wr_hdr_cut   <= wr_cut;
           if (wr_cut) note_wr_cut(wr_hdr.addr ^ XLATE);
           else foreach (wr_buf[i]) hmem[wr_buf[i].addr] = wr_buf[i].data;
           wr_buf = {};
@@ -621,7 +621,7 @@ module tb_dma;
     end
     if (cut_test && rst_n && cut_tags.size() != 0) begin
       tx_rd_drop_valid <= 1'b1;
-      tx_rd_drop_tag <= cut_tags.pop_front();
+      tx_rd_drop_tag   <= cut_tags.pop_front();
       cut_reads++;
     end
   end
@@ -750,7 +750,7 @@ module tb_dma;
     prev_wr = 0;
     for (int p = 0; p < 4; p++) begin
       checks[p] = 0;
-      same[p] = 0;
+      same[p]   = 0;
     end
     for (int a = 0; a < TRAM_DEPTH; a++) begin
       @(negedge clk);
@@ -766,14 +766,14 @@ module tb_dma;
         if (check) begin
           checks[check_phase]++;
           if (tram_rd_data !== want)
-            fail($sformatf("tag RAM phase %0d: read %h, expected %h", check_phase, tram_rd_data,
-                           want));
+            fail($sformatf(
+                 "tag RAM phase %0d: read %h, expected %h", check_phase, tram_rd_data, want));
         end
         tram_wr_data = {$urandom(), $urandom()};
         case (p)
           0: begin
-            tram_rd_en   = coin(75);
-            tram_wr_en   = coin(50);
+            tram_rd_en = coin(75);
+            tram_wr_en = coin(50);
             tram_wr_addr = TRAM_ADDR_W'(rnd(TRAM_DEPTH));
             tram_rd_addr = coin(25) ? tram_wr_addr :
                 coin(33) ? TRAM_ADDR_W'(prev_wr) : TRAM_ADDR_W'(rnd(TRAM_DEPTH));
@@ -818,7 +818,13 @@ module tb_dma;
     end
     tram_rd_en = 1'b0;
     tram_wr_en = 1'b0;
-    for (int p = 0; p < 4; p++) $display("TAG RAM phase %0d: %0d reads checked, %0d of a word written in the same cycle", p, checks[p], same[p]);
+    for (int p = 0; p < 4; p++)
+      $display(
+          "TAG RAM phase %0d: %0d reads checked, %0d of a word written in their cycle",
+          p,
+          checks[p],
+          same[p]
+      );
     if (checks[0] < 1000 || checks[1] != 2000 || checks[2] != 2000 || checks[3] != 2000 ||
         same[0] == 0 || same[1] != 2000)
       fail("tag RAM phases ran short");
@@ -1761,11 +1767,15 @@ module tb_dma;
       if (cmds[i].failed) fail($sformatf("4 KiB command %0d failed", i));
     end
     if (port_test) begin
-      $display("PORTS: completion copy read in consecutive cycles %0d, received count written in consecutive cycles %0d, read in the cycle it is written %0d",
-               port_cpl_rd_b2b, port_recv_wr_b2b, port_recv_same);
-      $display("PORTS: writer copy read in consecutive cycles %0d, takes two cycles apart %0d, sweep copy read as written %0d, AXI bursts back to back %0d",
-               port_wr_rd_b2b, port_take_b2b, port_time_same, port_axi_b2b);
-      $display("PORTS: closest completion record read after its write: %0d cycles", port_rec_gap_min);
+      $display("PORTS: completion copy read in consecutive cycles %0d", port_cpl_rd_b2b);
+      $display("PORTS: received count written in consecutive cycles %0d, read as written %0d",
+               port_recv_wr_b2b, port_recv_same);
+      $display("PORTS: writer copy read in consecutive cycles %0d, takes two cycles apart %0d",
+               port_wr_rd_b2b, port_take_b2b);
+      $display("PORTS: sweep copy read as written %0d, AXI bursts back to back %0d",
+               port_time_same, port_axi_b2b);
+      $display("PORTS: closest completion record read after its write %0d cycles",
+               port_rec_gap_min);
       if (port_cpl_rd_b2b == 0 || port_recv_wr_b2b == 0 || port_recv_same == 0 ||
           port_wr_rd_b2b == 0 || port_take_b2b == 0 || port_axi_b2b == 0)
         fail("a read tag table port never saw back-to-back use");
@@ -1774,8 +1784,10 @@ module tb_dma;
       foreach (cmds[i]) if (cmds[i].failed) fail($sformatf("command %0d failed", i));
     end
     if (lat_test) begin
-      $display("LATENCY: offer to MRd %0d cycles (at most %0d), last completion beat to AXI address %0d cycles (at most %0d)",
-               lat_mrd - lat_offer, MRD_LATENCY_MAX, lat_aw - lat_cpl_done, AW_LATENCY_MAX);
+      $display("LATENCY: offer to MRd %0d cycles (at most %0d)", lat_mrd - lat_offer,
+               MRD_LATENCY_MAX);
+      $display("LATENCY: last completion beat to AXI address %0d cycles (at most %0d)",
+               lat_aw - lat_cpl_done, AW_LATENCY_MAX);
       if (lat_offer < 0 || lat_mrd < 0 || lat_cpl_done < 0 || lat_aw < 0)
         fail("latency events not seen");
       else begin
