@@ -12,6 +12,7 @@ build=$(cd "$build" && pwd)
 # One line per task: directory, sby file, task
 : >"$build/tasks.txt"
 for sby in "$root"/formal/*/*.sby; do
+  [ -f "$sby" ] || continue
   dir=$(dirname "$sby")
   awk '/^\[tasks\]/{t=1; next} /^\[/{t=0} t && NF {print $1}' "$sby" | while read -r task; do
     echo "$dir $(basename "$sby") $task" >>"$build/tasks.txt"
@@ -46,27 +47,32 @@ export -f run_one
 export build
 
 xargs -P "$jobs" -I{} bash -c 'run_one "$@"' _ {} <"$build/tasks.txt" | sort | tee "$build/results.txt"
-# A failed task listed in the known issues as ``formal:<harness>/<file>:<task>`` is reported but
-# does not fail the run; an undecided or timed-out task always fails
+awk '{ sub("s", "", $3); sub("s", "", $4); t += $3; c += $4 }
+  END { printf "formal: %d s of tasks in all, %d s of CPU\n", t, c }' "$build/results.txt"
+
+# Any task that did not pass, time-outs and undecided proofs included, fails the run unless the
+# known issues list it as ``formal:<harness>/<file>:<task>``
+if [ ! -s "$build/results.txt" ]; then
+  echo "formal: FAILED, no task found under formal/"
+  exit 1
+fi
 status=0
 known="$root/doc/known_issues.rst"
 while read -r id _ _ _ verdict _; do
   case "$verdict" in
     PROVED | PASS, | COVERED,) ;;
-    FAILED)
+    *)
       if grep -qF "\`\`formal:$id\`\`" "$known" 2>/dev/null; then
         echo "formal: known failure $id"
       else
+        echo "formal: $id did not pass"
         status=1
       fi
       ;;
-    *) status=1 ;;
   esac
 done <"$build/results.txt"
 if [ $status -ne 0 ]; then
-  echo "formal: some tasks failed or were undecided"
+  echo "formal: FAILED"
   exit 1
 fi
 echo "formal: every task passed or is a listed known failure"
-awk '{ sub("s", "", $3); sub("s", "", $4); t += $3; c += $4 }
-  END { printf "formal: %d s of tasks in all, %d s of CPU\n", t, c }' "$build/results.txt"
