@@ -50,24 +50,33 @@ xargs -P "$jobs" -I{} bash -c 'run_one "$@"' _ {} <"$build/tasks.txt" | sort | t
 awk '{ sub("s", "", $3); sub("s", "", $4); t += $3; c += $4 }
   END { printf "formal: %d s of tasks in all, %d s of CPU\n", t, c }' "$build/results.txt"
 
-# Any task that did not pass, time-outs and undecided proofs included, fails the run unless the
-# known issues list it as ``formal:<harness>/<file>:<task>``
-if [ ! -s "$build/results.txt" ]; then
+# A task that fails, times out or stays undecided fails the run unless the known issues list it
+# as ``formal:<harness>/<file>:<task>``. A tool error, a missing status or a result line that
+# cannot be read fails it whether listed or not.
+if [ ! -s "$build/tasks.txt" ]; then
   echo "formal: FAILED, no task found under formal/"
   exit 1
 fi
 status=0
+if [ "$(wc -l <"$build/results.txt")" -ne "$(wc -l <"$build/tasks.txt")" ]; then
+  echo "formal: $(wc -l <"$build/tasks.txt") tasks but $(wc -l <"$build/results.txt") result lines"
+  status=1
+fi
 known="$root/doc/known_issues.rst"
 while read -r id _ _ _ verdict _; do
   case "$verdict" in
     PROVED | PASS, | COVERED,) ;;
-    *)
+    FAILED | UNDECIDED)
       if grep -qF "\`\`formal:$id\`\`" "$known" 2>/dev/null; then
         echo "formal: known failure $id"
       else
         echo "formal: $id did not pass"
         status=1
       fi
+      ;;
+    *)
+      echo "formal: $id ended without a result"
+      status=1
       ;;
   esac
 done <"$build/results.txt"
