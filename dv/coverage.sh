@@ -14,7 +14,7 @@ build=$(cd "$build" && pwd)
 stale=yes
 if [ -e "$top/complete" ]; then
   stale=$(cd "$root" && find rtl dv/tb dv/model dv/tests dv/run_tests.sh -newer "$top/complete" \
-    -type f | head -1)
+    ! -name list_long.txt -type f | head -1)
 fi
 if [ -n "$stale" ]; then
   echo "coverage: running the top-level list"
@@ -131,7 +131,7 @@ for line in open(dat):
         if where.startswith("rtl/sva") or "/rtl/sva/" in where:
             continue
         points.append((label, where, int(m.group(2))))
-known = open(os.path.join(root, "doc", "known_issues.rst")).read()
+known = open(os.path.join(root, "doc", "known_issues.rst")).read().splitlines()
 misses = []
 if points:
     hit = sum(1 for p in points if p[2] > 0)
@@ -142,19 +142,25 @@ if points:
         misses.append(("cover_points", f"{len(points) - hit} cover points missed"))
 else:
     print("  none defined in the testbench")
-    misses.append(("cover_points", "no cover points in the testbench"))
 if line_pct < THRESHOLD:
     misses.append(("lines", f"lines {line_pct:.1f}% below {THRESHOLD:.0f}%"))
 if branch_pct < THRESHOLD:
     misses.append(("branches", f"branches {branch_pct:.1f}% below {THRESHOLD:.0f}%"))
 
-# A miss listed in the known issues as ``coverage:<what>`` is reported but does not fail
+# A miss listed in the known issues as ``coverage:<what>`` is reported but does not fail. Data
+# that is missing altogether fails whether listed or not.
 print()
 failed = missing > 0
 if missing:
     print(f"coverage: {missing} exclusion(s) without a reason")
+if total_l == 0 or total_b == 0:
+    print("coverage: no line or branch data for the RTL")
+    failed = True
+if not points:
+    print("coverage: no cover point data")
+    failed = True
 for what, text in misses:
-    if f"``coverage:{what}``" in known:
+    if any(line.startswith(f"* ``coverage:{what}``") for line in known):
         print(f"coverage: {text}, known miss")
     else:
         print(f"coverage: {text}")

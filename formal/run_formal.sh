@@ -63,11 +63,14 @@ if [ "$(wc -l <"$build/results.txt")" -ne "$(wc -l <"$build/tasks.txt")" ]; then
   status=1
 fi
 known="$root/doc/known_issues.rst"
+listed() {
+  awk -v key="* \`\`$1\`\`" 'index($0, key) == 1 { found = 1 } END { exit !found }' "$known" 2>/dev/null
+}
 while read -r id _ _ _ verdict _; do
   case "$verdict" in
     PROVED | PASS, | COVERED,) ;;
     FAILED | UNDECIDED)
-      if grep -qF "\`\`formal:$id\`\`" "$known" 2>/dev/null; then
+      if listed "formal:$id"; then
         echo "formal: known failure $id"
       else
         echo "formal: $id did not pass"
