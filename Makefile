@@ -15,7 +15,7 @@ YOSYS ?= yosys
 #   simulation still drives a defined value.
 SLANG_WAIVERS := -Wno-useless-cast -Wno-case-redundant-default
 
-.PHONY: all lint elab test test-model test-unit test-top formal coverage model mutants synth synth-unit pnr pnr-unit clean
+.PHONY: all lint elab test test-model test-unit test-top test-long formal coverage model mutants synth synth-unit pnr pnr-unit clean
 
 all: lint elab test
 
@@ -45,6 +45,10 @@ test-unit:
 
 test-top:
 	dv/run_tests.sh top $(BUILD)/top $(JOBS)
+
+# Target tests too long for CI, each with a shorter twin in dv/tests/list.txt (outside CI)
+test-long:
+	dv/run_tests.sh long $(BUILD)/top $(JOBS)
 
 # Reuses the coverage data of the last full test-top run when nothing has changed since
 coverage:

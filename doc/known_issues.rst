@@ -2,10 +2,13 @@ Known issues
 ============
 
 Every test that fails today, every target that is missed or not yet measured, and every feature
-or weakness still open is listed here, each with its reason. A failing test is named as
-``mode:bench:test``, and ``make test`` reports it as a known failure instead of failing the run.
-A formal task is named as ``formal:harness/file:task`` and a coverage figure as
-``coverage:what``, and their runners treat them the same way.
+or weakness still open is listed here, each with its reason and its figure. A bullet that begins
+with the name of a failing test in double backquotes, such as ``top:top:random_err`` (``long:top``
+for the list of ``make test-long``), makes the runner report that test as a known failure instead
+of failing the run. A formal task that fails, times out or stays undecided is named the same way
+as ``formal:harness/file:task``, and a missed coverage figure as ``coverage:`` followed by
+``lines``, ``branches`` or ``cover_points``. A tool error or missing result data fails the run
+whether it is listed or not.
 
 Failing tests
 -------------

@@ -1,16 +1,31 @@
 #!/usr/bin/env bash
-# Build and run the unit or top-level test lists in parallel
-# usage: dv/run_tests.sh unit|top BUILD_DIR [JOBS] [BENCH[:TEST]]
+# Build and run the unit, top-level or long top-level test lists in parallel
+# usage: dv/run_tests.sh unit|top|long BUILD_DIR [JOBS] [BENCH[:TEST]]
 # A test list line is: name seed seconds [plusargs...]
 set -u
-mode=$1
-build=$2
+mode=${1:-}
+build=${2:-}
 jobs=${3:-4}
 select=${4:-}
+if [ -z "$build" ] || ! [[ "$mode" =~ ^(unit|top|long)$ ]]; then
+  echo "usage: dv/run_tests.sh unit|top|long BUILD_DIR [JOBS] [BENCH[:TEST]]"
+  exit 1
+fi
 root=$(cd "$(dirname "$0")/.." && pwd)
 known="$root/doc/known_issues.rst"
+
+# A known failure is a bullet of the known issues that begins with its name in double backquotes
+listed() {
+  awk -v key="* \`\`$1\`\`" 'index($0, key) == 1 { found = 1 } END { exit !found }' "$known" 2>/dev/null
+}
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
+
+# The long list runs on the top-level binary and keeps its logs and results apart, so the
+# coverage data and the CI figures of the top-level list stay as they are
+out=$build
+[ "$mode" = long ] && out=$build/long
+mkdir -p "$out"
 
 sel_bench=${select%%:*}
 sel_test=""
@@ -19,7 +34,7 @@ sel_test=""
 
 # Unit benches build side by side with two compile jobs each; the one top-level build takes them all
 compile_jobs=2
-[ "$mode" = top ] && compile_jobs=$jobs
+[ "$mode" = unit ] || compile_jobs=$jobs
 vflags=(--main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique
   -O2 -j "$compile_jobs" -I"$root/rtl")
 
@@ -28,7 +43,7 @@ vflags=(--main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assig
 # per-cycle code compiles at -O2 and the one-time setup code, which holds the huge coverage
 # tables, at -O0. These go in as make variables, because a -CFLAGS level would come last on the
 # compile line and override both.
-if [ "$mode" = top ]; then
+if [ "$mode" != unit ]; then
   vflags+=(--build --coverage-line --coverage-user --output-split-cfuncs 2000
     "$root/dv/tb/coverage.vlt" -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O2)
 else
@@ -53,6 +68,8 @@ if [ "$mode" = unit ]; then
       benches+=("$name|missing|tb_$name|$d/tests.txt")
     fi
   done
+elif [ "$mode" = long ]; then
+  benches+=("top|$root/dv/tb/tb.f|tb_top|$root/dv/tests/list_long.txt")
 else
   benches+=("top|$root/dv/tb/tb.f|tb_top|$root/dv/tests/list.txt")
 fi
@@ -74,14 +91,22 @@ build_one() {
     echo "BUILD FAILED: $name (no file list)"
     return
   fi
+
+  # Verilator rewrites its makefiles on every run, which makes make compile the whole top-level
+  # model again, so a top-level binary newer than every source and this script is kept
+  if [ "$mode" != unit ] && [ -x "$build/$name/V$top" ] && [ -z "$(cd "$root" &&
+    find rtl dv/tb dv/model dv/run_tests.sh -newer "$build/$name/V$top" -type f | head -1)" ]; then
+    echo "BUILT: $name 0s cpu 0s (up to date)"
+    return
+  fi
   start=$(date +%s)
   if { time (cd "$root" && verilator "${vflags[@]}" -f "$flist" --top-module "$top" \
-    -Mdir "$build/$name" -o "V$top" >"$build/$name.build.log" 2>&1 &&
-    { [ "$mode" = top ] || compile_unit "$build/$name" "V$top" >>"$build/$name.build.log" 2>&1; }); } \
-    2>"$build/$name.cpu"; then
-    echo "BUILT: $name $(($(date +%s) - start))s cpu $(cpu_of "$build/$name.cpu")s"
+    -Mdir "$build/$name" -o "V$top" >"$out/$name.build.log" 2>&1 &&
+    { [ "$mode" != unit ] || compile_unit "$build/$name" "V$top" >>"$out/$name.build.log" 2>&1; }); } \
+    2>"$out/$name.cpu"; then
+    echo "BUILT: $name $(($(date +%s) - start))s cpu $(cpu_of "$out/$name.cpu")s"
   else
-    echo "BUILD FAILED: $name (see $build/$name.build.log)"
+    echo "BUILD FAILED: $name (see $out/$name.build.log)"
   fi
 }
 compile_unit() {
@@ -109,15 +134,15 @@ compile_unit() {
   make -C "$mdir" -f "$prefix.mk" -j "$compile_jobs" VM_PARALLEL_BUILDS=0
 }
 export -f build_one cpu_of compile_unit
-export root build mode runtime compile_jobs
+export root build out mode runtime compile_jobs
 export vflags_str="${vflags[*]}"
 
 printf '%s\n' "${benches[@]}" |
   xargs -d '\n' -P "$jobs" -I{} bash -c 'vflags=($vflags_str); build_one "$@"' _ {} |
-  tee "$build/build.txt"
+  tee "$out/build.txt"
 
 # Run list: bench test seed seconds top plusargs
-runs="$build/runs.txt"
+runs="$out/runs.txt"
 : >"$runs"
 for b in "${benches[@]}"; do
   IFS='|' read -r name _ top tlist <<<"$b"
@@ -137,31 +162,31 @@ fi
 # Longest limits first, so the long tests overlap with the rest instead of finishing last
 sort -s -k4,4nr "$runs" -o "$runs"
 
-# Coverage data is kept for passing top-level tests only
-if [ "$mode" = top ]; then
-  mkdir -p "$build/cov"
-  [ -n "$select" ] || rm -f "$build"/cov/*
-  rm -f "$build/complete"
+# Coverage data is kept for passing top-level tests only, and make coverage reads the CI list's
+if [ "$mode" != unit ]; then
+  mkdir -p "$out/cov"
+  [ -n "$select" ] || rm -f "$out"/cov/*
 fi
-rm -f "$build/stop"
+[ "$mode" = top ] && rm -f "$build/complete"
+rm -f "$out/stop"
 
 run_one() {
   read -r name t s secs top extra <<<"$1"
-  log="$build/$name.$t.$s.log"
+  log="$out/$name.$t.$s.log"
   if [ "$t" = - ]; then
     echo "FAIL $name:(no test list) - 0 0"
     return
   fi
-  if ! grep -q "^BUILT: $name " "$build/build.txt"; then
+  if ! grep -q "^BUILT: $name " "$out/build.txt"; then
     echo "FAIL $name:$t $s 0 0 (build failed)"
     return
   fi
-  if [ -n "${RUN_TESTS_STOP_ON_FAIL:-}" ] && [ -e "$build/stop" ]; then
+  if [ -n "${RUN_TESTS_STOP_ON_FAIL:-}" ] && [ -e "$out/stop" ]; then
     echo "SKIP $name:$t $s 0 0 (an earlier test failed)"
     return
   fi
   covarg=()
-  dat="$build/cov/$t.$s"
+  dat="$out/cov/$t.$s"
   [ "$name" = top ] && covarg=(+verilator+coverage+file+"$dat.part")
   start=$(date +%s.%N)
   { time (cd "$root" && timeout "$secs" "$build/$name/V$top" +test="$t" +seed="$s" "${covarg[@]}" \
@@ -183,12 +208,12 @@ run_one() {
   fi
   echo "FAIL $name:$t $s $took $cpu ($why)"
   # A known failure does not stop the run
-  grep -qF "\`\`$mode:$name:$t\`\`" "$known" 2>/dev/null || touch "$build/stop"
+  listed "$mode:$name:$t" || touch "$out/stop"
 }
-export -f run_one cpu_of
+export -f run_one cpu_of listed
 export mode known
 
-xargs -d '\n' -P "$jobs" -I{} bash -c 'run_one "$@"' _ {} <"$runs" | sort -k2 >"$build/results.txt"
+xargs -d '\n' -P "$jobs" -I{} bash -c 'run_one "$@"' _ {} <"$runs" | sort -k2 >"$out/results.txt"
 
 # Compare with the known-failure list
 status=0
@@ -208,7 +233,7 @@ while read -r verdict id seed took cpu rest; do
       status=1
       ;;
     *)
-      if grep -qF "\`\`$mode:$id\`\`" "$known" 2>/dev/null; then
+      if listed "$mode:$id"; then
         printf 'known fail  %-36s %-20s %7ss %6ss cpu %s\n' "$id" "$seed" "$took" "$cpu" "$rest"
         known_count=$((known_count + 1))
       else
@@ -218,7 +243,7 @@ while read -r verdict id seed took cpu rest; do
       fi
       ;;
   esac
-done <"$build/results.txt"
+done <"$out/results.txt"
 
 # Time for a CI estimate: build and test CPU seconds, and the same spread over two cores, which
 # can be no shorter than the longest build followed by the longest test, both in CPU seconds
@@ -232,7 +257,7 @@ awk -v mode="$mode" '
     two = (bc + tc) / 2
     if (bm + tm > two) two = bm + tm
     printf "%s estimate on two cores: %.0f min\n", mode, two / 60
-  }' "$build/build.txt" "$build/results.txt"
+  }' "$out/build.txt" "$out/results.txt"
 [ $known_count -eq 0 ] || echo "$mode: $known_count known failures listed in doc/known_issues.rst"
 [ $skipped -eq 0 ] || echo "$mode: $skipped tests not run after a failure"
 echo "$mode: $passed passed, $failed failed"
