@@ -98,6 +98,9 @@ class back_end;
   // COMPLETEs of a function kept back until release_completes
   bit hold_completes[int];
   int held_completes[int][$];
+  // A slow back end takes at most one COMMAND in this many cycles (0 takes one every cycle)
+  int unsigned cmd_interval;
+  int unsigned since_command = 0;
 
   // AXI state
   axi_burst_t ar_q[$];
@@ -161,6 +164,7 @@ class back_end;
     bit [31:0] cdw11 = c.sqe[11*32+:32];
     bit [31:0] cdw12 = c.sqe[12*32+:32];
     commands++;
+    since_command = 0;
     command_cycle.push_back(longint'(cyc));
     if (tag >= TB_NUM_TAG) tb_fail($sformatf("be_cmd: COMMAND tag %0d out of range", tag));
     t = tag_rec(tag);
@@ -214,6 +218,13 @@ class back_end;
     if (latency_of.exists(t.func)) schedule(tag, t.has_data ? 0 : 1, latency_of[t.func]);
     else
       schedule(tag, t.has_data ? 0 : 1, knobs.be_latency + int'(rng.range(0, knobs.be_latency / 2)));
+  endfunction
+
+  // Ready may wait for valid, so only a COMMAND offered inside the interval is held back
+  function bit command_too_soon();
+    if (cmd_interval == 0) return 0;
+    if (!vif.be_cmd_valid || vif.be_cmd.kind != BE_COMMAND) return 0;
+    return since_command + 1 < cmd_interval;
   endfunction
 
   // Send the kept COMPLETEs of a function back to back
@@ -443,6 +454,7 @@ class back_end;
         vif.be_cmd_ready = 1'b0;
         continue;
       end
+      if (since_command < cmd_interval) since_command++;
       cmd_take = vif.be_cmd_valid && vif.be_cmd_ready;
       rsp_take = vif.be_rsp_valid && vif.be_rsp_ready;
       rsp_held = vif.be_rsp_valid && !vif.be_rsp_ready;
@@ -478,7 +490,8 @@ class back_end;
       end
       @(negedge vif.clk);
       vif.be_cmd_ready = vif.rst_n &&
-          !(knobs.be_cmd_stall_pct > 0 && rng.chance(knobs.be_cmd_stall_pct));
+          !(knobs.be_cmd_stall_pct > 0 && rng.chance(knobs.be_cmd_stall_pct)) &&
+          !command_too_soon();
       if (!rsp_held) begin
         if (out_q.size() > 0 && !(knobs.be_rsp_gap_pct > 0 && rng.chance(
                 knobs.be_rsp_gap_pct

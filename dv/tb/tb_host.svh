@@ -125,6 +125,10 @@ class host_drv;
   bit strict_fetch = 1;
   int mqes = 16'hffff;
   bit fill_reads = 1;
+  // SQE reads of I/O SQs as they leave TX: function and SQE count of each, and totals
+  int fetch_func_log[$];
+  int fetch_count_log[$];
+  longint unsigned io_sqes_fetched[int];
 
   function new(virtual tb_if vif, tb_knobs knobs, tb_rng rng, byte_mem mem, iommu mmu,
                dma_guard guard, pcie_bfm pcie);
@@ -289,6 +293,13 @@ class host_drv;
     if (!fns[func].cqs.exists(qid)) return;
     guard.release_owner(fns[func].cqs[qid].owner);
     fns[func].cqs.delete(qid);
+  endfunction
+
+  // CQEs that landed on the I/O CQs of a function
+  function longint unsigned io_cqes(int func);
+    longint unsigned n = 0;
+    foreach (fns[func].cqs[q]) if (q != 0) n += fns[func].cqs[q].cqes;
+    return n;
   endfunction
 
   // Forget a function after its reset: commands, queues and pages
@@ -698,6 +709,12 @@ class host_drv;
         for (int i = 0; i < count; i++) begin
           int s = (slot + i) % sq.entries;
           if (sq.by_slot.exists(s)) sq.by_slot[s].fetch_mrd_cycle = r.mrd_cycle;
+        end
+        if (q != 0) begin
+          fetch_func_log.push_back(func);
+          fetch_count_log.push_back(count);
+          if (!io_sqes_fetched.exists(func)) io_sqes_fetched[func] = 0;
+          io_sqes_fetched[func] += longint'(count);
         end
         if (ahead != 0) begin
           sq.early_fetch[slot] = count;
