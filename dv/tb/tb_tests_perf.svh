@@ -20,6 +20,11 @@ class tb_tests_perf extends tb_tests;
   // Functions that carry the load
   bit loaded[int];
 
+  // I/O commands between their SQE read and their CQE, summed over functions and sampled
+  bit inflight_on;
+  longint unsigned inflight_sum;
+  longint unsigned inflight_samples;
+
   function new(tb_env env);
     super.new(env);
   endfunction
@@ -29,12 +34,14 @@ class tb_tests_perf extends tb_tests;
     case (name)
       "fairness": t_fairness(0);
       "fairness_link": t_fairness(1);
+      "fairness_backend": t_fairness(2);
       "throughput_read_4k": t_throughput(1, 8, 64, 1024, 2048);
       "throughput_read_128k": t_throughput_large(1, 256, 64);
       "throughput_write_4k": t_throughput(0, 8, 64, 1024, 2048);
       "throughput_write_128k": t_throughput_large(0, 256, 4);
       "latency_idle": t_latency_idle();
-      "latency_loaded": t_latency_loaded();
+      "latency_loaded": t_latency_loaded(1);
+      "latency_loaded_backend": t_latency_loaded(2);
       "flr_containment": t_flr_containment(8, 100000);
       "flr_containment_full": t_flr_containment(TB_NUM_FUNC - 1, 300000);
       "flr_crowd": t_flr_crowd();
@@ -121,6 +128,16 @@ class tb_tests_perf extends tb_tests;
     end
   endfunction
 
+  task inflight_monitor(int first, int last);
+    while (feeding) begin
+      cycles(64);
+      if (!inflight_on) continue;
+      for (int f = first; f <= last; f++)
+        if (host.io_sqes_fetched.exists(f)) inflight_sum += host.io_sqes_fetched[f] - host.io_cqes(f);
+      inflight_samples++;
+    end
+  endtask
+
   task port_monitor();
     forever begin
       @(posedge vif.clk);
@@ -177,19 +194,134 @@ class tb_tests_perf extends tb_tests;
     return real'(sorted[idx]);
   endfunction
 
-  // Weighted shares over every window of 16,384 commands at the back-end command port, sliding by
-  // 1,024. Regime 0 is arbiter-bound (no data, immediate back end), regime 1 link-bound (4 KiB
-  // reads, tracker full, shared tracker caps in proportion to the weights).
-  task t_fairness(bit link_bound);
+  // ADMIT_WINDOW as it stands; a block without the register answers PSLVERR, and the tracker's
+  // size is then the only limit
+  task read_admit_window(output int window, output bit present);
+    bit [31:0] value;
+    bit slverr;
+    env.be.apb_access(0, 16'h0038, 0, value, slverr);
+    present = !slverr;
+    window  = slverr ? int'(TB_NUM_TAG) : int'(value[12:0]);
+  endtask
+
+  // Ring one command each time every earlier one of the SQ has completed
+  task feed_drain(int f, int sqid, int kind, int blocks, int batch);
+    host_sq sq = host.fns[f].sqs[sqid];
+    host_cq cq = host.fns[f].cqs[sq.cqid];
+    longint unsigned base = cq.cqes;
+    int count = 0;
+    sent[f] = 0;
+    while (feeding) begin
+      if (count == int'(cq.cqes - base)) begin
+        for (int i = 0; i < batch; i++) host.submit(make_cmd(f, sqid, kind, blocks), 0);
+        count += batch;
+        sent[f] += batch;
+        host.ring_sq(f, sqid);
+      end
+      cycles(1);
+    end
+  endtask
+
+  // Drift of two functions' grants between any two points, from the specification's bound since
+  // reset: 2 x Q_i x Q_j + 15 x (Q_i + Q_j). We see grants as SQE reads leaving TX, which may
+  // leave out of grant order, so one grant of 8 of each function out of place is allowed on top.
+  function automatic int pair_bound(int qi, int qj);
+    return 2 * qi * qj + (15 + MAX_GRANT) * (qi + qj);
+  endfunction
+
+  // Pairwise share bound over every stretch of a stream of SQE reads, one entry per SQE; returns
+  // the worst use of the bound
+  function automatic real check_drift(int stream[$], int weight[int], bit skip[int], string what);
+    int drift[TB_NUM_FUNC][TB_NUM_FUNC];
+    int high[TB_NUM_FUNC][TB_NUM_FUNC];
+    int low[TB_NUM_FUNC][TB_NUM_FUNC];
+    int counts[int];
+    real worst = 0.0;
+    int worst_i = -1;
+    int worst_j = -1;
+    foreach (weight[f]) counts[f] = 0;
+    for (int i = 0; i < TB_NUM_FUNC; i++)
+      for (int j = 0; j < TB_NUM_FUNC; j++) begin
+        drift[i][j] = 0;
+        high[i][j] = 0;
+        low[i][j] = 0;
+      end
+
+    // D(i, j) = S_i x Q_j - S_j x Q_i for i < j
+    foreach (stream[k]) begin
+      int f = stream[k];
+      counts[f]++;
+      for (int j = f + 1; j < TB_NUM_FUNC; j++) begin
+        drift[f][j] += weight[j];
+        if (drift[f][j] > high[f][j]) high[f][j] = drift[f][j];
+      end
+      for (int i = 0; i < f; i++) begin
+        drift[i][f] -= weight[i];
+        if (drift[i][f] < low[i][f]) low[i][f] = drift[i][f];
+      end
+    end
+
+    foreach (weight[i]) begin
+      if (skip.exists(i)) continue;
+      foreach (weight[j]) begin
+        real used;
+        if (j <= i || skip.exists(j)) continue;
+        used = real'(high[i][j] - low[i][j]) / real'(pair_bound(weight[i], weight[j]));
+        if (used > worst) begin
+          worst = used;
+          worst_i = i;
+          worst_j = j;
+        end
+      end
+    end
+    tb_info($sformatf(
+            "%s: %0d SQEs, worst pair f%0d (weight %0d, %0d SQEs) and f%0d (weight %0d, %0d SQEs), drift %0d of its bound %0d",
+            what,
+            stream.size(),
+            worst_i,
+            weight[worst_i],
+            counts[worst_i],
+            worst_j,
+            weight[worst_j],
+            counts[worst_j],
+            high[worst_i][worst_j] - low[worst_i][worst_j],
+            pair_bound(weight[worst_i], weight[worst_j])
+            ));
+    tb_check(worst <= 1.0, $sformatf(
+             "%s: f%0d and f%0d drift %0d apart, past the pairwise share bound %0d",
+             what,
+             worst_i,
+             worst_j,
+             high[worst_i][worst_j] - low[worst_i][worst_j],
+             pair_bound(weight[worst_i], weight[worst_j])
+             ));
+    return worst;
+  endfunction
+
+  // Weighted shares of 64 functions with weights 1 to 8, every SQ backlogged, at the reset value
+  // of every other setting. Regime 0 is arbiter-bound (no data, immediate back end), 1 link-bound
+  // (4 KiB reads, one SQ per function) and 2 back-end-bound (no data, a back end that takes one
+  // COMMAND in 8 cycles). A guest, when given, rings a batch each time its in-flight count
+  // reaches zero. It may take no more than its share, and the others split the rest by weight.
+  // Every window of 16,384 COMMANDs sliding by 1,024 is checked within 5%. With +measure_cycles
+  // the run is a short twin instead, which cannot resolve 5%, so it checks the pairwise share
+  // bound of the arbiter over every stretch of the SQE reads of that many cycles.
+  task t_fairness(int regime, int guest = -1, int guest_batch = 1);
     int nf = TB_NUM_FUNC;
     int window = 16384;
     int step = 1024;
     int slides = 4;
-    int warm = link_bound ? 4096 : 2048;
+    int measure = 0;
+    int warm;
+    int admit;
+    bit admit_present;
     int weight[int];
     int weight_sum = 0;
     int first;
     int stop;
+    int fetch_first;
+    int stream[$];
+    bit not_backlogged[int];
     int empty_before[int];
     longint t_first;
     longint t_last;
@@ -197,128 +329,200 @@ class tb_tests_perf extends tb_tests;
     real worst = 0.0;
     int worst_fn = -1;
     int worst_win = -1;
-    string regime = link_bound ? "link-bound" : "arbiter-bound";
+    real rate;
+    string regime_name;
+    string name;
     int progress;
+    int kind;
 
-    // Windows after the first, each 1,024 commands later
     void'($value$plusargs("fair_slides=%d", slides));
+    void'($value$plusargs("measure_cycles=%d", measure));
+    case (regime)
+      0: regime_name = "arbiter-bound";
+      1: regime_name = "link-bound";
+      default: regime_name = "back-end-bound";
+    endcase
+    if (guest >= 0) regime_name = {regime_name, " with a draining guest"};
+    name = {"fairness ", regime_name};
 
+    read_admit_window(admit, admit_present);
+    tb_info($sformatf("%s: ADMIT_WINDOW %0d%s", name, admit,
+                      admit_present ? "" : " (no register, tracker size)"));
     knobs.be_latency = 0;
     knobs.lba_size = 512;
     host.fill_reads = 0;
     for (int f = 0; f < nf; f++) begin
       weight[f] = (f % 8) + 1;
       weight_sum += weight[f];
-    end
-    for (int f = 0; f < nf; f++) begin
       set_weight(f, weight[f]);
-      // Shared slots in proportion to the weights, out of NUM_TAG - 32 per function
-      if (link_bound)
-        env.be.apb_write(16'h1000 + 16'h40 * f + 16'h0c,
-                         32'((TB_NUM_TAG - TAG_RSV_PER_FUNC * nf) * weight[f] / weight_sum));
     end
-    if (link_bound) setup_range(0, nf - 1, 1, 128, 128);
+    if (regime == 1) setup_range(0, nf - 1, 1, 128, 128);
     else setup_range(0, nf - 1, 1, 1024, 1024);
-    tb_info($sformatf("fairness %s: %0d functions set up", regime, nf));
+    tb_info($sformatf("%s: %0d functions set up", name, nf));
 
-    start_feeders(0, nf - 1, link_bound ? 1 : 0, 8, link_bound ? 16 : 64, 1);
-    while (env.be.cmd_func_log.size() < warm) cycles(64);
-    first = env.be.cmd_func_log.size();
-    foreach (host.fns[f]) empty_before[f] = host.fns[f].sqs[1].empty_count;
-    stop = first + window + slides * step;
-    tb_info($sformatf("fairness %s: measuring commands %0d to %0d, %0d windows", regime, first,
-                      stop - 1, slides + 1));
-    progress = first + 2048;
-    while (env.be.cmd_func_log.size() < stop) begin
-      cycles(64);
-      if (env.be.cmd_func_log.size() >= progress) begin
-        tb_info($sformatf("fairness %s: %0d commands dispatched", regime, progress));
-        progress += 2048;
+    // Every SQ but the guest's written ahead
+    kind = (regime == 1) ? 1 : 0;
+    if (regime == 2) env.be.cmd_interval = 8;
+    warm = (regime == 0) ? 2048 : ((admit < TB_NUM_TAG) ? admit : TB_NUM_TAG) + 1024;
+    feeding = 1;
+    for (int f = 0; f < nf; f++) begin
+      automatic int fn = f;
+      sent[fn] = 0;
+      if (fn == guest) begin
+        not_backlogged[fn] = 1;
+        fork
+          feed_drain(fn, 1, kind, 8, guest_batch);
+        join_none
+      end else begin
+        fork
+          feed_full(fn, 1, kind, 8, (regime == 1) ? 16 : 64);
+        join_none
       end
     end
-    t_first = env.be.cmd_cycle_log[first];
-    t_last  = env.be.cmd_cycle_log[stop-1];
 
-    // Every function must have been backlogged the whole time
+    // The window, or the tracker without one, fills before the measurement starts
+    while (env.be.cmd_func_log.size() < warm) cycles(64);
+    first = env.be.cmd_func_log.size();
+    fetch_first = host.fetch_func_log.size();
+    foreach (host.fns[f]) empty_before[f] = host.fns[f].sqs[1].empty_count;
+    t_first = cyc;
+    if (measure > 0) begin
+      tb_info($sformatf("%s: measuring SQE reads over %0d cycles", name, measure));
+      cycles(measure);
+      stop = env.be.cmd_func_log.size();
+    end else begin
+      stop = first + window + slides * step;
+      tb_info($sformatf("%s: measuring commands %0d to %0d, %0d windows of %0d", name, first,
+                        stop - 1, slides + 1, window));
+      progress = first + 2048;
+      while (env.be.cmd_func_log.size() < stop) begin
+        cycles(64);
+        if (env.be.cmd_func_log.size() >= progress) begin
+          tb_info($sformatf("%s: %0d commands dispatched", name, progress));
+          progress += 2048;
+        end
+      end
+      t_first = env.be.cmd_cycle_log[first];
+    end
+    t_last = env.be.cmd_cycle_log[stop-1];
+
+    // Every function but the guest must have been backlogged the whole time
     foreach (host.fns[f]) begin
       host_sq sq = host.fns[f].sqs[1];
+      if (not_backlogged.exists(f)) continue;
       tb_check(sq.empty_count == empty_before[f], $sformatf(
-               "fairness %s: f%0d SQ ran empty at cycle %0d inside the window (%0d to %0d)",
-               regime,
+               "%s: f%0d SQ ran empty at cycle %0d inside the measurement (%0d to %0d)",
+               name,
                f,
                sq.empty_cycle,
                t_first,
                t_last
                ));
     end
-    tb_info($sformatf(
-            "fairness %s: %0d commands in %0d cycles, %0.3f per cycle",
-            regime,
-            stop - first,
-            t_last - t_first,
-            real'(stop - first) / real'(t_last - t_first)
-            ));
+    rate = real'(stop - first) / real'(t_last - t_first);
+    tb_info($sformatf("%s: %0d commands in %0d cycles, %0.3f per cycle", name, stop - first,
+                      t_last - t_first, rate));
+    // The back end must set the pace in its own regime
+    if (regime == 2)
+      tb_check(rate >= 0.95 / 8.0, $sformatf(
+               "%s: the back end took %0.3f commands per cycle of its 0.125, so it did not set the pace",
+               name,
+               rate
+               ));
+    if (guest >= 0) tb_info($sformatf("%s: guest f%0d rang %0d commands", name, guest, sent[guest]));
 
-    for (int f = 0; f < nf; f++) counts[f] = 0;
-    for (int i = first; i < first + window; i++) counts[env.be.cmd_func_log[i]]++;
-    for (int s = 0; s <= slides; s++) begin
-      real win_worst = 0.0;
-      int win_fn = 0;
-      if (s > 0)
-        for (int i = 0; i < step; i++) begin
-          counts[env.be.cmd_func_log[first+(s-1)*step+i]]--;
-          counts[env.be.cmd_func_log[first+window+(s-1)*step+i]]++;
-        end
-      for (int f = 0; f < nf; f++) begin
-        real share = real'(window) * real'(weight[f]) / real'(weight_sum);
-        real dev = (real'(counts[f]) - share) / share;
-        if (dev < 0) dev = -dev;
-        if (dev > win_worst) begin
-          win_worst = dev;
-          win_fn = f;
-        end
-        if (s == 0 && f < 8)
-          tb_info($sformatf(
-                  "fairness %s: f%0d weight %0d dispatched %0d, share %0.1f",
-                  regime,
-                  f,
-                  weight[f],
-                  counts[f],
-                  share
-                  ));
-      end
-      tb_info($sformatf(
-              "fairness %s: window %0d worst f%0d weight %0d, %0d commands, deviation %0.2f%%",
-              regime,
-              s,
-              win_fn,
-              weight[win_fn],
-              counts[win_fn],
-              100.0 * win_worst
+    if (measure > 0) begin
+      // Grants in SQE-read order, one entry per SQE
+      for (int i = fetch_first; i < host.fetch_func_log.size(); i++)
+        for (int k = 0; k < host.fetch_count_log[i]; k++) stream.push_back(host.fetch_func_log[i]);
+      worst = check_drift(stream, weight, not_backlogged, name);
+      feeding = 0;
+      env.be.cmd_interval = 0;
+      tb_info($sformatf("%s: worst pair at %0.0f%% of the pairwise share bound", name, 100.0 * worst
               ));
-      if (win_worst > worst) begin
-        worst = win_worst;
-        worst_fn = win_fn;
-        worst_win = s;
+    end else begin
+      for (int f = 0; f < nf; f++) counts[f] = 0;
+      for (int i = first; i < first + window; i++) counts[env.be.cmd_func_log[i]]++;
+      for (int s = 0; s <= slides; s++) begin
+        real win_worst = 0.0;
+        int win_fn = 0;
+        int rest = window;
+        int rest_weight = weight_sum;
+        if (s > 0)
+          for (int i = 0; i < step; i++) begin
+            counts[env.be.cmd_func_log[first+(s-1)*step+i]]--;
+            counts[env.be.cmd_func_log[first+window+(s-1)*step+i]]++;
+          end
+
+        // The guest may only fall short of its share; the others split what it left
+        if (guest >= 0) begin
+          real share = real'(window) * real'(weight[guest]) / real'(weight_sum);
+          real over = (real'(counts[guest]) - share) / share;
+          if (over > win_worst) begin
+            win_worst = over;
+            win_fn = guest;
+          end
+          rest -= counts[guest];
+          rest_weight -= weight[guest];
+          if (s == 0)
+            tb_info($sformatf("%s: guest f%0d weight %0d dispatched %0d, share %0.1f", name, guest,
+                              weight[guest], counts[guest], share));
+        end
+        for (int f = 0; f < nf; f++) begin
+          real share;
+          real dev;
+          if (f == guest) continue;
+          share = real'(rest) * real'(weight[f]) / real'(rest_weight);
+          dev = (real'(counts[f]) - share) / share;
+          if (dev < 0) dev = -dev;
+          if (dev > win_worst) begin
+            win_worst = dev;
+            win_fn = f;
+          end
+          if (s == 0 && f < 8)
+            tb_info($sformatf(
+                    "%s: f%0d weight %0d dispatched %0d, share %0.1f",
+                    name,
+                    f,
+                    weight[f],
+                    counts[f],
+                    share
+                    ));
+        end
+        tb_info($sformatf(
+                "%s: window %0d worst f%0d weight %0d, %0d commands, deviation %0.2f%%",
+                name,
+                s,
+                win_fn,
+                weight[win_fn],
+                counts[win_fn],
+                100.0 * win_worst
+                ));
+        if (win_worst > worst) begin
+          worst = win_worst;
+          worst_fn = win_fn;
+          worst_win = s;
+        end
       end
+      feeding = 0;
+      env.be.cmd_interval = 0;
+      tb_info($sformatf(
+              "%s: worst deviation %0.2f%% (f%0d, window %0d), target 5%%",
+              name,
+              100.0 * worst,
+              worst_fn,
+              worst_win
+              ));
+      tb_check(worst <= 0.05, $sformatf(
+               "%s: f%0d off its weighted share by %0.2f%% in window %0d",
+               name,
+               worst_fn,
+               100.0 * worst,
+               worst_win
+               ));
     end
-    feeding = 0;
-    tb_info($sformatf(
-            "fairness %s: worst deviation %0.2f%% (f%0d, window %0d), target 5%%",
-            regime,
-            100.0 * worst,
-            worst_fn,
-            worst_win
-            ));
-    tb_check(worst <= 0.05, $sformatf(
-             "fairness %s: f%0d off its weighted share by %0.2f%% in window %0d",
-             regime,
-             worst_fn,
-             100.0 * worst,
-             worst_win
-             ));
     flr_all(0, nf - 1, 200000);
-    tb_info($sformatf("fairness %s: every function reset", regime));
+    tb_info($sformatf("%s: every function reset", name));
   endtask
 
   // 64 functions at queue depth 64 with a 1.0 us host round trip and a back end that answers at
@@ -414,12 +618,15 @@ class tb_tests_perf extends tb_tests;
   // 64 functions with 128 KiB commands. The back end hands out each command's data in 4 KiB XFERs
   // and the DMA engine serves them by turns, so the first command completes only after most of
   // the data of all of them has moved. We therefore take the data rate over a window of cycles
-  // once every command is in the back end, instead of counting completions.
+  // once every command that the tracker and the admission window let in is in the back end,
+  // instead of counting completions.
   task t_throughput_large(bit to_host, int blocks, int qd);
     int nf = TB_NUM_FUNC;
     int fill = (nf * qd < TB_NUM_TAG) ? nf * qd : TB_NUM_TAG;
     int settle = 8192;
     int window = 65536;
+    int admit;
+    bit admit_present;
     int base;
     int filled;
     longint unsigned start;
@@ -439,6 +646,10 @@ class tb_tests_perf extends tb_tests;
     host.fill_reads = 0;
     knobs.be_xfer_chunk = 4096;
     link = real'(knobs.link_rate_x8) / 8.0;
+    void'($value$plusargs("measure_cycles=%d", window));
+    // The admission window, when smaller, is what fills
+    read_admit_window(admit, admit_present);
+    if (admit < fill) fill = admit;
     setup_range(0, nf - 1, 1, 128, 128);
     tb_info($sformatf("throughput %s: %0d functions set up", what, nf));
     fork
@@ -549,10 +760,15 @@ class tb_tests_perf extends tb_tests;
              "doorbell to COMMAND %0d cycles after the SQE read, target 80", worst));
   endtask
 
-  // One function at queue depth 1 beside 63 functions running 4 KiB reads at queue depth 64
-  task t_latency_loaded();
+  // One function at queue depth 1 beside 63 functions whose SQs are kept full of 4 KiB reads, so
+  // the admission window stays full. In the link-bound regime the link sets the load's pace, in
+  // the back-end-bound one a back end that takes one COMMAND in 160 cycles.
+  task t_latency_loaded(int regime);
     int nf = TB_NUM_FUNC;
     int n = 1000;
+    int measure = 0;
+    int interval = (regime == 2) ? 160 : 0;
+    string what = (regime == 2) ? "latency_loaded_backend" : "latency_loaded";
     longint net[$];
     longint raw[$];
     real p99;
@@ -560,30 +776,49 @@ class tb_tests_perf extends tb_tests;
     longint worst = 0;
     longint unsigned t0;
     longint unsigned d0;
+    longint unsigned c0;
     real load_rate;
+    real cmd_rate;
     int base;
-    longint unsigned done;
+    int admit;
+    bit admit_present;
+    int empty_before[int];
+    real inflight_mean;
     knobs.host_rt = 400;
     knobs.host_rt_jitter = 0;
     knobs.be_latency = 0;
     knobs.lba_size = 512;
     host.fill_reads = 0;
+    void'($value$plusargs("measure_cycles=%d", measure));
+    read_admit_window(admit, admit_present);
     setup_range(0, nf - 1, 1, 128, 128);
-    tb_info($sformatf("latency_loaded: %0d functions set up", nf));
-    // The load is steady once every one of its commands has reached the back end and data flows
+    tb_info($sformatf("%s: %0d functions set up, ADMIT_WINDOW %0d%s", what, nf, admit,
+                      admit_present ? "" : " (no register, tracker size)"));
+    env.be.cmd_interval = interval;
     base = env.be.cmd_func_log.size();
-    done = host.completed;
-    start_feeders(1, nf - 1, 1, 8, 64);
-    while (env.be.cmd_func_log.size() - base < (nf - 1) * 64 || host.completed - done < 256)
+    start_feeders(1, nf - 1, 1, 8, 16, 1);
+    while (env.be.cmd_func_log.size() - base < ((admit < TB_NUM_TAG) ? admit : TB_NUM_TAG) + 1024)
       cycles(64);
-    tb_info($sformatf("latency_loaded: load running, %0d commands dispatched and %0d completed",
-                      env.be.cmd_func_log.size() - base, host.completed - done));
+    tb_info($sformatf("%s: load running, %0d commands dispatched", what,
+                      env.be.cmd_func_log.size() - base));
+
+    inflight_sum = 0;
+    inflight_samples = 0;
+    fork
+      inflight_monitor(1, nf - 1);
+    join_none
+    foreach (host.fns[f]) empty_before[f] = host.fns[f].sqs[1].empty_count;
     t0 = cyc;
     d0 = env.pcie.tx_payload_bytes - host_message_bytes();
+    c0 = env.be.commands;
+    inflight_on = 1;
 
+    // A short twin stops after that many cycles, with at least 100 commands for a p99
     for (int i = 0; i < n; i++) begin
-      host_cmd c = host.flush_cmd(0, 1);
-      if (i > 0 && i % 100 == 0) tb_info($sformatf("latency_loaded: %0d commands measured", i));
+      host_cmd c;
+      if (measure > 0 && i >= 100 && cyc - t0 >= longint'(measure)) break;
+      c = host.flush_cmd(0, 1);
+      if (i > 0 && i % 100 == 0) tb_info($sformatf("%s: %0d commands measured", what, i));
       host.submit(c);
       host.wait_done(c, 100000);
       tb_check(
@@ -594,31 +829,62 @@ class tb_tests_perf extends tb_tests;
       if (net[$] > worst) worst = net[$];
     end
     load_rate = real'(env.pcie.tx_payload_bytes - host_message_bytes() - d0) / real'(cyc - t0);
+    cmd_rate = real'(env.be.commands - c0) / real'(cyc - t0);
+    inflight_on = 0;
     feeding = 0;
+    inflight_mean = real'(inflight_sum) / real'(inflight_samples);
+    for (int f = 1; f < nf; f++)
+      tb_check(host.fns[f].sqs[1].empty_count == empty_before[f], $sformatf(
+               "%s: f%0d SQ of the load ran empty at cycle %0d", what, f,
+               host.fns[f].sqs[1].empty_cycle));
     p99 = percentile(net, 0.99);
     raw_p99 = percentile(raw, 0.99);
     tb_info($sformatf(
-            "latency_loaded: controller cycles p99 %0.0f, worst %0d, p50 %0.0f over %0d commands (target 400 at p99); raw p99 %0.0f, p50 %0.0f",
+            "%s: controller cycles p99 %0.0f, worst %0d, p50 %0.0f over %0d commands (target 400 at p99); raw p99 %0.0f, p50 %0.0f",
+            what,
             p99,
             worst,
             percentile(net, 0.5),
-            n,
+            net.size(),
             raw_p99,
             percentile(raw, 0.5)
             ));
     tb_info($sformatf(
-            "latency_loaded: read data of the load %0.2f B/cycle over %0d cycles, %0.1f%% of the link payload rate",
+            "%s: load %0.2f B/cycle of read data (%0.1f%% of the link payload rate), %0.4f COMMANDs per cycle, %0.1f I/O commands between SQE read and CQE against a window of %0d",
+            what,
             load_rate,
-            cyc - t0,
-            100.0 * load_rate * 8.0 / real'(knobs.link_rate_x8)
+            100.0 * load_rate * 8.0 / real'(knobs.link_rate_x8),
+            cmd_rate,
+            inflight_mean,
+            admit
             ));
-    tb_check(load_rate * 8.0 >= 0.9 * real'(knobs.link_rate_x8), $sformatf(
-             "latency_loaded: the load moved only %0.2f B/cycle, so the other functions were not saturated",
-             load_rate
+    if (regime == 2)
+      tb_check(cmd_rate >= 0.95 / real'(interval), $sformatf(
+               "%s: the back end took %0.4f COMMANDs per cycle of its %0.4f, so it did not set the pace",
+               what,
+               cmd_rate,
+               1.0 / real'(interval)
+               ));
+    else
+      tb_check(load_rate * 8.0 >= 0.9 * real'(knobs.link_rate_x8), $sformatf(
+               "%s: the load moved only %0.2f B/cycle, so the other functions were not saturated",
+               what,
+               load_rate
+               ));
+    // Commands between SQE read and CQE are granted and not yet freed, so a full window shows as
+    // nearly W of them. The places of grants not yet read and CQEs not yet freed are a few. A
+    // block without the window must fill the tracker's entries that the load can reach instead.
+    if (!admit_present) admit = (nf - 1) * (TAG_RSV_PER_FUNC + 32);
+    tb_check(inflight_mean >= 0.9 * real'(admit), $sformatf(
+             "%s: %0.1f I/O commands in flight on average, so the window of %0d was not full",
+             what,
+             inflight_mean,
+             admit
              ));
-    tb_check(p99 <= 400.0, $sformatf("latency_loaded: p99 %0.0f controller cycles, target 400", p99));
+    tb_check(p99 <= 400.0, $sformatf("%s: p99 %0.0f controller cycles, target 400", what, p99));
+    env.be.cmd_interval = 0;
     flr_all(0, nf - 1, 400000);
-    tb_info("latency_loaded: every function reset");
+    tb_info($sformatf("%s: every function reset", what));
   endtask
 
   // Completions per loaded function over a span of cycles
@@ -633,8 +899,11 @@ class tb_tests_perf extends tb_tests;
   // queue depth 64. Each of them must keep its completions over the FLR window within 5% of an
   // equal window just before. With every other VF loaded a function gets one command in 62, so
   // the windows must be long enough to hold some 50 commands per function.
-  task t_flr_containment(int last_load, int span);
+  task t_flr_containment(int last_load, int full_span);
     int vf = 9;
+    int span = full_span;
+    longint unsigned vf_base;
+    real total_dev;
     longint unsigned base[int];
     longint unsigned during[int];
     longint unsigned base_total = 0;
@@ -650,8 +919,19 @@ class tb_tests_perf extends tb_tests;
     env.fw_setup();
     setup_range(1, (last_load > vf) ? last_load : vf, 1, 128, 128);
     env.be.latency_of[vf] = 50_000_000;
+    void'($value$plusargs("flr_window=%d", span));
+    vf_base = env.be.commands;
     for (int i = 0; i < 64; i++) host.submit(make_cmd(vf, 1, 1, 8), 0);
     host.ring_sq(vf, 1);
+    // The VF's commands are all in the back end before the load starts
+    begin
+      longint unsigned start = cyc;
+      while (env.be.commands - vf_base < 64) begin
+        cycles(16);
+        if (cyc - start > 50000)
+          tb_fail($sformatf("f%0d: %0d of 64 commands dispatched", vf, env.be.commands - vf_base));
+      end
+    end
     for (int f = 1; f <= last_load; f++) if (f != vf) loaded[f] = 1;
     start_feeders(1, (last_load < vf) ? last_load : vf - 1, 1, 8, 64);
     if (last_load > vf) start_feeders(vf + 1, last_load, 1, 8, 64);
@@ -710,10 +990,19 @@ class tb_tests_perf extends tb_tests;
             base[worst_fn],
             during[worst_fn]
             ));
+    total_dev = (real'(during_total) - real'(base_total)) / real'(base_total);
+    if (total_dev < 0) total_dev = -total_dev;
+    tb_info($sformatf("flr_containment: the loaded functions together moved %0.2f%%, target 5%%",
+                      100.0 * total_dev));
     tb_check(env.pcie.last_flr_done_cycle(vf) - ack <= 20000, $sformatf(
              "FLR took %0d cycles after ABORT_ACK", env.pcie.last_flr_done_cycle(vf) - ack));
-    tb_check(worst <= 0.05, $sformatf(
-             "f%0d throughput moved %0.2f%% during the FLR", worst_fn, 100.0 * worst));
+    tb_check(total_dev <= 0.05, $sformatf(
+             "the loaded functions' throughput moved %0.2f%% together during the FLR",
+             100.0 * total_dev));
+    // A function's 5% is resolved only by the full window
+    if (span >= full_span)
+      tb_check(worst <= 0.05, $sformatf(
+               "f%0d throughput moved %0.2f%% during the FLR", worst_fn, 100.0 * worst));
     expect_event(vf, EV_RESET_DONE, 32'h2, 2000);
     host.forget_fn(vf);
     flr_all(1, vf - 1, 400000);
