@@ -22,6 +22,7 @@ package tb_pkg;
   `include "tb_tests_err.svh"
   `include "tb_tests_reset.svh"
   `include "tb_tests_perf.svh"
+  `include "tb_tests_share.svh"
   `include "tb_tests_iso.svh"
   `include "tb_tests_path.svh"
   `include "tb_tests_cov.svh"
