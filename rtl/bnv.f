@@ -5,6 +5,7 @@ rtl/common/bnv_ram_1p.sv
 rtl/common/bnv_ram_1r1w.sv
 rtl/common/bnv_fifo.sv
 rtl/common/bnv_fifo_ram.sv
+rtl/common/bnv_run_bme.sv
 rtl/bnv_rr_pick.sv
 rtl/bnv_pcie_rx.sv
 rtl/bnv_regs_db.sv

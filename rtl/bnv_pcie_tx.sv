@@ -218,15 +218,15 @@ module bnv_pcie_tx
   end
 
   // Run flag and sampled bus master enables
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      run_q <= 1'b0;
-      bme_q <= '0;
-    end else begin
-      run_q <= 1'b1;
-      bme_q <= fn_bme;
-    end
-  end
+  bnv_run_bme #(
+      .NUM_FUNC(NUM_FUNC)
+  ) u_run_bme (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fn_bme(fn_bme),
+      .run_q(run_q),
+      .bme_q(bme_q)
+  );
 
   // Arbitration state
   always_ff @(posedge clk or negedge rst_n) begin

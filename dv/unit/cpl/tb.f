@@ -1,6 +1,7 @@
 rtl/bnv_pkg.sv
 rtl/common/bnv_ram_1r1w.sv
 rtl/common/bnv_fifo.sv
+rtl/common/bnv_run_bme.sv
 rtl/bnv_cpl_hold.sv
 rtl/bnv_cpl_msix.sv
 rtl/bnv_cpl.sv

@@ -1,4 +1,5 @@
 rtl/bnv_pkg.sv
+rtl/common/bnv_run_bme.sv
 rtl/bnv_pcie_rx.sv
 rtl/bnv_pcie_tx.sv
 rtl/sva/bnv_sva_reset.sv
