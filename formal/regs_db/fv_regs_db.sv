@@ -27,7 +27,13 @@ module fv_regs_db
   localparam int unsigned NUM_POOL = 2;
   localparam int unsigned NUM_Q = NUM_FUNC + NUM_POOL;
   localparam int unsigned DB_FIFO_DEPTH = 8;
-  localparam int unsigned PROGRESS_BOUND = 32;
+  // Pipeline latency of a doorbell event, set by the progress task. A bound of one cycle less
+  // must fail, so that a delayed event is caught at the task's depth.
+`ifdef FV_PROGRESS_BOUND
+  localparam int unsigned PROGRESS_BOUND = `FV_PROGRESS_BOUND;
+`else
+  localparam int unsigned PROGRESS_BOUND = 2;
+`endif
 
   // Reset in the first cycle only
   logic started = 1'b0;
@@ -250,17 +256,29 @@ module fv_regs_db
   end
 
 `ifdef FV_PROGRESS
-  // Nothing lost: the watched event leaves within the bound while the arbiter stalls at most
-  // two cycles in a row
-  logic [3:0] stall_q;
+  // Nothing lost or held back: while the watched event waits, every cycle past the pipeline
+  // latency is one in which the arbiter stalls or another event leaves ahead of it
+  logic [5:0] token_stall_q;
+  logic [5:0] token_ahead_q;
+  logic token_wait;
+  assign token_wait = token_valid_q && !token_sent_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) stall_q <= '0;
-    else if (regs_arb_db_valid && !in_arb_ready) stall_q <= stall_q + 1'b1;
-    else stall_q <= '0;
+    if (!rst_n) begin
+      token_stall_q <= '0;
+      token_ahead_q <= '0;
+    end else if (token_wait) begin
+      if (regs_arb_db_valid && !in_arb_ready) token_stall_q <= token_stall_q + 1'b1;
+      if (db_out_fire && !(key_out && (key_sent_q == 6'(key_index_q)))) begin
+        token_ahead_q <= token_ahead_q + 1'b1;
+      end
+    end
   end
+
   always_comb begin
-    assume (stall_q < 4'd3);
-    if (rst_n && token_valid_q && !token_sent_q) assert (token_age_q <= 6'(PROGRESS_BOUND));
+    if (rst_n && token_wait) begin
+      assert (32'(token_age_q) <= PROGRESS_BOUND + 32'(token_stall_q) + 32'(token_ahead_q));
+    end
   end
 `endif
 

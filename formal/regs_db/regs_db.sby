@@ -18,7 +18,7 @@ bmc: abc bmc3
 cover: smtbmc bitwuzla
 
 [script]
-progress: read_slang -DFV_PROGRESS --top fv_regs_db bnv_pkg.sv bnv_ram_1r1w.sv bnv_fifo.sv bnv_regs_db.sv fv_regs_db.sv
+progress: read_slang -DFV_PROGRESS -DFV_PROGRESS_BOUND=2 --top fv_regs_db bnv_pkg.sv bnv_ram_1r1w.sv bnv_fifo.sv bnv_regs_db.sv fv_regs_db.sv
 safety: read_slang --top fv_regs_db bnv_pkg.sv bnv_ram_1r1w.sv bnv_fifo.sv bnv_regs_db.sv fv_regs_db.sv
 prep -top fv_regs_db
 memory_map

@@ -19,7 +19,7 @@ module bnv_regs_db_fv_sva
 );
 
   localparam int unsigned NUM_QUEUE = NUM_FUNC + NUM_POOL;
-  // Same bound as the formal progress task, with the arbiter never stalling here
+  // Wait allowed in simulation, where the arbiter stalls for longer than the formal task lets it
   localparam int unsigned PROGRESS_BOUND = 32;
 
   // One expected event; a doorbell that meets an init event of its queue may go either way
