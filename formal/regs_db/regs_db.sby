@@ -1,3 +1,6 @@
+# Doorbell target: safety and progress bounded to depth 12. The progress task allows two cycles
+# of latency beyond arbiter stalls and earlier events, and a latency of one fails at this depth.
+# A copy of bnv_regs_db whose FIFO push waits one more cycle fails bmc_progress at step 11.
 [tasks]
 bmc_safety bmc safety
 bmc_progress bmc progress
