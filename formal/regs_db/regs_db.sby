@@ -1,3 +1,6 @@
+# Doorbell target: safety and progress bounded to depth 12. The progress task allows two cycles
+# of latency beyond arbiter stalls and earlier events, and a latency of one fails at this depth.
+# A copy of bnv_regs_db whose FIFO push waits one more cycle fails bmc_progress at step 11.
 [tasks]
 bmc_safety bmc safety
 bmc_progress bmc progress
@@ -18,7 +21,7 @@ bmc: abc bmc3
 cover: smtbmc bitwuzla
 
 [script]
-progress: read_slang -DFV_PROGRESS --top fv_regs_db bnv_pkg.sv bnv_ram_1r1w.sv bnv_fifo.sv bnv_regs_db.sv fv_regs_db.sv
+progress: read_slang -DFV_PROGRESS -DFV_PROGRESS_BOUND=2 --top fv_regs_db bnv_pkg.sv bnv_ram_1r1w.sv bnv_fifo.sv bnv_regs_db.sv fv_regs_db.sv
 safety: read_slang --top fv_regs_db bnv_pkg.sv bnv_ram_1r1w.sv bnv_fifo.sv bnv_regs_db.sv fv_regs_db.sv
 prep -top fv_regs_db
 memory_map
