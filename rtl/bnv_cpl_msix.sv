@@ -3,10 +3,10 @@
 // flops. An entry that was never written since reset or a function clear reads as its reset
 // value (mask set, address and data zero), tracked by a valid bit, so no sweep is needed.
 // Host accesses own the RAM read port, and message reads take the cycles the host leaves free.
-// Coalescing counts CQEs per vector in a RAM and stamps the tick of the first one, and a scan
-// that visits one vector per cycle releases vectors whose time has run out. Every lookup into
-// the 2,048 per-vector flops is taken from a registered index, and the scan reads its settings
-// a cycle ahead, so no flop select feeds another one.
+// Coalescing counts CQEs per vector in a RAM, eight vectors to a word, and stamps the tick of
+// the first one, and a scan that visits one vector per cycle releases vectors whose time has run
+// out. Every lookup into the 2,048 per-vector flops is taken from a registered index, and the
+// scan reads its settings a cycle ahead, so no flop select feeds another one.
 module bnv_cpl_msix
   import bnv_pkg::*;
 #(
@@ -18,7 +18,11 @@ module bnv_cpl_msix
     localparam int unsigned BUSY_W = 5,
     localparam int unsigned COAL_TICK = 400,
     localparam int unsigned TICK_W = $clog2(COAL_TICK),
-    localparam int unsigned STAMP_W = 17
+    localparam int unsigned STAMP_W = 17,
+    localparam int unsigned COUNT_LANES = 8,
+    localparam int unsigned LANE_W = $clog2(COUNT_LANES),
+    localparam int unsigned COUNT_WORDS = NUM_ENTRY / COUNT_LANES,
+    localparam int unsigned COUNT_WORD_W = $clog2(COUNT_WORDS)
 ) (
     input logic clk,
     input logic rst_n,
@@ -194,15 +198,19 @@ module bnv_cpl_msix
   logic [FUNC_W-1:0] a1_func_q;
   logic [VEC_W-1:0] a1_vector_q;
   logic [ENTRY_W-1:0] a1_index;
-  logic [7:0] count_rd_data;
+  logic [COUNT_WORD_W-1:0] a1_word;
+  logic [LANE_W-1:0] a1_lane;
+  logic [COUNT_LANES-1:0][7:0] count_rd_data;
+  logic [COUNT_LANES-1:0][7:0] a1_count_word;
+  logic [COUNT_LANES-1:0][7:0] count_wr_data;
   logic [7:0] a1_count_old;
   logic a1_armed;
   logic [7:0] a1_count_new;
   logic a1_release;
   logic a1_count_wr;
   logic count_fwd_valid_q;
-  logic [ENTRY_W-1:0] count_fwd_index_q;
-  logic [7:0] count_fwd_data_q;
+  logic [COUNT_WORD_W-1:0] count_fwd_word_q;
+  logic [COUNT_LANES-1:0][7:0] count_fwd_data_q;
 
   // Scan stage c1
   logic [ENTRY_W-1:0] scan_index_q;
@@ -583,18 +591,19 @@ module bnv_cpl_msix
     end
   end
 
-  // Count RAM, read as the CQE is sent and written back one cycle later
+  // Count RAM, read as the CQE is sent and written back one cycle later. A word holds the
+  // counts of eight vectors, and the write-back carries the other seven from the read.
   bnv_ram_1r1w #(
-      .DEPTH(NUM_ENTRY),
-      .WIDTH(8)
+      .DEPTH(COUNT_WORDS),
+      .WIDTH(COUNT_LANES * 8)
   ) u_count_ram (
       .clk(clk),
       .rd_en(cqe_valid_q && coal_req),
-      .rd_addr(ENTRY_W'({cqe_func_q, cqe_vector_q})),
+      .rd_addr(COUNT_WORD_W'({cqe_func_q, cqe_vector_q} >> LANE_W)),
       .rd_data(count_rd_data),
       .wr_en(a1_count_wr),
-      .wr_addr(a1_index),
-      .wr_data(a1_count_new)
+      .wr_addr(a1_word),
+      .wr_data(count_wr_data)
   );
 
   // Tick of the first counted CQE, read by the scan
@@ -633,8 +642,8 @@ module bnv_cpl_msix
       a1_vector_q <= cqe_vector_q;
     end
     if (a1_count_wr) begin
-      count_fwd_index_q <= a1_index;
-      count_fwd_data_q  <= a1_count_new;
+      count_fwd_word_q <= a1_word;
+      count_fwd_data_q <= count_wr_data;
     end
     if (a1_count_wr && !a1_armed) begin
       stamp_fwd_data_q <= stamp_now_q;
@@ -648,13 +657,21 @@ module bnv_cpl_msix
   // Stage a1: count, and release at the threshold. A vector that the scan releases in this
   // cycle already covers the CQE, so the CQE is not counted again.
   assign a1_index = ENTRY_W'({a1_func_q, a1_vector_q});
-  assign a1_count_old = (count_fwd_valid_q && (count_fwd_index_q == a1_index)) ?
+  assign a1_word = COUNT_WORD_W'(a1_index >> LANE_W);
+  assign a1_lane = LANE_W'(a1_index);
+  assign a1_count_word = (count_fwd_valid_q && (count_fwd_word_q == a1_word)) ?
       count_fwd_data_q : count_rd_data;
+  assign a1_count_old = a1_count_word[a1_lane];
   assign a1_armed = armed_q[a1_func_q][a1_vector_q];
   assign a1_count_new = !a1_armed ? 8'd1 : (a1_count_old == 8'hff) ? 8'hff : a1_count_old + 1'b1;
   assign a1_release = a1_valid_q && !(c1_release && (c1_index_q == a1_index)) &&
       (coal_count[a1_func_q] != '0) && (a1_count_new >= coal_count[a1_func_q]);
   assign a1_count_wr = a1_valid_q && !(c1_release && (c1_index_q == a1_index)) && !a1_release;
+
+  always_comb begin
+    count_wr_data = a1_count_word;
+    count_wr_data[a1_lane] = a1_count_new;
+  end
 
   // Scan settings are read a cycle ahead. The armed bit includes this cycle's count, release
   // and function clear, which the stage c1 flop would otherwise miss.

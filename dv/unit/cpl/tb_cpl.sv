@@ -1056,6 +1056,34 @@ module tb_cpl;
     drain(2000);
   endtask
 
+  // Count only, eight vectors whose counts share one word of the count RAM. Back-to-back CQEs
+  // go round robin over the vectors, so every count is read right after the write of its
+  // neighbour, and a lost count shows as a missing message.
+  task automatic test_coal_lanes();
+    coal_mode = 1'b1;
+    tx_ready_pct = 100;
+    fw_fn_cfg[2].coal_count = 8'd3;
+    fw_fn_cfg[2].coal_time = 16'd0;
+    fw_fn_cfg[2].coal_disable = '0;
+    for (int v = 0; v < 8; v++) begin
+      program_vector(2, v, 64'h0000_0000_fee0_0400 + 64'(16 * v), 32'h0000_0900 + 32'(v), 1'b0);
+      create_cq(NUM_FUNC + 4 + v, 2, 64'h0000_0000_0100_0000 + 64'(v) * 64'h1_0000, 63, v, 1'b1);
+    end
+    for (int round = 0; round < 9; round++) begin
+      for (int v = 0; v < 8; v++) begin
+        if (round % 3 == 2) msg_expected[2][v]++;
+        send_cqe(NUM_FUNC + 4 + v, NUM_FUNC + 4 + v, 1, round, 0, 0);
+      end
+    end
+    drain(4000);
+    repeat (500) @(negedge clk);
+    for (int v = 0; v < 8; v++) begin
+      if (msg_seen[2][v] != 3)
+        fail($sformatf("vector %0d sent %0d messages after 9 CQEs at a count of 3", v,
+                       msg_seen[2][v]));
+    end
+  endtask
+
   // Bus mastering of function 1 falls in the middle of its CQE stream. No CQE or message of
   // function 1 is offered later than two cycles after, its other CQEs are held until its reset,
   // and function 2 keeps going.
@@ -1182,6 +1210,7 @@ module tb_cpl;
       "xlat_isolate_many": test_xlat_isolate_many();
       "coal_vectors": test_coal_vectors();
       "coal_time": test_coal_time();
+      "coal_lanes": test_coal_lanes();
       "bme_cut": test_bme_cut();
       default: fail("unknown test");
     endcase
