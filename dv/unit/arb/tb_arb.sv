@@ -6,7 +6,7 @@ module tb_arb;
   localparam int unsigned NUM_POOL = 24;
   localparam int unsigned NUM_TAG = 512;
   localparam int unsigned NUM_QUEUE = NUM_FUNC + NUM_POOL;
-  localparam int unsigned SHARED_TAGS = NUM_TAG - TAG_RSV_PER_FUNC * NUM_FUNC;
+  localparam int unsigned SHARED_TAGS = NUM_TAG - (TAG_RSV_PER_FUNC + TAG_ADMIN_PER_FUNC) * NUM_FUNC;
 
   logic clk;
   logic rst_n;
@@ -42,6 +42,7 @@ module tb_arb;
   logic [NUM_FUNC-1:0][31:0] regs_fn_cc;
   fn_cfg_t [NUM_FUNC-1:0] fw_fn_cfg;
   glb_cfg_t fw_glb_cfg;
+  logic [ADMIT_W-1:0] admit_window;
   logic [NUM_FUNC-1:0][2:0] fn_mrrs;
   logic [NUM_FUNC-1:0] arb_fn_busy;
 
@@ -83,6 +84,7 @@ module tb_arb;
       .regs_fn_cc(regs_fn_cc),
       .fw_fn_cfg(fw_fn_cfg),
       .fw_glb_cfg(fw_glb_cfg),
+      .fw_arb_admit_window(admit_window),
       .fn_mrrs(fn_mrrs),
       .arb_fn_busy(arb_fn_busy)
   );
@@ -130,6 +132,21 @@ module tb_arb;
   int cq_batch;
   int fn_credits[NUM_FUNC];
   int fn_admin_credits[NUM_FUNC];
+  // Window places by the specification: I/O commands granted and not freed, less those handed
+  // back early by a reset, plus the express commands among them
+  int fn_places[NUM_FUNC];
+  int fn_orphan[NUM_FUNC];
+  int fn_express[NUM_FUNC];
+  int window_peak;
+  int window_over;
+  longint express_grants;
+  longint fn_express_grants[NUM_FUNC];
+  longint fn_io_grants[NUM_FUNC];
+  longint admin_grants;
+  longint fn_admin_grants[NUM_FUNC];
+  longint fn_admin_grant_total[NUM_FUNC];
+  bit hold_func[NUM_FUNC];
+  int check_cap;
   longint fn_cmds[NUM_FUNC];
   longint total_cmds;
   longint total_grants;
@@ -143,6 +160,7 @@ module tb_arb;
   int topup_level;
   bit [NUM_QUEUE-1:0] topup_sq;
   longint db_accept_cycle[NUM_QUEUE];
+  longint db_accept_grants[NUM_QUEUE];
   longint grant_seen_cycle[NUM_QUEUE];
   int max_grant_latency;
   longint gen_change_cycle;
@@ -152,6 +170,7 @@ module tb_arb;
     int sqid;
     int func;
     int count;
+    bit express;
     longint due;
   } done_rec_t;
 
@@ -159,6 +178,7 @@ module tb_arb;
     int func;
     bit admin;
     int count;
+    bit express;
     longint due;
   } credit_rec_t;
 
@@ -177,6 +197,12 @@ module tb_arb;
 
   // Configuration
   task automatic set_defaults();
+    // The window is off unless a test sets it, because the scaled tracker never fills 512 places
+    admit_window = '0;
+    check_cap = 0;
+    window_peak = 0;
+    express_grants = 0;
+    admin_grants = 0;
     fw_glb_cfg = '0;
     fw_glb_cfg.quantum_scale = 8'd1;
     for (int f = 0; f < NUM_FUNC; f++) begin
@@ -190,6 +216,13 @@ module tb_arb;
       fn_mrrs[f] = 3'd2;
       fn_credits[f] = 0;
       fn_admin_credits[f] = 0;
+      fn_places[f] = 0;
+      fn_orphan[f] = 0;
+      fn_express[f] = 0;
+      fn_express_grants[f] = 0;
+      fn_io_grants[f] = 0;
+      fn_admin_grants[f] = 0;
+      hold_func[f] = 1'b0;
       fn_cmds[f] = 0;
     end
     for (int q = 0; q < NUM_QUEUE; q++) begin
@@ -381,6 +414,47 @@ module tb_arb;
     end
   end
 
+  function automatic int first_due();
+    for (int i = 0; i < credit_queue.size(); i++) begin
+      if (credit_queue[i].due <= cycle) return i;
+    end
+    return -1;
+  endfunction
+
+  // Released commands leave the window, after any places a reset already handed back
+  function automatic void release_model(input credit_rec_t c);
+    fn_credits[c.func] -= c.count;
+    if (c.admin) begin
+      fn_admin_credits[c.func] -= c.count;
+    end else begin
+      int paid;
+      paid = (c.count < fn_orphan[c.func]) ? c.count : fn_orphan[c.func];
+      fn_orphan[c.func] -= paid;
+      fn_places[c.func] -= c.count - paid;
+      if (c.express) fn_express[c.func]--;
+    end
+  endfunction
+
+  // A reset, a deletion or CFS hands a function's places back at once
+  task automatic return_places(input int func);
+    fn_orphan[func] += fn_places[func];
+    fn_places[func] = 0;
+    fn_express[func] = 0;
+  endtask
+
+  // Active for the cap: entries in its I/O SQs or I/O commands in flight
+  function automatic bit fn_active_model(input int func);
+    if ((fn_credits[func] - fn_admin_credits[func]) != 0) return 1'b1;
+    for (int q = NUM_FUNC; q < NUM_QUEUE; q++) begin
+      if ((sq_exists[q] != 0) && (sq_func[q] == func) && (sq_head[q] != sq_tail[q])) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic longint grant_count_at(input int func);
+    return fn_admin_grant_total[func];
+  endfunction
+
   // Clock, reset and watchdog
   initial begin
     clk = 1'b0;
@@ -440,23 +514,82 @@ module tb_arb;
         sq_head[s] = (sq_head[s] + g.count) % (sq_size[s] + 1);
         sq_granted[s] += g.count;
         cq_used[sq_cq[s]] += g.count;
-        fn_credits[g.func] += g.count;
         if (s < NUM_FUNC) begin
+          // Admin lane: one command on an admin slot of its own, outside the window
           if (g.count != 1) fail($sformatf("admin SQ %0d granted %0d commands at once", s, g.count));
-          fn_admin_credits[g.func] += g.count;
+          if (g.express) fail("admin grant marked express");
+          if (fn_admin_credits[g.func] >= TAG_ADMIN_PER_FUNC) begin
+            fail($sformatf("function %0d admin grant past its %0d admin slots", g.func,
+                           TAG_ADMIN_PER_FUNC));
+          end
+          fn_admin_credits[g.func] += 1;
+          fn_admin_grants[g.func]++;
+          fn_admin_grant_total[g.func] = total_grants + 1;
+          admin_grants++;
+        end else begin
+          int occupancy;
+          int weight_sum;
+          int weight;
+          int quantum;
+          int window_used;
+          int express_held;
+          occupancy = fn_places[g.func];
+          weight_sum = 0;
+          for (int f = 0; f < NUM_FUNC; f++) begin
+            if (fn_active_model(f)) begin
+              weight_sum += (fw_fn_cfg[f].weight == 0) ? 1 : int'(fw_fn_cfg[f].weight);
+            end
+          end
+          weight = (fw_fn_cfg[g.func].weight == 0) ? 1 : int'(fw_fn_cfg[g.func].weight);
+          quantum = weight * ((fw_glb_cfg.quantum_scale == 0) ? 1 : int'(fw_glb_cfg.quantum_scale));
+          if (g.express) begin
+            // Express: one command for a function with nothing in flight
+            if (g.count != 1) fail($sformatf("express grant of %0d commands", g.count));
+            if ((fn_credits[g.func] - fn_admin_credits[g.func]) != 0) begin
+              fail($sformatf("express grant for function %0d with %0d commands in flight", g.func,
+                             fn_credits[g.func] - fn_admin_credits[g.func]));
+            end
+            fn_express[g.func]++;
+            fn_express_grants[g.func]++;
+            express_grants++;
+          end else if ((admit_window != '0) && (check_cap != 0)) begin
+            // The cap before the grant, with S from functions backlogged since long before
+            if (occupancy * weight_sum > int'(admit_window) * weight + quantum * weight_sum) begin
+              fail($sformatf("function %0d granted at occupancy %0d over its cap (S %0d)", g.func,
+                             occupancy, weight_sum));
+            end
+          end
+          fn_places[g.func] += int'(g.count);
+          fn_io_grants[g.func]++;
+          window_used = 0;
+          express_held = 0;
+          for (int f = 0; f < NUM_FUNC; f++) begin
+            window_used += fn_places[f];
+            express_held += fn_express[f];
+          end
+          if (window_used > window_peak) window_peak = window_used;
+          if ((admit_window != '0) && (window_used > int'(admit_window) + 7 + express_held)) begin
+            fail($sformatf("window holds %0d with W %0d and %0d express commands", window_used,
+                           admit_window, express_held));
+          end
         end
-        // The admin SQ's own credits sit outside the reserved and SHARED_CAP ones, and admin
-        // commands past them count as regular ones
+        fn_credits[g.func] += g.count;
         begin
           int total_used;
           int regular;
+          int shared_total;
           total_used = 0;
-          for (int f = 0; f < NUM_FUNC; f++) total_used += fn_credits[f];
-          regular = fn_credits[g.func] - ((fn_admin_credits[g.func] < TAG_ADMIN_PER_FUNC) ?
-                                          fn_admin_credits[g.func] : TAG_ADMIN_PER_FUNC);
+          shared_total = 0;
+          for (int f = 0; f < NUM_FUNC; f++) begin
+            total_used += fn_credits[f];
+            regular = fn_credits[f] - fn_admin_credits[f];
+            if (regular > TAG_RSV_PER_FUNC) shared_total += regular - TAG_RSV_PER_FUNC;
+          end
+          regular = fn_credits[g.func] - fn_admin_credits[g.func];
           if (regular > TAG_RSV_PER_FUNC + fw_fn_cfg[g.func].shared_cap) begin
             fail($sformatf("function %0d over its tracker credits", g.func));
           end
+          if (shared_total > SHARED_TAGS) fail("shared pool over-committed");
           if (total_used > NUM_TAG) fail("tracker over-committed");
         end
         fn_cmds[g.func] += g.count;
@@ -467,6 +600,7 @@ module tb_arb;
         d.sqid = s;
         d.func = int'(g.func);
         d.count = int'(g.count);
+        d.express = g.express;
         d.due = cycle + done_latency;
         done_queue.push_back(d);
       end
@@ -486,7 +620,9 @@ module tb_arb;
         c.func  = d.func;
         c.admin = (d.sqid < NUM_FUNC);
         c.count = d.count;
+        c.express = d.express;
         c.due   = cycle + credit_latency;
+        if (hold_func[d.func] && !c.admin) c.due = cycle + 64'd1_000_000_000;
         credit_queue.push_back(c);
       end
       if ((done_queue.size() != 0) && (done_queue[0].due <= cycle) &&
@@ -506,26 +642,27 @@ module tb_arb;
         dma_arb_bytes_count <= 13'(dma_count_queue.pop_front());
       end
 
-      // Credits back on two lanes, both may pulse in one cycle
+      // Credits back on two lanes, both may pulse in one cycle. Commands that the back end holds
+      // do not hold up the ones behind them.
       track_arb_credit_valid <= 1'b0;
       fetch_arb_credit_valid <= 1'b0;
-      if ((credit_queue.size() != 0) && (credit_queue[0].due <= cycle)) begin
+      if (first_due() >= 0) begin
         credit_rec_t c;
-        c = credit_queue.pop_front();
+        c = credit_queue[first_due()];
+        credit_queue.delete(first_due());
         track_arb_credit_valid <= 1'b1;
         track_arb_credit.func  <= FUNC_W'(c.func);
         track_arb_credit.admin <= c.admin;
         track_arb_credit.count <= GRANT_W'(c.count);
-        fn_credits[c.func] -= c.count;
-        if (c.admin) fn_admin_credits[c.func] -= c.count;
-        if ((credit_queue.size() != 0) && (credit_queue[0].due <= cycle)) begin
-          c = credit_queue.pop_front();
+        release_model(c);
+        if (first_due() >= 0) begin
+          c = credit_queue[first_due()];
+          credit_queue.delete(first_due());
           fetch_arb_credit_valid <= 1'b1;
           fetch_arb_credit.func  <= FUNC_W'(c.func);
           fetch_arb_credit.admin <= c.admin;
           fetch_arb_credit.count <= GRANT_W'(c.count);
-          fn_credits[c.func] -= c.count;
-          if (c.admin) fn_admin_credits[c.func] -= c.count;
+          release_model(c);
         end
       end
 
@@ -534,7 +671,10 @@ module tb_arb;
         db_event_t ev;
         db_accepted++;
         ev = db_queue.pop_front();
-        if (!ev.is_cq) db_accept_cycle[ev.qid] = cycle;
+        if (!ev.is_cq) begin
+          db_accept_cycle[ev.qid] = cycle;
+          db_accept_grants[ev.qid] = total_grants;
+        end
       end
       if (db_queue.size() != 0) begin
         regs_arb_db_valid <= 1'b1;
@@ -732,8 +872,9 @@ module tb_arb;
       topup_sq[NUM_FUNC+3*f+1] = 1'b1;
       topup_sq[NUM_FUNC+3*f+2] = 1'b1;
     end
+    // Commands stay in flight long enough that no function runs dry, as the share bound assumes
     done_latency = 2;
-    credit_latency = 3;
+    credit_latency = 60;
     cq_batch = 16;
     topup_level = 64;
     auto_topup = 1'b1;
@@ -976,15 +1117,19 @@ module tb_arb;
     done_latency = 1;
     post_sq(0, 10);
     for (int p = 0; p < 4; p++) post_sq(NUM_FUNC + p, 20);
-    // Admin then urgent go first, by strict priority
+    // Urgent goes first by strict priority, and the admin lane takes every other grant meanwhile
     while (sq_granted[NUM_FUNC] < 20) begin
       @(negedge clk);
       for (int p = 1; p < 4; p++) begin
         if (sq_granted[NUM_FUNC+p] != 0) fail("lower class served before urgent drained");
       end
-      if ((sq_granted[NUM_FUNC] != 0) && (sq_granted[0] != 10)) fail("urgent served before admin");
+      if ((sq_granted[0] < 10) && (sq_granted[NUM_FUNC] > sq_granted[0] + 1)) begin
+        fail($sformatf("admin lane passed over: %0d admin, %0d urgent", sq_granted[0],
+                       sq_granted[NUM_FUNC]));
+      end
       if (cycle > 5000) fail("urgent class did not drain");
     end
+    if (sq_granted[0] != 10) fail("admin commands left when urgent drained");
     // High, medium and low by weights 4, 2 and 1 in single-command turns
     for (int p = 1; p < 4; p++) begin
       topup_sq[NUM_FUNC+p] = 1'b1;
@@ -1588,47 +1733,280 @@ module tb_arb;
     check_all_granted("admin slot");
   endtask
 
-  // Admin commands past the admin credits use regular ones, and the I/O SQs get theirs back
-  task automatic test_admin_spill();
+  // Admin commands past the function's admin slots wait for one to free and never take I/O slots
+  task automatic test_admin_hold();
     int waited;
+    int io_cap;
+    io_cap = TAG_RSV_PER_FUNC + int'(fw_fn_cfg[2].shared_cap);
     create_cq(2, 2, 31);
     create_sq(2, 2, 2, 31, 0);
     create_cq(NUM_FUNC, 2, 255);
     create_sq(NUM_FUNC + 1, 2, NUM_FUNC, 255, 2);
     cq_auto[NUM_FUNC] = 1'b1;
 
-    // Admin commands held, more than the admin credits
+    // Back end keeps every command
     credit_latency = 10_000_000;
     post_sq(2, TAG_ADMIN_PER_FUNC + 6);
     wait_grants_settle(4000);
-    if (sq_granted[2] != TAG_ADMIN_PER_FUNC + 6) begin
-      fail($sformatf("admin SQ granted %0d of %0d", sq_granted[2], TAG_ADMIN_PER_FUNC + 6));
+    if (sq_granted[2] != TAG_ADMIN_PER_FUNC) begin
+      fail($sformatf("admin SQ granted %0d with %0d admin slots", sq_granted[2], TAG_ADMIN_PER_FUNC));
     end
 
-    // I/O fills what is left of the regular credits
+    // The I/O SQ gets every I/O slot beside them
     post_sq(NUM_FUNC + 1, 100);
     wait_grants_settle(4000);
-    if (sq_granted[NUM_FUNC+1] != TAG_RSV_PER_FUNC + int'(fw_fn_cfg[2].shared_cap) - 6) begin
-      fail($sformatf("I/O SQ granted %0d with 6 admin commands on regular credits",
-                     sq_granted[NUM_FUNC+1]));
+    if (sq_granted[NUM_FUNC+1] != io_cap) begin
+      fail($sformatf("I/O SQ granted %0d beside 8 admin commands, expected %0d",
+                     sq_granted[NUM_FUNC+1], io_cap));
     end
 
-    // Six admin commands come back, and the I/O SQ takes their credits
-    for (int i = 0; i < 6; i++) credit_queue[i].due = cycle + 1;
+    // One admin command completes, and exactly one more is granted
+    for (int i = 0; i < credit_queue.size(); i++) begin
+      if (credit_queue[i].admin) begin
+        credit_queue[i].due = cycle + 1;
+        break;
+      end
+    end
     waited = 0;
-    while (sq_granted[NUM_FUNC+1] != TAG_RSV_PER_FUNC + int'(fw_fn_cfg[2].shared_cap)) begin
+    while (sq_granted[2] != TAG_ADMIN_PER_FUNC + 1) begin
       @(negedge clk);
-      if (++waited > 2000) fail("I/O SQ did not get back the credits the admin commands left");
+      if (++waited > 400) fail("admin SQ not granted after an admin slot freed");
     end
     wait_grants_settle(4000);
-    if (sq_granted[NUM_FUNC+1] != TAG_RSV_PER_FUNC + int'(fw_fn_cfg[2].shared_cap)) begin
-      fail("I/O SQ granted beyond its credits");
+    if ((sq_granted[2] != TAG_ADMIN_PER_FUNC + 1) || (sq_granted[NUM_FUNC+1] != io_cap)) begin
+      fail("grants past the slots after one admin command completed");
     end
 
     for (int i = 0; i < credit_queue.size(); i++) credit_queue[i].due = cycle + 1;
     credit_latency = 5;
     wait_idle(20000);
-    check_all_granted("admin spill");
+    check_all_granted("admin hold");
+  endtask
+
+  // Places in the window while every function is backlogged
+  function automatic int window_now();
+    int used;
+    used = 0;
+    for (int f = 0; f < NUM_FUNC; f++) used += fn_places[f];
+    return used;
+  endfunction
+
+  // Every function backlogged behind a window the slow commands fill. Each freed place goes to
+  // the deficit pick, so shares follow the weights, and the window overruns by at most 7.
+  task automatic test_window_full();
+    longint window_start[NUM_FUNC];
+    longint window_total;
+    int weight_sum;
+    admit_window = 13'd48;
+    weight_sum = 0;
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      fw_fn_cfg[f].weight = 4'(f + 1);
+      weight_sum += f + 1;
+      create_cq(NUM_FUNC + 2 * f, f, 255);
+      create_sq(NUM_FUNC + 2 * f + 1, f, NUM_FUNC + 2 * f, 255, 2);
+      topup_sq[NUM_FUNC+2*f+1] = 1'b1;
+    end
+    done_latency = 20;
+    credit_latency = 400;
+    cq_batch = 8;
+    topup_level = 64;
+    auto_topup = 1'b1;
+    repeat (200) @(negedge clk);
+    check_cap = 1;
+    while (total_cmds < 1024) @(negedge clk);
+    window_peak = 0;
+    for (int w = 0; w < 3; w++) begin
+      for (int f = 0; f < NUM_FUNC; f++) window_start[f] = fn_cmds[f];
+      window_total = total_cmds;
+      while (total_cmds < window_total + 4096) @(negedge clk);
+      window_total = total_cmds - window_total;
+      for (int f = 0; f < NUM_FUNC; f++) begin
+        real share;
+        real expect_share;
+        share = real'(fn_cmds[f] - window_start[f]) / real'(window_total);
+        expect_share = real'(f + 1) / real'(weight_sum);
+        if ((share > expect_share * 1.05) || (share < expect_share * 0.95)) begin
+          fail($sformatf("window %0d function %0d share %f, expected %f", w, f, share,
+                         expect_share));
+        end
+      end
+      $display("window %0d: %0d commands, shares within 5%%", w, window_total);
+    end
+    // A weight-1 function holds about one command and may run dry, so the bound checked at every
+    // grant is W + 7 plus the express commands held
+    if (window_peak < 48) fail($sformatf("window peak %0d below W", window_peak));
+    $display("window peak %0d with W 48, %0d express grants", window_peak, express_grants);
+    auto_topup = 1'b0;
+    check_cap = 0;
+  endtask
+
+  // A queue-depth-1 function beside functions that keep the window full takes every command by
+  // an express grant, soon after its doorbell
+  task automatic test_express();
+    int lat;
+    int worst;
+    int qd1;
+    int qsq;
+    qd1 = NUM_FUNC - 1;
+    qsq = NUM_FUNC + 21;
+    admit_window = 13'd32;
+    for (int f = 0; f < NUM_FUNC - 1; f++) begin
+      fw_fn_cfg[f].weight = 4'd8;
+      create_cq(NUM_FUNC + 2 * f, f, 255);
+      create_sq(NUM_FUNC + 2 * f + 1, f, NUM_FUNC + 2 * f, 255, 2);
+      topup_sq[NUM_FUNC+2*f+1] = 1'b1;
+    end
+    create_cq(NUM_FUNC + 20, qd1, 63);
+    create_sq(qsq, qd1, NUM_FUNC + 20, 63, 2);
+    done_latency = 6;
+    credit_latency = 300;
+    topup_level = 64;
+    auto_topup = 1'b1;
+    repeat (1000) @(negedge clk);
+    if (window_peak < 32) fail($sformatf("window never full, peak %0d", window_peak));
+    worst = 0;
+    for (int i = 0; i < 40; i++) begin
+      longint seen;
+      longint grants_before;
+      seen = grant_seen_cycle[qsq];
+      grants_before = fn_express_grants[qd1];
+      post_sq(qsq, 1);
+      while (grant_seen_cycle[qsq] == seen) @(negedge clk);
+      if (fn_express_grants[qd1] != grants_before + 1) fail("queue-depth-1 grant not express");
+      lat = int'(grant_seen_cycle[qsq] - db_accept_cycle[qsq]);
+      if (lat > worst) worst = lat;
+      // Next doorbell after the command has completed
+      while ((fn_credits[qd1] - fn_admin_credits[qd1]) != 0) @(negedge clk);
+      repeat (20 + (i % 5)) @(negedge clk);
+    end
+    auto_topup = 1'b0;
+    $display("express doorbell to grant with the window full: worst %0d cycles", worst);
+    if (worst > 24) fail($sformatf("express latency %0d cycles", worst));
+    if (fn_express_grants[qd1] != fn_cmds[qd1]) fail("queue-depth-1 function took a normal grant");
+  endtask
+
+  // A function whose commands never complete stops at its share of the window plus a quantum,
+  // and the others keep the rest
+  task automatic test_cap();
+    longint others;
+    admit_window = 13'd64;
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      create_cq(NUM_FUNC + 2 * f, f, 255);
+      create_sq(NUM_FUNC + 2 * f + 1, f, NUM_FUNC + 2 * f, 255, 2);
+      topup_sq[NUM_FUNC+2*f+1] = 1'b1;
+    end
+    hold_func[0] = 1'b1;
+    done_latency = 6;
+    credit_latency = 150;
+    topup_level = 64;
+    auto_topup = 1'b1;
+    repeat (200) @(negedge clk);
+    check_cap = 1;
+    repeat (3000) @(negedge clk);
+    // Weights 1 and S = 8: granted while 8 x occupancy <= 64 + 8, so at most 9 + 2
+    if (fn_places[0] < 9) fail($sformatf("held function stopped at %0d places, below its cap", fn_places[0]));
+    if (fn_places[0] > 11) fail($sformatf("held function holds %0d places", fn_places[0]));
+    others = total_cmds - fn_cmds[0];
+    repeat (3000) @(negedge clk);
+    if (fn_places[0] > 11) fail($sformatf("held function holds %0d places", fn_places[0]));
+    $display("capped function holds %0d places, others took %0d commands in 3000 cycles",
+             fn_places[0], total_cmds - fn_cmds[0] - others);
+    if ((total_cmds - fn_cmds[0] - others) < 3000 * (64 - 11) / 320) fail("others starved");
+    check_cap = 0;
+    hold_func[0] = 1'b0;
+    for (int i = 0; i < credit_queue.size(); i++) begin
+      if (credit_queue[i].due > cycle + 100000) credit_queue[i].due = cycle + 1;
+    end
+    auto_topup = 1'b0;
+    wait_idle(20000);
+    check_all_granted("after the cap");
+  endtask
+
+  // Admin SQs of every function are served in their own lane while the window is full
+  task automatic test_admin_lane();
+    admit_window = 13'd32;
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      create_cq(f, f, 63);
+      create_sq(f, f, f, 63, 0);
+      create_cq(NUM_FUNC + 2 * f, f, 255);
+      create_sq(NUM_FUNC + 2 * f + 1, f, NUM_FUNC + 2 * f, 255, 2);
+      topup_sq[NUM_FUNC+2*f+1] = 1'b1;
+    end
+    done_latency = 6;
+    credit_latency = 300;
+    topup_level = 64;
+    auto_topup = 1'b1;
+    repeat (1000) @(negedge clk);
+    for (int round = 0; round < 6; round++) begin
+      int waited;
+      if (window_peak < 32) fail("window never full before the admin commands");
+      for (int f = 0; f < NUM_FUNC; f++) post_sq(f, 1);
+      waited = 0;
+      for (int f = 0; f < NUM_FUNC; f++) begin
+        while (sq_head[f] != sq_tail[f]) begin
+          @(negedge clk);
+          if (++waited > 2000) fail($sformatf("admin command of function %0d not granted", f));
+        end
+        // Grants made after the doorbell, this admin grant included
+        if (grant_count_at(f) - db_accept_grants[f] > 2 * NUM_FUNC) begin
+          fail($sformatf("admin command of function %0d granted after %0d grants", f,
+                         grant_count_at(f) - db_accept_grants[f]));
+        end
+      end
+      repeat (100) @(negedge clk);
+    end
+    auto_topup = 1'b0;
+    $display("admin grants %0d beside a full window", admin_grants);
+  endtask
+
+  // A reset or deletion returns a function's places at once, and the later release of its
+  // commands does not return them a second time
+  task automatic test_win_return(input bit by_delete);
+    int places_before;
+    admit_window = 13'd16;
+    for (int f = 0; f < 2; f++) begin
+      create_cq(NUM_FUNC + 2 * f, f, 255);
+      create_sq(NUM_FUNC + 2 * f + 1, f, NUM_FUNC + 2 * f, 255, 2);
+    end
+    topup_sq[NUM_FUNC+1] = 1'b1;
+    hold_func[1] = 1'b1;
+    done_latency = 6;
+    credit_latency = 200;
+    topup_level = 64;
+    auto_topup = 1'b1;
+    post_sq(NUM_FUNC + 3, 40);
+    repeat (2000) @(negedge clk);
+    // Weights 1 and S = 2: the held function stops at 9 to 11 places
+    if ((fn_places[1] < 9) || (fn_places[1] > 11)) begin
+      fail($sformatf("held function holds %0d places", fn_places[1]));
+    end
+    places_before = fn_places[0];
+    @(negedge clk);
+    if (by_delete) begin
+      fork
+        delete_sq(NUM_FUNC + 3);
+      join_none
+      // The deletion is taken when its init event enters the arbiter
+      @(posedge qctx_init_valid);
+    end else begin
+      life_fn_state[1] = FN_RESET;
+      life_fn_gen[1] = life_fn_gen[1] + 1'b1;
+      gen_change_cycle = cycle;
+    end
+    return_places(1);
+    repeat (1200) @(negedge clk);
+    if (fn_places[0] <= places_before) fail($sformatf("function 0 still at %0d places after the return", fn_places[0]));
+    // The held commands are freed now and must not open the window further
+    for (int i = 0; i < credit_queue.size(); i++) begin
+      if (credit_queue[i].due > cycle + 100000) credit_queue[i].due = cycle + 1;
+    end
+    hold_func[1] = 1'b0;
+    repeat (2000) @(negedge clk);
+    $display("function 0 went from %0d to %0d places, window peak %0d", places_before, fn_places[0],
+             window_peak);
+    auto_topup = 1'b0;
+    wait_idle(20000);
+    if (by_delete) wait fork;
   endtask
 
   // Wait until no grant has been seen for 200 cycles, and for at least 200 cycles
@@ -1730,7 +2108,13 @@ module tb_arb;
       "grant_rate": test_grant_rate();
       "fetch_limit": test_fetch_limit();
       "admin_slot": test_admin_slot();
-      "admin_spill": test_admin_spill();
+      "admin_hold": test_admin_hold();
+      "window_full": test_window_full();
+      "express": test_express();
+      "cap": test_cap();
+      "admin_lane": test_admin_lane();
+      "win_reset": test_win_return(1'b0);
+      "win_delete": test_win_return(1'b1);
       "first_access": test_first_access();
       default: fail("unknown test");
     endcase
