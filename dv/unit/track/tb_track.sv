@@ -142,6 +142,7 @@ module tb_track;
   bit hold_func1;
   bit be_quiet;
   bit be_stall;
+  bit dma_hold;
   int unsigned express_pct;
   int unsigned express_seen;
   int unsigned express_overtakes;
@@ -520,7 +521,7 @@ module tb_track;
         int k;
         k = -1;
         foreach (dma_jobs[i]) begin
-          if (k < 0 && dma_jobs[i].due <= cycle) k = i;
+          if (k < 0 && dma_jobs[i].due <= cycle && !dma_hold) k = i;
         end
         if (k >= 0) begin
           dma_track_done_valid <= 1'b1;
@@ -926,6 +927,7 @@ module tb_track;
     for (int f = 0; f < NUM_FUNC; f++) cpl_track_room[f] = '1;
     be_quiet = 0;
     be_stall = 0;
+    dma_hold = 0;
     express_pct = 0;
     express_seen = 0;
     express_overtakes = 0;
@@ -1093,6 +1095,72 @@ module tb_track;
             fail($sformatf("function %0d released %0d admin slots", f, credit_admin_total[f]));
           end
         end
+      end
+      "track_express_tag": begin
+        // A tag is freed and taken again by an express SQE while the XFER_DONE of its previous
+        // command still waits behind another message at the stalled back-end port. The express
+        // COMMAND must leave after that XFER_DONE.
+        int unsigned first_tag;
+        int unsigned xd_cycle;
+        int unsigned express_cycle;
+        int unsigned base;
+        ready_pct = 100;
+        be_delay_max = 0;
+        xfer_max = 0;
+        repeat (200) @(posedge clk);
+        drain(2000);
+        base = commands_seen;
+        be_quiet = 1;
+        for (int i = 0; i < NUM_TAG - 2; i++) begin
+          while (sqe_pend.size() > 8) @(posedge clk);
+          sqe_pend.push_back(make_sqe(1 + i % 3, 1 + i % 4, 8'h02));
+        end
+        while (commands_seen < base + NUM_TAG - 2 && cycle < WATCHDOG - 5000) @(posedge clk);
+        for (int t = 0; t < NUM_TAG; t++) if (tags[t].live) tags[t].held = 1;
+        dma_hold = 1;
+        sqe_pend.push_back(make_sqe(0, 1, 8'h02));
+        while (commands_seen < base + NUM_TAG - 1 && cycle < WATCHDOG - 5000) @(posedge clk);
+        first_tag = NUM_TAG;
+        for (int t = 0; t < NUM_TAG; t++) if (tags[t].live && !tags[t].held) first_tag = t;
+        if (first_tag == NUM_TAG) fail("first command not seen");
+        tags[first_tag].n_xfer = 1;
+        tags[first_tag].early = 1;
+        be_quiet = 0;
+        while (dma_jobs.size() == 0 && cycle < WATCHDOG - 5000) @(posedge clk);
+        be_stall = 1;
+        sqe_pend.push_back(make_sqe(3, 2, 8'h02));
+        while (!(be_cmd_valid && be_cmd.kind == BE_COMMAND) && cycle < WATCHDOG - 5000) begin
+          @(posedge clk);
+        end
+        dma_hold = 0;
+        while (!dut.free_head_valid && cycle < WATCHDOG - 5000) @(posedge clk);
+        if (dut.free_head_tag != TAG_W'(first_tag)) begin
+          fail($sformatf("tag %0d is free, expected %0d", dut.free_head_tag, first_tag));
+          for (int t = 0; t < NUM_TAG; t++) begin
+            if (!tags[t].live || !tags[t].held) $display("tag %0d live %0d held %0d", t, tags[t].live, tags[t].held);
+          end
+        end
+        if (dut.beq_count != 2) fail($sformatf("%0d messages queued, expected 2", dut.beq_count));
+        sqe_pend.push_back(make_sqe(2, 1, 8'h02));
+        sqe_pend[0].express = 1'b1;
+        repeat (30) @(posedge clk);
+        xd_cycle = 0;
+        express_cycle = 0;
+        be_stall = 0;
+        while (express_cycle == 0 && cycle < WATCHDOG - 5000) begin
+          @(posedge clk);
+          if (be_cmd_valid && be_cmd_ready && be_cmd.tag == TAG_W'(first_tag)) begin
+            if (be_cmd.kind == BE_XFER_DONE) xd_cycle = cycle;
+            if (be_cmd.kind == BE_COMMAND) express_cycle = cycle;
+          end
+        end
+        $display("track: XFER_DONE of tag %0d in cycle %0d, its express COMMAND in cycle %0d",
+                 first_tag, xd_cycle, express_cycle);
+        if (xd_cycle == 0 || express_cycle <= xd_cycle) begin
+          fail("express COMMAND passed the XFER_DONE of its tag");
+        end
+        for (int t = 0; t < NUM_TAG; t++) tags[t].held = 0;
+        drain(100000);
       end
       "track_xfer": begin
         err_pct = 25;
