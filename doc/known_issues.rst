@@ -90,14 +90,17 @@ Targets
     because both ends carry the 30% port budget. Register paths meet with +224 ps. Whether the
     path fails at the top level depends on the sender of that ready, which has not been timed
     with it.
-  - Met: ``bnv_track`` +294 ps (-182 ps before the wait lists kept the head's function in a
-    register), ``bnv_prp`` +170 ps (-609 ps before the registered list-read header),
-    ``bnv_dma_queue`` +622 ps, ``bnv_regs`` +691 ps, ``bnv_fetch`` +612 ps, ``bnv_qctx`` +727 ps,
+  - Met: ``bnv_prp`` +170 ps (-609 ps before the registered list-read header),
+    ``bnv_dma_queue`` +622 ps, ``bnv_regs`` +691 ps, ``bnv_qctx`` +727 ps,
     ``bnv_cpl_msix`` +330 ps, ``bnv_life`` +792 ps (before the bus master check during an enable),
     and from earlier probes without the buffering step ``bnv_pcie_tx`` +562 ps, ``bnv_fw_regs`` +605
     ps and ``bnv_pcie_rx`` +1,439 ps. The -4,883 ps decode of an earlier ``bnv_regs`` probe (one OR3
     driving 1,272 loads) is gone, because the CC, AQA, ASQ and ACQ arrays now have a one-hot read
     select and a registered one-hot write enable.
+  - Not timed at the current RTL: ``bnv_track`` and ``bnv_fetch`` since the express lane, the
+    masked and lane RAMs and the shared link list (before them ``bnv_track`` met with +294 ps and
+    ``bnv_fetch`` with +612 ps). A word-level count gives ``bnv_track`` 190 register-file macros
+    (288 before) and ``bnv_fetch`` 59.
   - Not timed: ``bnv_cpl`` (the rest of the completion engine) and ``bnv_atc``. The last mapping of
     ``bnv_atc`` was stopped after 40 minutes.
 * ``make pnr`` of the reduced-size configuration (4 functions, 16 pool pairs, 256 tags) was

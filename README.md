@@ -215,11 +215,11 @@ has not been timed at its current RTL.
 | --- | --- | --- | --- |
 | `bnv_dma_h2c` | -199 ps (TNS -7.3 ns) | `p1_addr_q` through the MRRS length and line check to `take_valid` | `make synth-unit UNIT=bnv_dma_h2c` |
 | `bnv_dma_c2h` | -147 ps (TNS -0.1 ns) | Input `dma_tx_wr_ready` straight through to the output `take_valid`; register paths +224 ps | `make synth-unit UNIT=bnv_dma_c2h` |
-| `bnv_track` | +294 ps (-182 ps before the wait lists kept the head's function in a register) | Input `cpl_track_room` to the link RAM read address | `make synth-unit UNIT=bnv_track` |
+| `bnv_track` | +294 ps, before the express lane and the masked and lane RAMs (not timed since) | Input `cpl_track_room` to the link RAM read address | `make synth-unit UNIT=bnv_track` |
 | `bnv_prp` | +170 ps (-609 ps before the registered list-read header) | Input `fn_bme` to the registered list-read header | `make synth-unit UNIT=bnv_prp` |
 | `bnv_dma_queue` | +622 ps | Input `track_dma_abort_tag` to the output `pop_aborted` | `make synth-unit UNIT=bnv_dma_queue` |
 | `bnv_regs` | +691 ps | Pool range input through the doorbell's pool index to the size RAM read enable | `make synth-unit UNIT=bnv_regs` |
-| `bnv_fetch` | +612 ps | Read timeout input through the sweep's timeout compare to the slot time stamps | `make synth-unit UNIT=bnv_fetch` |
+| `bnv_fetch` | +612 ps, before the express flag per slot (not timed since) | Read timeout input through the sweep's timeout compare to the slot time stamps | `make synth-unit UNIT=bnv_fetch` |
 | `bnv_qctx` | +727 ps | `life_qctx_req_valid` through to the output `track_qctx_cmd_ready` | `make synth-unit UNIT=bnv_qctx` |
 | `bnv_cpl_msix` | +330 ps | `fn_msix_mask` through the pending-bit service's vector pick and the table read address to the entry valid flop | `make synth-unit UNIT=bnv_cpl_msix` |
 | `bnv_life` | +792 ps | A function's reset step through the reset finish pick to the function state | `make synth-unit UNIT=bnv_life`, before the bus master check during an enable |
