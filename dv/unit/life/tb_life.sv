@@ -60,6 +60,7 @@ module tb_life;
   fw_event_t life_fw_event;
   logic fw_life_shn_ack_valid;
   logic [FUNC_W-1:0] fw_life_shn_ack_func;
+  logic [NUM_FUNC-1:0] arb_fn_busy;
   logic [NUM_FUNC-1:0] fetch_fn_busy;
   logic [NUM_FUNC-1:0] track_fn_busy;
   logic [NUM_FUNC-1:0] prp_fn_busy;
@@ -109,6 +110,7 @@ module tb_life;
       .life_fw_event(life_fw_event),
       .fw_life_shn_ack_valid(fw_life_shn_ack_valid),
       .fw_life_shn_ack_func(fw_life_shn_ack_func),
+      .arb_fn_busy(arb_fn_busy),
       .fetch_fn_busy(fetch_fn_busy),
       .track_fn_busy(track_fn_busy),
       .prp_fn_busy(prp_fn_busy),
@@ -207,7 +209,7 @@ module tb_life;
             f = 32'(life_qctx_req.func);
             check(abort_done_seen[f], "queue clear requested before the abort finished");
             check(
-                !fetch_fn_busy[f] && !track_fn_busy[f] && !prp_fn_busy[f] &&
+                !arb_fn_busy[f] && !fetch_fn_busy[f] && !track_fn_busy[f] && !prp_fn_busy[f] &&
                   !dma_fn_busy[f] && !atc_fn_busy[f] && !cpl_fn_busy[f],
                 "queue clear requested while the function is still busy");
           end
@@ -400,6 +402,7 @@ module tb_life;
   endtask
 
   task automatic set_busy(input int unsigned f, input bit value);
+    arb_fn_busy[f]   = value;
     fetch_fn_busy[f] = value;
     track_fn_busy[f] = value;
     prp_fn_busy[f]   = value;
@@ -410,8 +413,8 @@ module tb_life;
 
   // Each busy flag of f drops at its own random time, some before and some after the abort ends
   task automatic drop_busy_randomly(input int unsigned f, input int unsigned span);
-    int unsigned when[6];
-    for (int i = 0; i < 6; i++) when[i] = $urandom % (span + 1);
+    int unsigned when[7];
+    for (int i = 0; i < 7; i++) when[i] = $urandom % (span + 1);
     for (int t = 0; t <= span; t++) begin
       @(negedge clk);
       if (when[0] == t) fetch_fn_busy[f] = 1'b0;
@@ -420,6 +423,7 @@ module tb_life;
       if (when[3] == t) dma_fn_busy[f] = 1'b0;
       if (when[4] == t) atc_fn_busy[f] = 1'b0;
       if (when[5] == t) cpl_fn_busy[f] = 1'b0;
+      if (when[6] == t) arb_fn_busy[f] = 1'b0;
     end
   endtask
 
@@ -868,6 +872,7 @@ module tb_life;
     fn_bme = '1;
     fw_life_shn_ack_valid = 1'b0;
     fw_life_shn_ack_func = '0;
+    arb_fn_busy = '0;
     fetch_fn_busy = '0;
     track_fn_busy = '0;
     prp_fn_busy = '0;
