@@ -126,6 +126,18 @@ module bnv_cpl_fv_sva
     end
   end
 
+  // Completions and CQ init events name a CQ and a function that exist
+  a_cqe_ids :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   track_cpl_cqe_valid |-> (32'(track_cpl_cqe.cqid) < NUM_QUEUE) &&
+                   (32'(track_cpl_cqe.func) < NUM_FUNC))
+  else $error("completion for CQ %0d of function %0d", track_cpl_cqe.cqid, track_cpl_cqe.func);
+
+  a_init_cq_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   qctx_init_valid && qctx_init.is_cq |-> 32'(qctx_init.qid) < NUM_QUEUE)
+  else $error("CQ init event for CQ %0d", qctx_init.qid);
+
   // Only a live completion is written, and only once
   a_cqe_live_once :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,10 +1,12 @@
 rtl/sva/bnv_sva_reset.sv
 rtl/sva/bnv_arb_fn_fv_sva.sv
+rtl/sva/bnv_arb_sq_fv_sva.sv
 rtl/sva/bnv_arb_sva.sv
 rtl/sva/bnv_atc_sva.sv
 rtl/sva/bnv_cpl_fv_sva.sv
 rtl/sva/bnv_cpl_sva.sv
 rtl/sva/bnv_cpl_msix_sva.sv
+rtl/sva/bnv_dma_fv_sva.sv
 rtl/sva/bnv_dma_sva.sv
 rtl/sva/bnv_fetch_sva.sv
 rtl/sva/bnv_fw_regs_sva.sv
@@ -16,5 +18,6 @@ rtl/sva/bnv_qctx_sva.sv
 rtl/sva/bnv_regs_db_fv_sva.sv
 rtl/sva/bnv_regs_db_sva.sv
 rtl/sva/bnv_regs_sva.sv
+rtl/sva/bnv_top_ring_fv_sva.sv
 rtl/sva/bnv_track_sva.sv
 rtl/sva/bnv_fifo_ram_sva.sv
