@@ -10,6 +10,7 @@ rtl/bnv_dma_h2c.sv
 rtl/bnv_dma.sv
 rtl/sva/bnv_sva_reset.sv
 rtl/sva/bnv_prp_sva.sv
+rtl/sva/bnv_dma_fv_sva.sv
 rtl/sva/bnv_dma_sva.sv
 rtl/sva/bnv_fifo_ram_sva.sv
 dv/unit/dma/tb_dma.sv
