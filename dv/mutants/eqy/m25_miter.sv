@@ -415,7 +415,8 @@ module m25_miter
       (gold_dma_fn_busy == gate_dma_fn_busy);
 
   // Both copies start from one state, with reset asserted in the first cycle. The PRP engine
-  // sends segments only for a chunk it was asked for, which is checked at the top level.
+  // sends segments only for a chunk it was asked for, an assumption of the PRP port that no
+  // simulation checker asserts yet.
   logic started = 1'b0;
   always_ff @(posedge clk) started <= 1'b1;
 
