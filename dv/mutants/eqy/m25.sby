@@ -4,7 +4,7 @@
 # These outputs are the same in both copies, and what each copy feeds the stubs must match. The miter's relation closes the induction.
 [options]
 mode prove
-depth 2
+depth 1
 multiclock off
 
 [engines]

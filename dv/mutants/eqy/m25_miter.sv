@@ -4,7 +4,7 @@
 module m25_miter
   import bnv_pkg::*;
 #(
-    parameter int unsigned NUM_FUNC = 64,
+    parameter int unsigned NUM_FUNC = 2,
     parameter int unsigned NUM_TAG  = 64
 ) (
     input logic clk,
@@ -380,7 +380,7 @@ module m25_miter
     for (int c = 0; c < NUM_CTX; c++) begin
       if (gold.busy_q[c]) begin
         same_idle = same_idle && (gold.err_q[c] == gate.err_q[c]) &&
-            (gold.status_q[c] == gate.status_q[c]);
+            (gold.status_q[c] == gate.status_q[c]) && (32'(gold.xfer_q[c].func) < NUM_FUNC);
       end
       if (gold.err_q[c] != gate.err_q[c]) begin
         same_idle = same_idle && !gold.busy_q[c] && (gold.segq_count_q[c] == '0) &&
@@ -416,12 +416,14 @@ module m25_miter
 
   // Both copies start from one state, with reset asserted in the first cycle. The PRP engine
   // sends segments only for a chunk it was asked for, an assumption of the PRP port that no
-  // simulation checker asserts yet.
+  // simulation checker asserts yet, and the queue hands out transfers of existing functions.
+  // Two functions keep the model small, and the flag under test is per context.
   logic started = 1'b0;
   always_ff @(posedge clk) started <= 1'b1;
 
   always_comb begin
     assume (same_cut);
+    if (gold.pop_valid) assume (32'(gold.pop_xfer.func) < NUM_FUNC);
     if (prp_dma_seg_valid) begin
       assume (gold.busy_q[prp_dma_seg.ctx] && gold.chunk_open_q[prp_dma_seg.ctx]);
     end
