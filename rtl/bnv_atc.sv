@@ -1,11 +1,11 @@
 // Address translation cache.
-// Four clients share one lookup per cycle. Stage p0 picks an operation (invalidation, scrub, a
-// replayed miss or a client lookup) and reads the eight way RAMs of its set, and stage p1 compares
-// the ways, binds hits and pass-through pages to the current epoch, and sends misses to the MSHRs.
-// Every request id has its own waiter entry, so a miss never holds up a lookup of another
-// function. Each client has its own delivery register, fed by p1 or by a waiter. The compare
-// in p1 sees only flops and the way RAMs, because p0 also registers the set's valid bits and the
-// function's generation, and a hit is counted in its epoch a cycle after p1.
+// Four clients share one lookup per cycle. Stage p0 picks an operation (invalidation, fill,
+// scrub, a replayed miss or a client lookup) and reads its set from the eight way RAMs and the
+// replacement RAM, and stage p1 compares the ways, binds hits and pass-through pages to the
+// current epoch, sends misses to the MSHRs and writes the set back. Valid bits live in the way
+// words and fills pass through the pipeline, so p1 is the only writer of every cache array and
+// forwards its own last write. Every request id has its own waiter entry, so a miss never holds
+// up a lookup of another function, and a hit is counted in its epoch a cycle after p1.
 module bnv_atc
   import bnv_pkg::*;
 #(
@@ -80,10 +80,12 @@ module bnv_atc
     OP_LOOKUP = 3'd1,
     OP_INV_PAGE = 3'd2,
     OP_INV_RANGE = 3'd3,
-    OP_SCRUB = 3'd4
+    OP_SCRUB = 3'd4,
+    OP_FILL = 3'd5
   } op_e;
 
   typedef struct packed {
+    logic valid;
     logic [FUNC_W-1:0] func;
     logic [CGEN_W-1:0] cgen;
     logic [PAGE_W-1:0] page;
@@ -91,6 +93,12 @@ module bnv_atc
     logic write_ok;
     logic [PAGE_W-1:0] xpage;
   } way_t;
+
+  typedef struct packed {
+    logic read_ok;
+    logic write_ok;
+    logic [PAGE_W-1:0] xpage;
+  } fill_t;
 
   // Client arbitration
   logic [NUM_CLIENT-1:0] client_valid;
@@ -113,6 +121,7 @@ module bnv_atc
   logic [SET_W-1:0] lookup_set;
   logic scrub_urgent;
   logic [SET_W-1:0] scrub_set_q;
+  logic fill_yield_q;
 
   // Stage p1
   op_e p1_op_q;
@@ -124,18 +133,15 @@ module bnv_atc
   logic [CLIENT_W-1:0] p1_client_q;
   logic [SET_W-1:0] p1_set_q;
   way_t [ATC_WAYS-1:0] way_ram_rd;
-  logic [ATC_WAYS-1:0] set_valid_next;
-  logic [ATC_WAYS-1:0] p1_set_valid_q;
+  logic [ATC_WAYS-2:0] plru_ram_rd;
   logic [CGEN_W-1:0] cgen_next;
   logic [CGEN_W-1:0] p1_cgen_q;
   logic p1_ats_en_q;
+  fill_t p1_fill_q;
   logic bind_valid_q;
   logic [FUNC_W-1:0] bind_func_q;
   way_t [ATC_WAYS-1:0] way_rd;
-  logic fill_prev_valid_q;
-  logic [SET_W-1:0] fill_prev_set_q;
-  logic [WAY_W-1:0] fill_prev_way_q;
-  way_t fill_prev_data_q;
+  logic [ATC_WAYS-2:0] plru_rd;
   logic [ATC_WAYS-1:0] p1_tag_match;
   logic [ATC_WAYS-1:0] p1_hit_way;
   logic [ATC_WAYS-1:0] p1_clear_way;
@@ -147,14 +153,33 @@ module bnv_atc
   logic [PAGE_W-1:0] p1_miss_xpage;
   logic p1_miss_ok;
   logic p1_lookup;
+  logic p1_fill;
   logic p1_deliver;
   atc_rsp_t p1_rsp;
   logic p1_inval;
   logic p1_bump;
 
-  // Cache state in flops
-  logic [ATC_SETS-1:0][ATC_WAYS-1:0] valid_q;
-  logic [ATC_SETS-1:0][ATC_WAYS-2:0] plru_q;
+  // Set write-back from p1, and its copy for the next cycle's forward
+  logic [ATC_SETS-1:0] set_init_q;
+  logic p1_set_init_q;
+  logic p1_set_init;
+  logic p1_full_wb;
+  logic [ATC_WAYS-1:0] way_wr_en;
+  logic [ATC_WAYS-1:0] way_wr_target;
+  way_t way_wr_data;
+  logic plru_wr_en;
+  logic [ATC_WAYS-2:0] plru_wr_data;
+  logic [WAY_W-1:0] fill_way;
+  logic [ATC_WAYS-1:0] fill_free;
+  logic wb_valid_q;
+  logic [SET_W-1:0] wb_set_q;
+  logic [ATC_WAYS-1:0] wb_way_q;
+  logic [ATC_WAYS-1:0] wb_target_q;
+  way_t wb_data_q;
+  logic wb_plru_valid_q;
+  logic [ATC_WAYS-2:0] wb_plru_q;
+
+  // Per-function generations
   logic [NUM_FUNC-1:0][CGEN_W-1:0] cgen_q;
   logic [NUM_FUNC-1:0][CGEN_W-1:0] cgen_floor_q;
   logic [NUM_FUNC-1:0][CGEN_W-1:0] cgen_lap_q;
@@ -165,12 +190,6 @@ module bnv_atc
   logic [NUM_FUNC-1:0] ats_en_q;
   logic [NUM_FUNC-1:0] fn_blocked_q;
   logic run_q;
-
-  // Fill
-  logic fill_en;
-  logic [SET_W-1:0] fill_set;
-  logic [WAY_W-1:0] fill_way;
-  way_t fill_data;
 
   // Misses
   logic replay_valid;
@@ -184,6 +203,8 @@ module bnv_atc
   logic [CLIENT_W-1:0] wait_deliver_client;
   atc_rsp_t wait_deliver_rsp;
   logic fill_valid;
+  logic fill_grant;
+  logic [SET_W-1:0] fill_set;
   logic [FUNC_W-1:0] fill_func;
   logic [PAGE_W-1:0] fill_page;
   logic fill_read_ok;
@@ -198,7 +219,6 @@ module bnv_atc
   // Read by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic inval_overflow;
-  logic epoch_underflow;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Invalidations
@@ -250,8 +270,10 @@ module bnv_atc
     return base + (page_low & span_mask);
   endfunction
 
-  // Stage p0: invalidations first, then an urgent scrub, then a replay that has waited, then
-  // client lookups and idle replays
+  // Stage p0: fills first, then invalidations, then an urgent scrub, then a replay that has
+  // waited, then client lookups and idle replays. A fill yields the cycle after another fill
+  // when lookups were waiting, so a burst of responses costs each lookup at most one cycle. The
+  // yield is decided from flops, which keeps the request inputs out of the response path.
   assign scrub_urgent = |(~gen_room & (flush_pend_q | inval_fn_range_wait));
   assign p0_replay = replay_valid && !wait_block_q[replay_client] &&
       (replay_urgent || !client_pick_valid);
@@ -270,7 +292,14 @@ module bnv_atc
     p0_page = p0_req.page;
     p0_set = lookup_set;
     inval_apply_grant = 1'b0;
-    if (inval_apply_valid) begin
+    fill_grant = 1'b0;
+    if (fill_valid && !fill_yield_q) begin
+      p0_op = OP_FILL;
+      p0_func = fill_func;
+      p0_page = fill_page;
+      p0_set = fill_set;
+      fill_grant = 1'b1;
+    end else if (inval_apply_valid) begin
       p0_op = inval_apply_range ? OP_INV_RANGE : OP_INV_PAGE;
       p0_func = inval_apply_func;
       p0_page = inval_apply_page;
@@ -310,6 +339,7 @@ module bnv_atc
     if (!rst_n) begin
       client_rr_q <= '0;
       scrub_set_q <= '0;
+      fill_yield_q <= 1'b0;
       p1_op_q <= OP_NONE;
       p1_replay_q <= 1'b0;
     end else begin
@@ -319,32 +349,28 @@ module bnv_atc
       if (p0_op == OP_SCRUB) begin
         scrub_set_q <= scrub_set_q + 1'b1;
       end
+      fill_yield_q <= (p0_op == OP_FILL) && ((|client_valid) || replay_valid);
       p1_op_q <= p0_op;
       p1_replay_q <= replay_take;
     end
   end
 
-  // The set's valid bits and the function's generation as p1 will see them, with this cycle's
-  // clears, fill and generation bump applied
+  // The function's generation as p1 will see it, with this cycle's bump applied. A fill takes
+  // the generation before the bump instead, because a bump in this cycle may come from a flush
+  // that its translation predates.
   always_comb begin
-    set_valid_next = valid_q[p0_set];
-    if (p1_set_q == p0_set) begin
-      set_valid_next = set_valid_next & ~p1_clear_way;
-    end
-    if (fill_en && (fill_set == p0_set)) begin
-      set_valid_next[fill_way] = 1'b1;
-    end
     cgen_next = cgen_q[p0_func];
-    if ((p1_bump && (p1_req_q.func == p0_func)) || flush_now[p0_func]) begin
+    if ((p0_op != OP_FILL) &&
+        ((p1_bump && (p1_req_q.func == p0_func)) || flush_now[p0_func])) begin
       cgen_next = cgen_q[p0_func] + 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (p0_op != OP_NONE) begin
-      p1_set_valid_q <= set_valid_next;
       p1_cgen_q <= cgen_next;
       p1_ats_en_q <= fn_ats_en[p0_func];
+      p1_set_init_q <= set_init_q[p0_set];
       p1_req_q <= '{
           func: p0_func,
           gen: p0_req.gen,
@@ -355,9 +381,12 @@ module bnv_atc
       p1_client_q <= p0_client;
       p1_set_q <= p0_set;
     end
+    if (fill_grant) begin
+      p1_fill_q <= '{read_ok: fill_read_ok, write_ok: fill_write_ok, xpage: fill_xpage};
+    end
   end
 
-  // Way RAMs, one word per set
+  // Way RAMs, one word per set, and the pseudo-LRU tree of each set
   for (genvar w = 0; w < ATC_WAYS; w++) begin : g_way
     bnv_ram_1r1w #(
         .DEPTH(ATC_SETS),
@@ -367,40 +396,94 @@ module bnv_atc
         .rd_en(p0_op != OP_NONE),
         .rd_addr(p0_set),
         .rd_data(way_ram_rd[w]),
-        .wr_en(fill_en && (fill_way == WAY_W'(w))),
-        .wr_addr(fill_set),
-        .wr_data(fill_data)
+        .wr_en(way_wr_en[w]),
+        .wr_addr(p1_set_q),
+        .wr_data(way_wr_target[w] ? way_wr_data : '0)
     );
   end
 
-  // A fill written in the cycle of the read is not in the read data, so forward it
+  bnv_ram_1r1w #(
+      .DEPTH(ATC_SETS),
+      .WIDTH(ATC_WAYS - 1)
+  ) u_plru_ram (
+      .clk(clk),
+      .rd_en(p0_op != OP_NONE),
+      .rd_addr(p0_set),
+      .rd_data(plru_ram_rd),
+      .wr_en(plru_wr_en),
+      .wr_addr(p1_set_q),
+      .wr_data(plru_wr_data)
+  );
+
+  // The RAMs power up with random words, so a set reads as empty until its first write-back,
+  // which then writes all of its ways. One flop per set tracks this, and no sweep is needed.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fill_prev_valid_q <= 1'b0;
+      set_init_q <= '0;
+    end else if (p1_full_wb) begin
+      set_init_q[p1_set_q] <= 1'b1;
+    end
+  end
+
+  // The write-back of the previous cycle is not in the read data, so forward it. A set written
+  // in the previous cycle is initialized, whatever its flop read in p0.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_valid_q <= 1'b0;
+      wb_plru_valid_q <= 1'b0;
     end else begin
-      fill_prev_valid_q <= fill_en;
+      wb_valid_q <= |way_wr_en;
+      wb_plru_valid_q <= plru_wr_en;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (fill_en) begin
-      fill_prev_set_q  <= fill_set;
-      fill_prev_way_q  <= fill_way;
-      fill_prev_data_q <= fill_data;
+    if ((|way_wr_en) || plru_wr_en) begin
+      wb_set_q <= p1_set_q;
+    end
+    if (|way_wr_en) begin
+      wb_way_q <= way_wr_en;
+      wb_target_q <= way_wr_target;
+      wb_data_q <= way_wr_data;
+    end
+    if (plru_wr_en) begin
+      wb_plru_q <= plru_wr_data;
     end
   end
 
+  assign p1_set_init = p1_set_init_q || (wb_valid_q && (wb_set_q == p1_set_q));
+
   always_comb begin
-    way_rd = way_ram_rd;
-    if (fill_prev_valid_q && (fill_prev_set_q == p1_set_q)) begin
-      way_rd[fill_prev_way_q] = fill_prev_data_q;
+    way_rd  = p1_set_init ? way_ram_rd : '0;
+    plru_rd = p1_set_init ? plru_ram_rd : '0;
+    for (int w = 0; w < ATC_WAYS; w++) begin
+      if (wb_valid_q && wb_way_q[w] && (wb_set_q == p1_set_q)) begin
+        way_rd[w] = wb_target_q[w] ? wb_data_q : '0;
+      end
+    end
+    if (wb_plru_valid_q && (wb_set_q == p1_set_q)) begin
+      plru_rd = wb_plru_q;
     end
   end
+
+  // Pseudo-LRU points away from the way just used
+  function automatic logic [ATC_WAYS-2:0] plru_touch(input logic [ATC_WAYS-2:0] tree,
+                                                     input logic [WAY_W-1:0] way);
+    logic [ATC_WAYS-2:0] next;
+    int node;
+    next = tree;
+    node = 0;
+    for (int level = 0; level < WAY_W; level++) begin
+      next[node] = !way[WAY_W-1-level];
+      node = 2 * node + 1 + int'(way[WAY_W-1-level]);
+    end
+    return next;
+  endfunction
 
   // Stage p1: compare
   always_comb begin
     for (int w = 0; w < ATC_WAYS; w++) begin
-      p1_tag_match[w] = p1_set_valid_q[w] && (way_rd[w].func == p1_req_q.func) &&
+      p1_tag_match[w] = way_rd[w].valid && (way_rd[w].func == p1_req_q.func) &&
           (way_rd[w].page == p1_req_q.page);
       p1_hit_way[w] = p1_tag_match[w] && (way_rd[w].cgen == p1_cgen_q) &&
           (p1_req_q.write ? way_rd[w].write_ok : way_rd[w].read_ok);
@@ -429,7 +512,7 @@ module bnv_atc
         OP_LOOKUP: p1_clear_way[w] = !p1_pass && !p1_hit && p1_tag_match[w];
         OP_INV_PAGE: p1_clear_way[w] = p1_tag_match[w];
         OP_SCRUB:
-        p1_clear_way[w] = p1_set_valid_q[w] && (way_rd[w].cgen != cgen_q[way_rd[w].func]);
+        p1_clear_way[w] = way_rd[w].valid && (way_rd[w].cgen != cgen_q[way_rd[w].func]);
         default: p1_clear_way[w] = 1'b0;
       endcase
     end
@@ -438,6 +521,56 @@ module bnv_atc
   assign p1_deliver = p1_pass || p1_hit || p1_miss_answer;
   assign p1_inval = (p1_op_q == OP_INV_PAGE) || (p1_op_q == OP_INV_RANGE);
   assign p1_bump = (p1_op_q == OP_INV_RANGE);
+  assign p1_fill = (p1_op_q == OP_FILL);
+
+  // Fill: the way already holding the page, else the first free way, else the pseudo-LRU victim
+  always_comb begin
+    int node;
+    fill_way = '0;
+    node = 0;
+    for (int level = 0; level < WAY_W; level++) begin
+      fill_way = {fill_way[WAY_W-2:0], plru_rd[node]};
+      node = 2 * node + 1 + int'(plru_rd[node]);
+    end
+    for (int w = 0; w < ATC_WAYS; w++) begin
+      fill_free[w] = !way_rd[w].valid;
+    end
+    for (int w = ATC_WAYS - 1; w >= 0; w--) begin
+      if (fill_free[w]) begin
+        fill_way = WAY_W'(w);
+      end
+    end
+    for (int w = ATC_WAYS - 1; w >= 0; w--) begin
+      if (p1_tag_match[w]) begin
+        fill_way = WAY_W'(w);
+      end
+    end
+  end
+
+  // Set write-back: cleared ways are written as free words and a fill writes its way. The first
+  // write-back of a set writes every way, the others as free words.
+  assign p1_full_wb = (p1_op_q != OP_NONE) && !p1_set_init;
+
+  always_comb begin
+    for (int w = 0; w < ATC_WAYS; w++) begin
+      way_wr_target[w] = p1_fill && (fill_way == WAY_W'(w));
+      way_wr_en[w] = p1_full_wb || p1_clear_way[w] || way_wr_target[w];
+    end
+    way_wr_data = '{
+        valid: 1'b1,
+        func: p1_req_q.func,
+        cgen: p1_cgen_q,
+        page: p1_req_q.page,
+        read_ok: p1_fill_q.read_ok,
+        write_ok: p1_fill_q.write_ok,
+        xpage: p1_fill_q.xpage
+    };
+    plru_wr_en = p1_full_wb || p1_hit || p1_fill;
+    plru_wr_data = plru_rd;
+    if (p1_hit || p1_fill) begin
+      plru_wr_data = plru_touch(plru_rd, p1_fill ? fill_way : p1_hit_index);
+    end
+  end
 
   always_comb begin
     p1_rsp = '{
@@ -506,6 +639,7 @@ module bnv_atc
       .fn_blocked(fn_blocked_q),
       .epoch_cur(epoch_cur),
       .fill_valid(fill_valid),
+      .fill_grant(fill_grant),
       .fill_func(fill_func),
       .fill_page(fill_page),
       .fill_set(fill_set),
@@ -531,49 +665,8 @@ module bnv_atc
       .miss_fn_busy(miss_fn_busy)
   );
 
-  // Fill: the first free way of the set, else the pseudo-LRU victim
-  always_comb begin
-    logic [ATC_WAYS-2:0] tree;
-    int node;
-    fill_way = '0;
-    tree = plru_q[fill_set];
-    node = 0;
-    for (int level = 0; level < WAY_W; level++) begin
-      fill_way = {fill_way[WAY_W-2:0], tree[node]};
-      node = 2 * node + 1 + int'(tree[node]);
-    end
-    for (int w = ATC_WAYS - 1; w >= 0; w--) begin
-      if (!valid_q[fill_set][w]) begin
-        fill_way = WAY_W'(w);
-      end
-    end
-  end
 
-  assign fill_en = fill_valid;
-  assign fill_data = '{
-          func: fill_func,
-          cgen: cgen_q[fill_func],
-          page: fill_page,
-          read_ok: fill_read_ok,
-          write_ok: fill_write_ok,
-          xpage: fill_xpage
-      };
-
-  // Pseudo-LRU points away from the way just used
-  function automatic logic [ATC_WAYS-2:0] plru_touch(input logic [ATC_WAYS-2:0] tree,
-                                                     input logic [WAY_W-1:0] way);
-    logic [ATC_WAYS-2:0] next;
-    int node;
-    next = tree;
-    node = 0;
-    for (int level = 0; level < WAY_W; level++) begin
-      next[node] = !way[WAY_W-1-level];
-      node = 2 * node + 1 + int'(way[WAY_W-1-level]);
-    end
-    return next;
-  endfunction
-
-  // Cache validity, replacement and generations
+  // Generations
   // A function reset flushes, and so does clearing ATS enable, because the translations cached
   // under the old enable may no longer be used
   always_comb begin
@@ -592,23 +685,12 @@ module bnv_atc
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_q <= '0;
-      plru_q <= '0;
       cgen_q <= '0;
       cgen_floor_q <= '0;
       cgen_lap_q <= '0;
       flush_pend_q <= '0;
       ats_en_q <= '0;
     end else begin
-      valid_q[p1_set_q] <= valid_q[p1_set_q] & ~p1_clear_way;
-      if (p1_hit) begin
-        plru_q[p1_set_q] <= plru_touch(plru_q[p1_set_q], p1_hit_index);
-      end
-      if (fill_en) begin
-        valid_q[fill_set][fill_way] <= 1'b1;
-        plru_q[fill_set] <= plru_touch(plru_q[fill_set], fill_way);
-      end
-
       // Generation bumps from range invalidations and function flushes; a bump in the cycle a
       // flush starts already covers that flush
       flush_pend_q <= flush_pend_q | flush_start;
@@ -702,8 +784,7 @@ module bnv_atc
       .epoch_cur(epoch_cur),
       .epoch_oldest(epoch_oldest),
       .epoch_room(epoch_room),
-      .epoch_busy(epoch_busy),
-      .epoch_underflow(epoch_underflow)
+      .epoch_busy(epoch_busy)
   );
 
   // Invalidation table

@@ -32,16 +32,19 @@ module bnv_atc_epoch
     output logic [NUM_FUNC-1:0][EPOCH_W-1:0] epoch_cur,
     output logic [NUM_FUNC-1:0][EPOCH_W-1:0] epoch_oldest,
     output logic [NUM_FUNC-1:0] epoch_room,
-    output logic [NUM_FUNC-1:0] epoch_busy,
-    output logic epoch_underflow
+    output logic [NUM_FUNC-1:0] epoch_busy
 );
+
+  localparam int unsigned INC_W = BIND_W + 1;
+  localparam int unsigned DELTA_W = INC_W + 1;
 
   logic [NUM_FUNC-1:0][NUM_EPOCH-1:0][COUNT_W-1:0] count_q;
   logic [NUM_FUNC-1:0][EPOCH_W-1:0] cur_q;
   logic [NUM_FUNC-1:0][EPOCH_W-1:0] oldest_q;
   logic [NUM_FUNC-1:0][NUM_EPOCH-1:0][COUNT_W-1:0] count_d;
+  logic [NUM_FUNC-1:0][INC_W-1:0] inc;
   logic [NUM_FUNC-1:0][NUM_EPOCH-1:0][2:0] rel_sum;
-  logic [NUM_FUNC-1:0][NUM_EPOCH-1:0] count_low;
+  logic [NUM_FUNC-1:0][NUM_EPOCH-1:0][DELTA_W-1:0] delta;
 
   // Releases per counter; several ports may name the same one in a cycle
   always_comb begin
@@ -57,27 +60,25 @@ module bnv_atc_epoch
     end
   end
 
+  // Translations handed out per function, counted in its current epoch
   always_comb begin
     for (int f = 0; f < NUM_FUNC; f++) begin
-      for (int e = 0; e < NUM_EPOCH; e++) begin
-        count_d[f][e]   = count_q[f][e] - COUNT_W'(rel_sum[f][e]);
-        count_low[f][e] = (count_q[f][e] < COUNT_W'(rel_sum[f][e]));
-        if (EPOCH_W'(e) == cur_q[f]) begin
-          if (bind_lookup_valid && (bind_lookup_func == FUNC_W'(f))) begin
-            count_d[f][e]   = count_d[f][e] + 1'b1;
-            count_low[f][e] = (count_q[f][e] + 1'b1 < COUNT_W'(rel_sum[f][e]));
-          end
-          if (bind_fill_valid && (bind_fill_func == FUNC_W'(f))) begin
-            count_d[f][e] = count_d[f][e] + COUNT_W'(bind_fill_count);
-          end
-        end
-      end
+      inc[f] = INC_W'(bind_lookup_valid && (bind_lookup_func == FUNC_W'(f))) +
+          ((bind_fill_valid && (bind_fill_func == FUNC_W'(f))) ? INC_W'(bind_fill_count) : '0);
     end
   end
 
-  // A release can never find its counter at zero, because a translation is counted before the
-  // client sees it; the flag feeds the bound checker
-  assign epoch_underflow = |count_low;
+  // One signed step per counter
+  always_comb begin
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      for (int e = 0; e < NUM_EPOCH; e++) begin
+        delta[f][e] = ((EPOCH_W'(e) == cur_q[f]) ? DELTA_W'(inc[f]) : '0) -
+            DELTA_W'(rel_sum[f][e]);
+        count_d[f][e] = count_q[f][e] +
+            {{(COUNT_W - DELTA_W) {delta[f][e][DELTA_W-1]}}, delta[f][e]};
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

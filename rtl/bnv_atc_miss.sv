@@ -3,8 +3,9 @@
 // for a shared entry. A miss joins the MSHR of its (function, page) or allocates one while its
 // function holds fewer than MSHR_FN_CAP MSHRs, and otherwise parks in its own waiter entry until
 // the function has room again, when it is replayed through the lookup pipeline. ATS responses are
-// taken in stream order, one per cycle: each fills the cache, counts its good translations in the
-// current epoch and marks its waiters, which leave one per cycle on their client's response port.
+// taken in stream order, one per cycle, a filling one when the pipeline grants it a slot: each
+// counts its good translations in the current epoch and marks its waiters, which leave one per
+// cycle on their client's response port.
 // A function in reset or with bus mastering off sends nothing. Its misses fail at once, its
 // parked misses replay to fail, and its unsent MSHRs are answered as failed in a free cycle.
 module bnv_atc_miss
@@ -56,8 +57,9 @@ module bnv_atc_miss
     input logic [NUM_FUNC-1:0] fn_blocked,
     input logic [NUM_FUNC-1:0][EPOCH_W-1:0] epoch_cur,
 
-    // Fill and epoch count from a response
+    // Fill and epoch count from a response; a response that fills waits for its pipeline slot
     output logic fill_valid,
+    input logic fill_grant,
     output logic [FUNC_W-1:0] fill_func,
     output logic [PAGE_W-1:0] fill_page,
     output logic [SET_W-1:0] fill_set,
@@ -166,7 +168,12 @@ module bnv_atc_miss
   logic wdel_last;
 
   // Replays
-  logic [NUM_WAITER-1:0] replay_room_q;
+  logic [NUM_FUNC-1:0] fn_replay_q;
+  logic [NUM_FUNC-1:0] fn_replay_upper;
+  logic replay_fn_valid_q;
+  logic [FUNC_W-1:0] replay_fn_q;
+  logic [FUNC_W-1:0] replay_fn_next;
+  logic replay_fn_step;
   logic [NUM_WAITER-1:0] replay_cand;
   logic [NUM_WAITER-1:0] replay_cand_high;
   logic [WAITER_W-1:0] replay_ptr_q;
@@ -195,6 +202,8 @@ module bnv_atc_miss
   logic blocked_answer;
 
   // ATS responses
+  logic rsp_head_valid;
+  logic rsp_fill;
   logic rsp_valid;
   // Invalidations never enter the response queue, and the MSHR holds the function
   /* verilator lint_off UNUSEDSIGNAL */
@@ -276,7 +285,7 @@ module bnv_atc_miss
   end
 
   // ATS responses, in stream order
-  bnv_fifo #(
+  bnv_fifo_ram #(
       .DEPTH(RSP_DEPTH),
       .WIDTH($bits(ats_in_t))
   ) u_rsp_fifo (
@@ -285,8 +294,8 @@ module bnv_atc_miss
       .push_valid(rsp_push),
       .push_ready(rsp_push_ready),
       .push_data(ats_in),
-      .pop_valid(rsp_valid),
-      .pop_ready(1'b1),
+      .pop_valid(rsp_head_valid),
+      .pop_ready(rsp_valid),
       .pop_data(rsp_head),
       .count(rsp_count)
   );
@@ -301,7 +310,9 @@ module bnv_atc_miss
       (rsp_ok_write ? (mshr_waiters_q[rsp_idx] - mshr_readers_q[rsp_idx]) : '0);
 
   // Fill unless an invalidation or flush closed the MSHR in the meantime
-  assign fill_valid = rsp_valid && (rsp_ok_read || rsp_ok_write) && !mshr_q[rsp_idx].closed;
+  assign rsp_fill = rsp_head_valid && (rsp_ok_read || rsp_ok_write) && !mshr_q[rsp_idx].closed;
+  assign rsp_valid = rsp_head_valid && (!rsp_fill || fill_grant);
+  assign fill_valid = rsp_fill;
   assign fill_func = mshr_q[rsp_idx].func;
   assign fill_page = mshr_q[rsp_idx].page;
   assign fill_set = mshr_q[rsp_idx].set;
@@ -366,22 +377,53 @@ module bnv_atc_miss
     end
   end
 
-  // Replay pick: a parked miss whose function has room again, round robin over the entries so
-  // a function's oldest misses are not passed over for ever. Each waiter's room is a cycle old,
-  // which keeps the 256 function selects out of the pick. A replay that finds no room parks again.
+  // Replay pick: first a function with parked misses and room again, round robin, then one of
+  // its parked misses, round robin over the entries so its oldest are not passed over for ever.
+  // Room is a cycle old and the function two, which keeps the function selects out of the pick.
+  // A replay that finds no room parks again.
+  always_comb begin
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      fn_replay_upper[f] = fn_replay_q[f] && (FUNC_W'(f) > replay_fn_q);
+    end
+    replay_fn_next = '0;
+    for (int f = NUM_FUNC - 1; f >= 0; f--) begin
+      if (fn_replay_q[f]) begin
+        replay_fn_next = FUNC_W'(f);
+      end
+    end
+    if (|fn_replay_upper) begin
+      for (int f = NUM_FUNC - 1; f >= 0; f--) begin
+        if (fn_replay_upper[f]) begin
+          replay_fn_next = FUNC_W'(f);
+        end
+      end
+    end
+  end
+
+  assign replay_fn_step = !replay_fn_valid_q || replay_load || !replay_pick_valid;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      replay_room_q <= '0;
+      fn_replay_q <= '0;
+      replay_fn_valid_q <= 1'b0;
+      replay_fn_q <= '0;
     end else begin
-      for (int i = 0; i < NUM_WAITER; i++) begin
-        replay_room_q[i] <= fn_room[waiter_q[i].func] || fn_blocked[waiter_q[i].func];
+      for (int f = 0; f < NUM_FUNC; f++) begin
+        fn_replay_q[f] <= (fn_room[f] || fn_blocked[f]) && (fn_park_q[f] != '0);
+      end
+      if (replay_fn_step) begin
+        replay_fn_valid_q <= |fn_replay_q;
+        if (|fn_replay_q) begin
+          replay_fn_q <= replay_fn_next;
+        end
       end
     end
   end
 
   always_comb begin
     for (int i = 0; i < NUM_WAITER; i++) begin
-      replay_cand[i] = (waiter_state_q[i] == W_PARK) && replay_room_q[i];
+      replay_cand[i] = (waiter_state_q[i] == W_PARK) && replay_fn_valid_q &&
+          (waiter_q[i].func == replay_fn_q);
       replay_cand_high[i] = replay_cand[i] && (WAITER_W'(i) >= replay_ptr_q);
     end
     replay_pick_valid = 1'b0;

@@ -37,10 +37,11 @@ module bnv_atc_sva
     input logic wait_deliver_valid,
     input logic [CLIENT_W-1:0] wait_deliver_client,
     input logic inval_overflow,
-    input logic epoch_underflow,
     input logic p1_active,
-    input logic [ATC_WAYS-1:0] p1_set_valid,
-    input logic [ATC_WAYS-1:0] p1_set_valid_ref,
+    input logic [ATC_WAYS-1:0] way_wr_en,
+    input logic [$clog2(ATC_SETS)-1:0] p1_set,
+    input logic p1_hit,
+    input logic [$clog2(ATC_WAYS)-1:0] p1_hit_index,
     input logic [3:0] p1_cgen,
     input logic [3:0] p1_cgen_ref
 );
@@ -109,14 +110,25 @@ module bnv_atc_sva
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> mshr_state_q[rsp_idx] == 2'd2)
   else $error("translation response for an MSHR that is not waiting");
 
-  // Epoch counters never underflow
-  assert property (@(posedge clk) disable iff (!rst_n) !epoch_underflow)
-  else $error("epoch release without a translation in flight");
+  // The generation registered in p0 matches the flops in p1
+  assert property (@(posedge clk) disable iff (!rst_n) p1_active |-> (p1_cgen == p1_cgen_ref))
+  else $error("p1 compared against a stale generation");
 
-  // The set's valid bits and the generation registered in p0 match the flops in p1
-  assert property (@(posedge clk) disable iff (!rst_n)
-    p1_active |-> (p1_set_valid == p1_set_valid_ref) && (p1_cgen == p1_cgen_ref))
-  else $error("p1 compared against stale valid bits or generation");
+  // A hit is only ever on a way written since reset, because the way RAMs power up random
+  logic [ATC_SETS-1:0][ATC_WAYS-1:0] written_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q <= '0;
+    end else begin
+      for (int w = 0; w < ATC_WAYS; w++) begin
+        if (way_wr_en[w]) written_q[p1_set][w] <= 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) p1_hit |-> written_q[p1_set][p1_hit_index])
+  else $error("hit on a way never written since reset");
 
   // A lookup is delivered at once or waits, never both
   assert property (@(posedge clk) disable iff (!rst_n) !(p1_deliver && p1_add_waiter))
@@ -196,10 +208,11 @@ bind bnv_atc bnv_atc_sva #(
     .wait_deliver_valid(wait_deliver_valid),
     .wait_deliver_client(wait_deliver_client),
     .inval_overflow(inval_overflow),
-    .epoch_underflow(epoch_underflow),
-    .p1_active(p1_op_q != OP_NONE),
-    .p1_set_valid(p1_set_valid_q),
-    .p1_set_valid_ref(valid_q[p1_set_q]),
+    .p1_active((p1_op_q != OP_NONE) && (p1_op_q != OP_FILL)),
+    .way_wr_en(way_wr_en),
+    .p1_set(p1_set_q),
+    .p1_hit(p1_hit),
+    .p1_hit_index(p1_hit_index),
     .p1_cgen(p1_cgen_q),
     .p1_cgen_ref(cgen_q[p1_req_q.func])
 );

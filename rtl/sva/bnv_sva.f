@@ -2,6 +2,7 @@ rtl/sva/bnv_sva_reset.sv
 rtl/sva/bnv_arb_fn_fv_sva.sv
 rtl/sva/bnv_arb_sva.sv
 rtl/sva/bnv_atc_sva.sv
+rtl/sva/bnv_atc_epoch_sva.sv
 rtl/sva/bnv_cpl_fv_sva.sv
 rtl/sva/bnv_cpl_sva.sv
 rtl/sva/bnv_cpl_msix_sva.sv

@@ -946,6 +946,151 @@ module tb_atc;
     wait_quiet(50000);
   endtask
 
+  // Watch the ATS stream for the response to one page of one function
+  longint unsigned rsp_seen_at;
+  int rsp_seen_func;
+  longint unsigned rsp_seen_page;
+  bit rsp_seen_on;
+
+  always @(posedge clk) begin
+    if (rst_n && rsp_seen_on && ats_in_valid && !ats_in.inval &&
+        (int'(ats_in.func) == rsp_seen_func) && (ats_in.page[35:0] == 36'(rsp_seen_page)))
+      rsp_seen_at = cycle;
+  end
+
+  // Point function 3 at one set of its own
+  task automatic one_set(input int set);
+    @(negedge clk);
+    fw_fn_cfg[3].cache_set_base = 7'(set);
+    fw_fn_cfg[3].cache_set_log2 = 3'd0;
+  endtask
+
+  // A lookup that reads a set in the cycles around the write of a fill or a clear of that set.
+  // A single waiter leaves its MSHR at once, so a lookup right after the fill must hit the
+  // cache itself, and a lookup right after a page invalidation must miss. The offset between
+  // the response and the lookup sweeps the cycles around the write.
+  task automatic test_rw_same();
+    ats_delay_max = 0;
+    ats_ready_pct = 100;
+    hold_max = 0;
+    req_skip_pct = 0;
+    rsp_seen_func = 3;
+    for (int it = 0; it < 96; it++) begin
+      longint unsigned page;
+      int sent_start;
+      int offset;
+      page = 'h4000 + it;
+      offset = it % 12;
+      if (page_fails(page)) continue;
+      one_set(32 + (it % 8));
+      sent_start = ats_requests[3];
+      rsp_seen_page = page;
+      rsp_seen_at = 0;
+      rsp_seen_on = 1;
+      request(0, 3, page, 0, 0);
+      while (rsp_seen_at == 0) @(negedge clk);
+      repeat (offset) @(negedge clk);
+      request(1, 3, page, 0, 0);
+      wait_quiet(500);
+      rsp_seen_on = 0;
+      if (ats_requests[3] - sent_start != 1)
+        fail($sformatf("lookup %0d cycles after the fill of page %0h missed", offset, page));
+
+      // Clear the way again and look it up around the clear, holding the translation so that a
+      // stale hit is caught when the invalidation completes
+      send_inval(3, 0, page);
+      repeat (offset) @(negedge clk);
+      request(2, 3, page, 0, 1);
+      request(3, 3, page, 0, 1);
+      wait_responses(500);
+      repeat (20) @(negedge clk);
+      release_held = 1'b1;
+      wait_quiet(1000);
+      release_held = 1'b0;
+    end
+  endtask
+
+  // Every port of the cache arrays back to back: lookups from all four clients in every cycle,
+  // a burst of fills into one set (so the set and its replacement state are read right after
+  // their own write), and clears on consecutive invalidations
+  task automatic test_b2b_ports();
+    int sent_start;
+    ats_delay_max = 0;
+    ats_ready_pct = 100;
+    hold_max = 0;
+    req_skip_pct = 0;
+    one_set(48);
+
+    // Eight pages fill the set's eight ways from a burst of responses. Pages 5001h
+    // to 500Ah neither fail nor are read-only for reads.
+    for (int p = 0; p < 8; p++) request(p % 4, 3, 'h5001 + p, 0, 0);
+    wait_quiet(1000);
+    if (ats_requests[3] != 8) fail($sformatf("%0d ATS requests for 8 pages", ats_requests[3]));
+
+    // All four clients look up the eight pages in every cycle, and every lookup hits
+    for (int i = 0; i < 64; i++) request(i % 4, 3, 'h5001 + (i % 8), 0, 0);
+    wait_quiet(1000);
+    if (ats_requests[3] != 8) fail("a lookup of a filled way missed");
+
+    // Two more pages evict two different ways, so both hit right afterwards
+    sent_start = ats_requests[3];
+    request(0, 3, 'h5009, 0, 0);
+    request(1, 3, 'h500a, 0, 0);
+    wait_quiet(1000);
+    request(2, 3, 'h5009, 0, 0);
+    request(3, 3, 'h500a, 0, 0);
+    wait_quiet(1000);
+    if (ats_requests[3] - sent_start != 2)
+      fail("two fills in a row took the same victim way");
+
+    // Page invalidations on consecutive cycles, with lookups of the same pages between them
+    for (int p = 0; p < 8; p++) begin
+      send_inval(3, 0, 'h5003 + p);
+      request(p % 4, 3, 'h5003 + p, 0, 1);
+    end
+    wait_responses(2000);
+    repeat (40) @(negedge clk);
+    release_held = 1'b1;
+    wait_quiet(2000);
+    release_held = 1'b0;
+
+    // Each invalidated page is fetched again exactly once more
+    sent_start = ats_requests[3];
+    for (int i = 0; i < 32; i++) request(i % 4, 3, 'h5003 + (i % 8), 0, 0);
+    wait_quiet(2000);
+    if (ats_requests[3] - sent_start > 8)
+      fail($sformatf("%0d ATS requests to refill 8 pages", ats_requests[3] - sent_start));
+  endtask
+
+  // Read latency: a hit is delivered two cycles after its request is taken (p0 reads the set,
+  // p1 compares, then the delivery register), and a miss answered at once by the ATS agent
+  // within the fixed path through the MSHR, the ATS port and the fill
+  task automatic test_latency();
+    ats_delay_max = 0;
+    ats_ready_pct = 100;
+    hold_max = 0;
+    req_skip_pct = 0;
+    latency_limit = 1000;
+    one_set(56);
+    for (int c = 0; c < NUM_CLIENT; c++) begin
+      int start;
+      int miss_lat;
+      int hit_lat;
+      start = responses;
+      worst_wait = 0;
+      request(c, 3, 'h6000 + c, 0, 0);
+      wait_quiet(500);
+      miss_lat = worst_wait;
+      worst_wait = 0;
+      for (int i = 0; i < 16; i++) request(c, 3, 'h6000 + c, i % 2, 0);
+      wait_quiet(500);
+      hit_lat = worst_wait;
+      $display("latency: client %0d miss %0d cycles, hit %0d cycles", c, miss_lat, hit_lat);
+      if (hit_lat != 2) fail($sformatf("client %0d hit took %0d cycles", c, hit_lat));
+      if (miss_lat > 12) fail($sformatf("client %0d idle miss took %0d cycles", c, miss_lat));
+    end
+  endtask
+
   task automatic final_checks();
     release_held = 1'b1;
     wait_quiet(20000);
@@ -979,6 +1124,7 @@ module tb_atc;
     fails_seen = 0;
     blocked_ok = '0;
     blocked_fails = 0;
+    rsp_seen_on = 0;
     ats_id_busy = '0;
     for (int f = 0; f < NUM_FUNC; f++) begin
       fver[f] = 0;
@@ -1012,6 +1158,9 @@ module tb_atc;
       "blocked": test_blocked();
       "isolate": test_isolate();
       "random_slow": test_random_slow();
+      "rw_same": test_rw_same();
+      "b2b_ports": test_b2b_ports();
+      "latency": test_latency();
       default: fail("unknown test");
     endcase
     final_checks();
