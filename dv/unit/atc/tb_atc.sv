@@ -1032,21 +1032,27 @@ module tb_atc;
     wait_quiet(1000);
     if (ats_requests[3] != 8) fail("a lookup of a filled way missed");
 
-    // Two more pages evict two different ways, so both hit right afterwards
-    sent_start = ats_requests[3];
-    request(0, 3, 'h5009, 0, 0);
-    request(1, 3, 'h500a, 0, 0);
+    // In a second set, two more pages than ways evict two different ways, so both hit right
+    // afterwards. Pages 5105h to 510Eh neither fail nor are read-only for reads.
+    one_set(49);
+    for (int p = 0; p < 8; p++) request(p % 4, 3, 'h5105 + p, 0, 0);
     wait_quiet(1000);
-    request(2, 3, 'h5009, 0, 0);
-    request(3, 3, 'h500a, 0, 0);
+    sent_start = ats_requests[3];
+    request(0, 3, 'h510d, 0, 0);
+    request(1, 3, 'h510e, 0, 0);
+    wait_quiet(1000);
+    request(2, 3, 'h510d, 0, 0);
+    request(3, 3, 'h510e, 0, 0);
     wait_quiet(1000);
     if (ats_requests[3] - sent_start != 2)
       fail("two fills in a row took the same victim way");
 
-    // Page invalidations on consecutive cycles, with lookups of the same pages between them
+    // Page invalidations on consecutive cycles in the first set, with lookups of the same pages
+    // between them
+    one_set(48);
     for (int p = 0; p < 8; p++) begin
-      send_inval(3, 0, 'h5003 + p);
-      request(p % 4, 3, 'h5003 + p, 0, 1);
+      send_inval(3, 0, 'h5001 + p);
+      request(p % 4, 3, 'h5001 + p, 0, 1);
     end
     wait_responses(2000);
     repeat (40) @(negedge clk);
@@ -1054,9 +1060,9 @@ module tb_atc;
     wait_quiet(2000);
     release_held = 1'b0;
 
-    // Each invalidated page is fetched again exactly once more
+    // The set holds only these eight pages, so each is fetched again at most once
     sent_start = ats_requests[3];
-    for (int i = 0; i < 32; i++) request(i % 4, 3, 'h5003 + (i % 8), 0, 0);
+    for (int i = 0; i < 32; i++) request(i % 4, 3, 'h5001 + (i % 8), 0, 0);
     wait_quiet(2000);
     if (ats_requests[3] - sent_start > 8)
       fail($sformatf("%0d ATS requests to refill 8 pages", ats_requests[3] - sent_start));
