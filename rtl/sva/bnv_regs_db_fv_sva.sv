@@ -70,6 +70,7 @@ module bnv_regs_db_fv_sva
   logic [31:0] out_key;
   logic out_match;
   int out_index;
+  logic [31:0] out_due;
 
   assign out_fire = regs_arb_db_valid && regs_arb_db_ready;
   assign out_key  = (regs_arb_db.is_cq ? NUM_QUEUE : 0) + 32'(regs_arb_db.qid);
@@ -79,6 +80,7 @@ module bnv_regs_db_fv_sva
     logic stop;
     out_match = 1'b0;
     out_index = 0;
+    out_due = '0;
     stop = 1'b0;
     if (out_fire && (out_key < 2 * NUM_QUEUE)) begin
       foreach (expect_q[out_key][i]) begin
@@ -86,6 +88,7 @@ module bnv_regs_db_fv_sva
             (expect_q[out_key][i].func == regs_arb_db.func)) begin
           out_match = 1'b1;
           out_index = i;
+          out_due = expect_q[out_key][i].due;
           stop = 1'b1;
         end else if (!expect_q[out_key][i].optional) begin
           stop = 1'b1;
@@ -140,7 +143,7 @@ module bnv_regs_db_fv_sva
   // Every event that leaves does so within the bound of its write
   a_db_in_time :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   out_fire && out_match |-> now_q <= expect_q[out_key][out_index].due)
+                   out_fire && out_match |-> now_q <= out_due)
   else $error("doorbell event left more than %0d cycles after its write", PROGRESS_BOUND);
 
 endmodule
