@@ -71,9 +71,10 @@ linked lists in RAM, so picking the next SQ is a pop. The function-level schedul
 eligible function by deficit round robin, the function's own NVMe arbitration pops an SQ, and a
 grant of up to eight SQEs goes to the fetch engine. Before granting, the arbiter reserves
 tracker credits for the commands and slots in the SQ's CQ, which is the trick that keeps a full
-CQ from stalling anybody but its own SQs. The admin SQ gets four tracker credits of its own per
-function, outside the 32 reserved and the ``SHARED_CAP`` ones, so a Delete I/O SQ is still fetched
-when the back end sits on every I/O command of the function.
+CQ from stalling anybody but its own SQs. Admin SQs have a lane of their own, served round robin
+across functions, and each function has 8 tracker slots for admin commands outside its 32
+reserved I/O slots, so a Delete I/O SQ is still fetched when the back end sits on every I/O
+command of the function and on all of its Asynchronous Event Requests.
 
 ``bnv_fetch`` takes a slot and a read tag, translates the SQ's page through ``bnv_atc`` and
 sends one MRd. Completions may come back split and in any order. Each slot reassembles its own
@@ -161,17 +162,26 @@ Arbitration
 There are two levels. Inside a function we run whatever CC.AMS selected, round robin or
 weighted round robin with the urgent class. Across functions we run deficit round robin counted
 in commands, with each function's quantum set from its weight. IOPS and bandwidth token buckets
-cap a function's rate. Because the link, not the arbiter, is the bottleneck for 4 KiB reads, the
-DMA engine also picks among functions' queued transfers by the same weights, and firmware sets
-each function's share of the tracker in proportion to its weight. That way a share holds
-wherever a backlog forms.
+cap a function's rate. The weights only decide the shares where commands wait, and for 4 KiB
+reads the link, not the arbiter, is the bottleneck. We therefore keep the backlog in front of the
+arbiter with a global admission window. The arbiter counts the I/O commands granted and not yet
+freed against the firmware limit ``ADMIT_WINDOW`` (512 at reset), and while the window is full
+every freed place goes to the deficit pick. A grant may still carry up to 8 commands, so the
+window overruns by at most 7. Without the window, per-function tracker limits decided who got
+in, and the shares went flat above weight 4 in the link-bound test.
 
-A function that has been idle and wakes up may take one grant ahead of the round, once per
-round, charged to its deficit. Without this a queue-depth-1 guest waits up to a whole round
-behind 63 flooding functions, which is longer than the 400-cycle latency bound. The early grant
-is never larger than the function's quantum. A full eight-command grant to a weight-1 function
-would be eight rounds of its share at once, and paying it back leaves the function out of the
-next seven rounds, which shows as a 14% shortfall in a 16,384-command window of 64 functions.
+Two rules keep the window from undoing isolation. A function with nothing in flight may pass a
+full window with one express command, charged to its deficit, and the tracker sends it to the
+back end ahead of queued commands, so a queue-depth-1 guest never waits for the window. And no
+function may hold more than its weighted share of the window among the active functions plus one
+quantum, so a guest whose commands the back end holds for a long time cannot fill it. A
+function's places return at once when its reset, a Delete I/O SQ or CSTS.CFS begins, while its
+tracker entries stay held until the sweep frees them.
+
+An express grant is never larger than one command, and its debt is kept down to one quantum and
+repaid from later quanta. A full eight-command grant to a weight-1 function would be eight
+rounds of its share at once, and paying it back would leave the function out of the next seven
+rounds, which shows as a 14% shortfall in a 16,384-command window of 64 functions.
 
 Translation
 -----------

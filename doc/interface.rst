@@ -1177,7 +1177,12 @@ dma         Queued XFERs       4,096 x 275,    Per-function XFER lists
                                4,096 x 12
 dma         Read ring          2 x 64 x 512    Buffer data on its way to TX
 dma         Completion buffer  16 x 512 x 32   32 KiB of host read data in 64-byte lines
-atc         Ways               8 x 128 x 116   One word per set and way
+dma         Read tag fields    160 x 38,       One copy per reader of the host read tags
+                               160 x 64,       (completion, AXI writer, timeout sweep)
+                               160 x 35
+dma         Received bytes     160 x 13        Bytes received per host read tag
+atc         Ways               8 x 128 x 116   One word per set and way, valid bit included
+atc         Replacement        128 x 7         Pseudo-LRU state per set
 atc         Parked misses      256 x 52        Page per parked request
 cpl         CQ context         1,088 x 81      Base, size, vector, function
 cpl         CQ pointers        1,088 x 17      Tail and phase
@@ -1185,7 +1190,7 @@ cpl         Held CQEs          4,096 x 12      Per-function list links by tag, i
 cpl         CQE rings          512 x 216       Eight built CQEs per function
 cpl         CQ page            2 x 64 x 52     Untranslated and translated page per function
 cpl         MSI-X table        2,048 x 128     32 vectors per function
-cpl         Coalescing count   2,048 x 8       CQEs counted per vector
+cpl         Coalescing count   256 x 64        CQEs counted per vector, 8 vectors a word
 cpl         Coalescing start   2,048 x 17      Tick of the first counted CQE per vector
 fw_regs     Event queue        128 x 42        Firmware events
 life        Admin parameters   64 x 152        AQA, ASQ, ACQ held for a pending enable
