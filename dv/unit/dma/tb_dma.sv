@@ -1153,6 +1153,23 @@ module tb_dma;
   int race_arrive[int];
   int race_abort_seen[int];
   int late_abort_sent = 0;
+  // Function busy while one of its XFERs is held
+  bit busy_seen[int];
+  always @(posedge clk) begin
+    if (rst_n) begin
+      foreach (busy_seen[t]) begin
+        if (dma_fn_busy[cmds[t].func]) busy_seen[t] = 1'b1;
+      end
+      if (track_dma_xfer_valid && track_dma_xfer_ready) busy_seen[int'(track_dma_xfer.tag)] = 1'b0;
+      if (dma_track_done_valid && dma_track_done_ready) begin
+        if (busy_seen.exists(int'(dma_track_done.tag)) && !busy_seen[int'(dma_track_done.tag)])
+          fail($sformatf("function of tag %0d never busy while its XFER was held",
+                         dma_track_done.tag));
+        busy_seen.delete(int'(dma_track_done.tag));
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && track_dma_xfer_valid && track_dma_xfer_ready)
       race_arrive[int'(track_dma_xfer.tag)] = cycle_count;
