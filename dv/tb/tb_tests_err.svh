@@ -191,27 +191,27 @@ class tb_tests_err extends tb_tests;
 
   // Firmware registers: reset values, access types, unmapped addresses, BAR0 CAP and RX drops
   task t_fw_regs();
-    int global_off[13] = '{'h00, 'h04, 'h08, 'h0c, 'h10, 'h14, 'h18, 'h20, 'h24, 'h28, 'h2c,
-                           'h30, 'h34};
-    bit [31:0] global_reset[13] = '{32'h424e_5600, 32'd1, 32'hffff, 32'h0428, 32'd100_000,
-                                    32'd1_000_000, 32'd1000, 0, 0, 0, 0, 0, 0};
-    bit [31:0] global_mask[13] = '{0, 32'hff, 32'hffff, 32'h0fff, 32'h00ff_ffff, 32'h00ff_ffff,
-                                   32'h3ff, 0, 0, 0, 32'h1, 0, 0};
-    int unmapped[12] = '{'h001c, 'h0038, 'h003c, 'h0100, 'h0ffc, 'h0002, 'h1034, 'h103c,
+    int global_off[14] = '{'h00, 'h04, 'h08, 'h0c, 'h10, 'h14, 'h18, 'h20, 'h24, 'h28, 'h2c,
+                           'h30, 'h38, 'h34};
+    bit [31:0] global_reset[14] = '{32'h424e_5600, 32'd1, 32'hffff, 32'h0428, 32'd100_000,
+                                    32'd1_000_000, 32'd1000, 0, 0, 0, 0, 0, 32'h0200, 0};
+    bit [31:0] global_mask[14] = '{0, 32'hff, 32'hffff, 32'h0fff, 32'h00ff_ffff, 32'h00ff_ffff,
+                                   32'h3ff, 0, 0, 0, 32'h1, 0, 32'h1fff, 0};
+    int unmapped[12] = '{'h001c, 'h0040, 'h003c, 'h0100, 'h0ffc, 'h0002, 'h1034, 'h103c,
                          'h1000 + 'h40 * 63 + 'h34, 'h1001, 'h1000 + 'h40 * TB_NUM_FUNC, 'hfffc};
     bit [31:0] v;
     bit slverr;
     bit [63:0] cap;
 
     // Reset values, SHN_ACK aside because it is write-only
-    for (int i = 0; i < 12; i++) apb_expect(global_off[i], global_reset[i], "global reset value");
+    for (int i = 0; i < 13; i++) apb_expect(global_off[i], global_reset[i], "global reset value");
     for (int f = 0; f < TB_NUM_FUNC; f++)
       for (int off = 0; off < 'h30; off += 4) apb_expect(fn_reg(f, off), fn_reset_value(f, off),
                                                          $sformatf("f%0d reset value", f));
     tb_check(vif.fw_irq == 1'b0, "fw_irq high out of reset");
 
     // Global registers: ones, zeros, then the reset value back
-    for (int i = 0; i < 12; i++) begin
+    for (int i = 0; i < 13; i++) begin
       int a = global_off[i];
       if (a == 'h24) continue;
       apb_write_ok(a, 32'hffff_ffff, "global write");
