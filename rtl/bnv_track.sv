@@ -161,6 +161,7 @@ module bnv_track
   logic sweep_valid;
   logic [TAG_W-1:0] sweep_tag;
   logic sweep_lap_end;
+  logic sweep_mark;
   logic list_valid;
   logic list_aer;
   logic [TAG_W-1:0] list_tag;
@@ -202,6 +203,7 @@ module bnv_track
   be_cmd_t e1_abort_q;
   logic e1_alloc_stale_q;
   logic e1_lap_end_q;
+  logic e1_mark_q;
   logic e1_list_aer_q;
   logic e1_fwd_dyn_q;
   logic e1_fwd_info_q;
@@ -268,6 +270,8 @@ module bnv_track
   logic abort_pulse;
   logic ack_valid;
   logic lap_end;
+  logic sq_mark;
+  logic sq_mark_arm;
   logic fn_unclean;
   logic sq_unclean;
   logic aer_inc;
@@ -504,6 +508,7 @@ module bnv_track
       e1_abort_q <= abort_msg;
       e1_alloc_stale_q <= alloc_stale;
       e1_lap_end_q <= sweep_lap_end;
+      e1_mark_q <= sweep_mark;
       e1_list_aer_q <= list_aer;
     end
   end
@@ -575,6 +580,7 @@ module bnv_track
     abort_pulse = 1'b0;
     ack_valid = 1'b0;
     lap_end = 1'b0;
+    sq_mark = 1'b0;
     fn_unclean = 1'b0;
     sq_unclean = 1'b0;
     aer_inc = 1'b0;
@@ -745,6 +751,7 @@ module bnv_track
 
         SRC_SWEEP: begin
           lap_end = e1_lap_end_q;
+          sq_mark = e1_mark_q;
           // The SQ deletion completes only after a waiting CQE of the SQ is posted
           if (dyn_cur.live && (dyn_cur.phase == PH_CPL_WAIT)) begin
             sq_unclean = e1_sq_scope && e1_scope_acked;
@@ -1067,6 +1074,8 @@ module bnv_track
       .abort_ack_valid(ack_valid),
       .abort_ack_seq(e1_rsp_q.seq),
       .abort_lap_end(lap_end),
+      .abort_sq_mark(sq_mark),
+      .abort_sq_mark_arm(sq_mark_arm),
       .abort_fn_unclean_valid(fn_unclean),
       .abort_fn_unclean_func(info_cur.func),
       .abort_sq_unclean(sq_unclean),
@@ -1100,7 +1109,9 @@ module bnv_track
       .sweep_valid(sweep_valid),
       .sweep_ready(!free_now && src_any && (src_pick == SRC_SWEEP)),
       .sweep_tag(sweep_tag),
-      .sweep_lap_end(sweep_lap_end)
+      .sweep_lap_end(sweep_lap_end),
+      .sweep_mark_arm(sq_mark_arm),
+      .sweep_mark(sweep_mark)
   );
 
   // Pulses to the arbiter and the DMA engine

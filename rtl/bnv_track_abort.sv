@@ -1,8 +1,10 @@
 // Tracker abort scopes. Each function has one scope and one SQ scope is kept
 // for SQ deletion. A scope sends ABORT to the back end, waits for the matching
 // ABORT_ACK and then for one full sweep lap that finds none of its entries
-// still waiting on a transfer, and reports done. Scopes acknowledged in the
-// middle of a lap start counting at the next lap boundary.
+// still waiting on a transfer, and reports done. Function scopes acknowledged
+// in the middle of a lap start counting at the next lap boundary. The SQ scope
+// instead arms a sweep mark at its own tag when acknowledged, so deletions
+// that follow each other take one lap each instead of two.
 module bnv_track_abort
   import bnv_pkg::*;
 #(
@@ -33,6 +35,8 @@ module bnv_track_abort
     input logic abort_ack_valid,
     input logic [ABORT_SEQ_W-1:0] abort_ack_seq,
     input logic abort_lap_end,
+    input logic abort_sq_mark,
+    output logic abort_sq_mark_arm,
     input logic abort_fn_unclean_valid,
     input logic [FUNC_W-1:0] abort_fn_unclean_func,
     input logic abort_sq_unclean,
@@ -229,9 +233,11 @@ module bnv_track_abort
       sq_seq_q <= '0;
       sq_match_q <= '0;
       sq_settled_q <= 1'b0;
+      abort_sq_mark_arm <= 1'b0;
       track_qctx_sqabort_done_valid <= 1'b0;
     end else begin
       track_qctx_sqabort_done_valid <= 1'b0;
+      abort_sq_mark_arm <= 1'b0;
       sq_settled_q <= (sq_state_q == SCOPE_DECODE);
       for (int f = 0; f < NUM_FUNC; f++) begin
         sq_match_q[f] <= (sq_pool_index >= QID_W'(fw_fn_cfg[f].pool_base)) &&
@@ -261,24 +267,22 @@ module bnv_track_abort
         SCOPE_WAIT: begin
           if (abort_ack_valid && (abort_ack_seq == sq_seq_q)) begin
             sq_state_q <= SCOPE_ACKED;
+            sq_clean_q <= 1'b1;
+            abort_sq_mark_arm <= 1'b1;
           end
         end
         SCOPE_ACKED: begin
-          if (abort_lap_end) begin
-            sq_state_q <= SCOPE_LAP;
-            sq_clean_q <= 1'b1;
-          end
-        end
-        SCOPE_LAP: begin
+          // The mark returns after one full lap that started once the ACK was seen
           if (abort_sq_unclean) begin
             sq_clean_q <= 1'b0;
           end
-          if (abort_lap_end) begin
+          if (abort_sq_mark) begin
             if (sq_clean_q && !abort_sq_unclean) begin
               sq_state_q <= SCOPE_IDLE;
               track_qctx_sqabort_done_valid <= 1'b1;
             end else begin
               sq_clean_q <= 1'b1;
+              abort_sq_mark_arm <= 1'b1;
             end
           end
         end
@@ -288,7 +292,7 @@ module bnv_track_abort
   end
 
   assign abort_sq_active = (sq_state_q != SCOPE_IDLE);
-  assign abort_sq_acked  = (sq_state_q == SCOPE_ACKED) || (sq_state_q == SCOPE_LAP);
+  assign abort_sq_acked  = (sq_state_q == SCOPE_ACKED);
   assign abort_sq_sqid   = sq_sqid_q;
 
 endmodule

@@ -32,7 +32,11 @@ module bnv_track_sweep
     output logic sweep_valid,
     input logic sweep_ready,
     output logic [TAG_W-1:0] sweep_tag,
-    output logic sweep_lap_end
+    output logic sweep_lap_end,
+
+    // Mark of the SQ scope, passed on when the sweep is back at the tag it held when armed
+    input logic sweep_mark_arm,
+    output logic sweep_mark
 );
 
   typedef struct packed {
@@ -53,6 +57,11 @@ module bnv_track_sweep
   logic s1_scope_hit;
   logic s1_timeout_hit;
   logic s1_lap_end;
+  logic s1_mark;
+  logic mark_armed_q;
+  logic mark_moved_q;
+  logic [TADDR_W-1:0] mark_tag_q;
+  logic s2_mark_q;
   logic s1_need;
   logic s2_valid_q;
   logic [TADDR_W-1:0] s2_tag_q;
@@ -86,7 +95,8 @@ module bnv_track_sweep
   assign s1_timeout_hit = (fn_cmd_timeout[s1_entry.func] != '0) &&
       (s1_elapsed > STAMP_W'(fn_cmd_timeout[s1_entry.func]));
   assign s1_lap_end = (s1_tag_q == TADDR_W'(NUM_TAG - 1));
-  assign s1_need = s1_valid_q && (s1_scope_hit || s1_timeout_hit || s1_lap_end);
+  assign s1_mark = mark_armed_q && mark_moved_q && (s1_tag_q == mark_tag_q);
+  assign s1_need = s1_valid_q && (s1_scope_hit || s1_timeout_hit || s1_lap_end || s1_mark);
 
   // A visit waits in a register, so the filter stays off the path to the pipeline's source pick
   assign s2_load = sweep_run && s1_need && (!s2_valid_q || sweep_ready);
@@ -97,11 +107,13 @@ module bnv_track_sweep
       s2_valid_q <= 1'b0;
       s2_tag_q <= '0;
       s2_lap_end_q <= 1'b0;
+      s2_mark_q <= 1'b0;
     end else begin
       if (s2_load) begin
         s2_valid_q <= 1'b1;
         s2_tag_q <= s1_tag_q;
         s2_lap_end_q <= s1_lap_end;
+        s2_mark_q <= s1_mark;
       end else if (sweep_ready) begin
         s2_valid_q <= 1'b0;
       end
@@ -111,6 +123,23 @@ module bnv_track_sweep
   assign sweep_valid = s2_valid_q;
   assign sweep_tag = TAG_W'(s2_tag_q);
   assign sweep_lap_end = s2_lap_end_q;
+  assign sweep_mark = s2_mark_q;
+
+  // Mark: armed at the tag in stage 1, passed on once the pointer has gone round to it again
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_armed_q <= 1'b0;
+      mark_moved_q <= 1'b0;
+      mark_tag_q <= '0;
+    end else if (sweep_mark_arm) begin
+      mark_armed_q <= 1'b1;
+      mark_moved_q <= 1'b0;
+      mark_tag_q <= s1_tag_q;
+    end else begin
+      if (advance) mark_moved_q <= 1'b1;
+      if (s2_load && s1_mark) mark_armed_q <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

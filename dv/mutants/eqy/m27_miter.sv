@@ -1,5 +1,6 @@
 // M27 miter: the sweep and its mutated copy from one state, reset in the first cycle. Functions
-// are at full count so that no function index in the entry copy is out of range.
+// are at full count so that no function index in the entry copy is out of range, and the 32 tags
+// fill two words of the lane RAM, the fewest it takes.
 module m27_miter
   import bnv_pkg::*;
 (
@@ -16,18 +17,21 @@ module m27_miter
     input logic [QID_W-1:0] abort_sq_sqid,
     input logic [63:0][15:0] fn_cmd_timeout,
     input logic [16:0] unit_now,
-    input logic sweep_ready
+    input logic sweep_ready,
+    input logic sweep_mark_arm
 );
 
   localparam int unsigned NUM_FUNC = 64;
-  localparam int unsigned NUM_TAG = 4;
+  localparam int unsigned NUM_TAG = 32;
 
   logic gold_valid;
   logic [TAG_W-1:0] gold_tag;
   logic gold_lap_end;
+  logic gold_mark;
   logic gate_valid;
   logic [TAG_W-1:0] gate_tag;
   logic gate_lap_end;
+  logic gate_mark;
 
   bnv_track_sweep #(
       .NUM_FUNC(NUM_FUNC),
@@ -49,7 +53,9 @@ module m27_miter
       .sweep_valid(gold_valid),
       .sweep_ready(sweep_ready),
       .sweep_tag(gold_tag),
-      .sweep_lap_end(gold_lap_end)
+      .sweep_lap_end(gold_lap_end),
+      .sweep_mark_arm(sweep_mark_arm),
+      .sweep_mark(gold_mark)
   );
 
   bnv_track_sweep_gate #(
@@ -72,7 +78,9 @@ module m27_miter
       .sweep_valid(gate_valid),
       .sweep_ready(sweep_ready),
       .sweep_tag(gate_tag),
-      .sweep_lap_end(gate_lap_end)
+      .sweep_lap_end(gate_lap_end),
+      .sweep_mark_arm(sweep_mark_arm),
+      .sweep_mark(gate_mark)
   );
 
   // Both copies start from one state. The reset clears the flops it reaches in the first cycle,
@@ -85,14 +93,15 @@ module m27_miter
 
   always_comb begin
     same_data = (gold.s1_fwd_data_q == gate.s1_fwd_data_q) &&
-        (gold.u_ram.rd_data == gate.u_ram.rd_data);
-    for (int i = 0; i < NUM_TAG; i++) begin
-      same_data = same_data &&
-          (gold.u_ram.g_flops.mem_array[i] == gate.u_ram.g_flops.mem_array[i]);
-    end
+        (gold.u_ram.u_words.rd_data == gate.u_ram.u_words.rd_data) &&
+        (gold.u_ram.rd_lane_s1 == gate.u_ram.rd_lane_s1) &&
+        (gold.u_ram.u_words.g_flops.mem_array[0] == gate.u_ram.u_words.g_flops.mem_array[0]) &&
+        (gold.u_ram.u_words.g_flops.mem_array[1] == gate.u_ram.u_words.g_flops.mem_array[1]);
     same_ctrl = (gold.ptr_q == gate.ptr_q) && (gold.s1_valid_q == gate.s1_valid_q) &&
         (gold.s1_tag_q == gate.s1_tag_q) && (gold.s2_valid_q == gate.s2_valid_q) &&
-        (gold.s2_tag_q == gate.s2_tag_q) && (gold.s2_lap_end_q == gate.s2_lap_end_q);
+        (gold.s2_tag_q == gate.s2_tag_q) && (gold.s2_lap_end_q == gate.s2_lap_end_q) &&
+        (gold.s2_mark_q == gate.s2_mark_q) && (gold.mark_armed_q == gate.mark_armed_q) &&
+        (gold.mark_moved_q == gate.mark_moved_q) && (gold.mark_tag_q == gate.mark_tag_q);
     if (!started) begin
       assume (!rst_n);
       assume (same_data);
@@ -100,7 +109,8 @@ module m27_miter
       assert (same_data && same_ctrl);
       if (gold.s1_valid_q) assert (gold.s1_fwd_q == gate.s1_fwd_q);
     end
-    assert ((gold_valid == gate_valid) && (gold_tag == gate_tag) && (gold_lap_end == gate_lap_end));
+    assert ((gold_valid == gate_valid) && (gold_tag == gate_tag) && (gold_lap_end == gate_lap_end) &&
+            (gold_mark == gate_mark));
   end
 
 endmodule
