@@ -175,6 +175,7 @@ module bnv_arb_fn
   logic [NUM_FUNC-1:0][CRD_W-1:0] fn_win_dec;
   logic [NUM_FUNC-1:0][CRD_W-1:0] fn_take_pool;
   logic [NUM_FUNC-1:0] fn_ret_pend;
+  logic [CRD_W-1:0] pool_pending;
 
   assign window_open = (admit_window == '0) || (win_total_q < CRD_W'(admit_window));
 
@@ -333,6 +334,8 @@ module bnv_arb_fn
   end
 
   // Window, pool and cap terms
+  assign pool_pending = pop_io ? CRD_W'(pick_budget_q) : '0;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bucket_ptr_q <= '0;
@@ -605,8 +608,8 @@ module bnv_arb_fn
     assign win_ret_set = fn_reset[f] || ((life_fn_state[f] == FN_FATAL) && !fatal_q) ||
         (del_valid_q && (del_func_q == FUNC_W'(unsigned'(f))));
 
-    // Budget limit for the next pop, from the state now in the flops. The pool keeps one grant
-    // of margin because another function's pop in the last cycle is not in these flops yet.
+    // Budget limit for the next pop, from the state now in the flops. A pop in this cycle is not
+    // in the pool total yet, so its whole budget is taken off the pool room.
     always_comb begin
       logic signed [CRD_W+1:0] avail;
       logic signed [CRD_W+1:0] shr_room;
@@ -615,7 +618,7 @@ module bnv_arb_fn
       logic [BUDGET_W-1:0] mrrs_lim;
       shr_room = signed'((CRD_W + 2)'(fw_fn_cfg[f].shared_cap)) - signed'((CRD_W + 2)'(shr_used_q));
       pool_room = signed'((CRD_W + 2)'(SHARED_TAGS)) - signed'((CRD_W + 2)'(shr_total_q)) -
-          signed'((CRD_W + 2)'(MAX_GRANT));
+          signed'((CRD_W + 2)'(pool_pending));
       if (pool_room < shr_room) shr_room = pool_room;
       if (shr_room < 0) shr_room = '0;
       avail = signed'((CRD_W + 2)'(TAG_RSV_PER_FUNC)) - signed'((CRD_W + 2)'(rsv_used_q)) + shr_room;
