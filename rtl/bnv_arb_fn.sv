@@ -65,6 +65,7 @@ module bnv_arb_fn
   localparam int unsigned RSV_W = 6;
   localparam int unsigned ADM_W = $clog2(TAG_ADMIN_PER_FUNC + 1);
   localparam int unsigned WRR_W = 9;
+  localparam int unsigned DRAIN_W = 4;
   localparam int unsigned WSUM_W = $clog2(NUM_FUNC * 15 + 1);
   localparam int unsigned KEY_W = 8 + WSUM_W + 1;
   localparam int unsigned PROD_W = CRD_W + WSUM_W;
@@ -84,6 +85,7 @@ module bnv_arb_fn
   logic [NUM_FUNC-1:0] fn_run;
   logic [NUM_FUNC-1:0] fn_def_pos;
   logic [NUM_FUNC-1:0] fn_idle_io;
+  logic [NUM_FUNC-1:0] fn_drained;
   logic [NUM_FUNC-1:0] io_cand_q;
   logic [NUM_FUNC-1:0] adm_cand_q;
   logic [NUM_FUNC-1:0] blockable_q;
@@ -193,7 +195,7 @@ module bnv_arb_fn
     cand = io_cand_q & not_last;
     room = ~capped_q & {NUM_FUNC{window_open}};
     blocking = ((fn_def_pos & blockable_q) != '0);
-    express_vec[NUM_FUNC-1:0] = cand & fn_idle_io & ~(fn_def_pos & room);
+    express_vec[NUM_FUNC-1:0] = cand & fn_idle_io & fn_drained & ~(fn_def_pos & room);
     normal_vec[NUM_FUNC-1:0] = cand & fn_def_pos & room;
     refill_vec[NUM_FUNC-1:0] = blocking ? '0 : (cand & room);
     admin_vec[NUM_FUNC-1:0] = adm_cand_q & not_last;
@@ -384,6 +386,8 @@ module bnv_arb_fn
     logic ok_q;
     logic [BUDGET_W-1:0] lim_q;
     logic [GEN_W-1:0] gen_q;
+    logic [DRAIN_W-1:0] empty_count_q;
+    logic drained_q;
 
     logic popped_io;
     logic popped_admin;
@@ -410,6 +414,7 @@ module bnv_arb_fn
     logic newround_d;
     logic [2:0][WRR_W:0] wrr_reload;
     logic io_listed;
+    logic io_empty;
     logic capped_d;
     logic [3:0] weight;
     logic [7:0] scale;
@@ -430,6 +435,8 @@ module bnv_arb_fn
     assign fn_debt[f] = (deficit_q < -signed'(DEF_W'(MAX_GRANT)));
     assign fn_idle_io[f] = (rsv_used_q == '0) && (shr_used_q == '0) && (inflight_q == '0);
     assign io_listed = |fn_nonempty[f][NUM_CLASS-1:1];
+    assign io_empty = !io_listed && !(|fn_pending[f][NUM_CLASS-1:1]) && (inflight_q == '0);
+    assign fn_drained[f] = drained_q;
     assign fn_active[f] = active_q;
     assign fn_ret_pend[f] = (ret_acc_q != '0) || (adm_ret_q != '0) || win_ret_q;
 
@@ -660,6 +667,8 @@ module bnv_arb_fn
         ok_q <= 1'b0;
         lim_q <= '0;
         gen_q <= '0;
+        empty_count_q <= '0;
+        drained_q <= 1'b0;
         io_cand_q[f] <= 1'b0;
         adm_cand_q[f] <= 1'b0;
         blockable_q[f] <= 1'b0;
@@ -678,6 +687,20 @@ module bnv_arb_fn
         inflight_q <= inflight_q + (popped_io ? 2'd1 : 2'd0) - (res_io ? 2'd1 : 2'd0);
         fatal_q <= (life_fn_state[f] == FN_FATAL);
         gen_q <= life_fn_gen[f];
+
+        // Express eligibility: the I/O SQs ran dry after the last I/O grant. An SQ is off its
+        // list for a few cycles while its grant resolves and it is listed again, so we wait for
+        // the emptiness to last before counting the function as drained.
+        if (!io_empty) begin
+          empty_count_q <= '0;
+        end else if (empty_count_q != '1) begin
+          empty_count_q <= empty_count_q + 1'b1;
+        end
+        if (popped_io) begin
+          drained_q <= 1'b0;
+        end else if (io_empty && (empty_count_q == '1)) begin
+          drained_q <= 1'b1;
+        end
 
         // Window places of this function, and those handed back early by a reset
         if (returned && win_ret_q) begin
