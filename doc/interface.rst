@@ -850,18 +850,19 @@ and the cap off.
 Express grants
 ~~~~~~~~~~~~~~
 
-A function with no I/O command in flight (none granted and not freed), whose I/O SQs have run out
-of unfetched entries since its last I/O grant, may pass a full window with one command, every time
-this holds. The SQs count as empty once the function has had no unfetched I/O entry and no I/O
-grant in the arbiter's pipeline for 16 cycles in a row, because an SQ is off its list for a few
-cycles while its grant resolves. The condition keeps express grants for functions that wait on
-their own commands. A backlogged function that the cap or the window holds back also reaches zero
-commands in flight, again and again, and it would otherwise take one express grant each time
-whatever its weight. It is served by the deficit alone. The express grant carries one command, is
-charged to the function's deficit even when that is zero or negative, and is counted in the window
-like any other. The COMMAND of an express grant is sent to the back end ahead of commands already
-waiting for the back-end port. Because a function with a command in flight gets no express grant,
-the count exceeds W + 7 by at most one command per function.
+A function with no I/O command in flight (none granted and not freed) may pass a full window with
+one command, every time this holds, provided that none of its I/O SQs has waited for a grant since
+its last I/O grant. An SQ waits for a grant while it has unfetched entries and its CQ has a free
+slot. The SQs are taken to have stopped waiting once no I/O SQ of the function has waited and no
+I/O grant of the function has been in the arbiter's pipeline for 16 cycles in a row, because an SQ
+is off its list for a few cycles while its grant resolves. This keeps express grants for functions
+that wait on their own commands. A backlogged function that the cap or the window holds back also
+comes down to no command in flight, again and again, and without the condition it would take one
+express grant each time whatever its weight. It is served by the deficit alone. The express grant
+carries one command, is charged to the function's deficit even when that is zero or negative, and
+is counted in the window like any other. The COMMAND of an express grant is sent to the back end
+ahead of commands already waiting for the back-end port. Because a function with a command in
+flight gets no express grant, the count exceeds W + 7 by at most one command per function.
 
 For example, a queue-depth-1 function beside 63 backlogged functions takes every command by an
 express grant, so its wait does not depend on the window. Its deficit goes down by one for each

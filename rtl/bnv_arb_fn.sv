@@ -688,9 +688,9 @@ module bnv_arb_fn
         fatal_q <= (life_fn_state[f] == FN_FATAL);
         gen_q <= life_fn_gen[f];
 
-        // Express eligibility: the I/O SQs ran dry after the last I/O grant. An SQ is off its
-        // list for a few cycles while its grant resolves and it is listed again, so we wait for
-        // the emptiness to last before counting the function as drained.
+        // Express eligibility: no I/O SQ of the function has waited for a grant since its last
+        // I/O grant. An SQ is off its list for a few cycles while its grant resolves and it is
+        // listed again, so we wait for the quiet to last before counting the function as drained.
         if (!io_empty) begin
           empty_count_q <= '0;
         end else if (empty_count_q != '1) begin
