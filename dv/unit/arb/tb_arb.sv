@@ -1847,6 +1847,7 @@ module tb_arb;
     int worst;
     int qd1;
     int qsq;
+    longint backlog_express[NUM_FUNC];
     qd1 = NUM_FUNC - 1;
     qsq = NUM_FUNC + 21;
     admit_window = 13'd32;
@@ -1864,6 +1865,7 @@ module tb_arb;
     auto_topup = 1'b1;
     repeat (1000) @(negedge clk);
     if (window_peak < 32) fail($sformatf("window never full, peak %0d", window_peak));
+    for (int f = 0; f < NUM_FUNC - 1; f++) backlog_express[f] = fn_express_grants[f];
     worst = 0;
     for (int i = 0; i < 40; i++) begin
       longint seen;
@@ -1883,6 +1885,15 @@ module tb_arb;
     $display("express doorbell to grant with the window full: worst %0d cycles", worst);
     if (worst > 24) fail($sformatf("express latency %0d cycles", worst));
     if (fn_express_grants[qd1] != fn_cmds[qd1]) fail("queue-depth-1 function took a normal grant");
+
+    // The window holds the saturated functions back until some have nothing in flight, but
+    // their SQs never run dry, so they stay on the deficit
+    for (int f = 0; f < NUM_FUNC - 1; f++) begin
+      if (fn_express_grants[f] != backlog_express[f]) begin
+        fail($sformatf("backlogged function %0d took %0d express grants", f,
+                       fn_express_grants[f] - backlog_express[f]));
+      end
+    end
   endtask
 
   // A function whose commands never complete stops at its share of the window plus a quantum,
