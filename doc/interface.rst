@@ -858,11 +858,14 @@ I/O grant of the function has been in the arbiter's pipeline for 16 cycles in a 
 is off its list for a few cycles while its grant resolves. This keeps express grants for functions
 that wait on their own commands. A backlogged function that the cap or the window holds back also
 comes down to no command in flight, again and again, and without the condition it would take one
-express grant each time whatever its weight. It is served by the deficit alone. The express grant
-carries one command, is charged to the function's deficit even when that is zero or negative, and
-is counted in the window like any other. The COMMAND of an express grant is sent to the back end
-ahead of commands already waiting for the back-end port. Because a function with a command in
-flight gets no express grant, the count exceeds W + 7 by at most one command per function.
+express grant each time whatever its weight. It is served by the deficit alone. A function that
+meets the condition takes its next command by an express grant even when it has deficit left and
+the window has room, because a normal grant would put its COMMAND behind every command waiting at a
+slow back end. The express grant carries one command, is charged to the function's deficit even
+when that is zero or negative, and is counted in the window like any other. The COMMAND of an
+express grant is sent to the back end ahead of commands already waiting for the back-end port.
+Because a function with a command in flight gets no express grant, the count exceeds W + 7 by at
+most one command per function.
 
 For example, a queue-depth-1 function beside 63 backlogged functions takes every command by an
 express grant, so its wait does not depend on the window. Its deficit goes down by one for each

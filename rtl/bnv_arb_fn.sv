@@ -195,7 +195,9 @@ module bnv_arb_fn
     cand = io_cand_q & not_last;
     room = ~capped_q & {NUM_FUNC{window_open}};
     blocking = ((fn_def_pos & blockable_q) != '0);
-    express_vec[NUM_FUNC-1:0] = cand & fn_idle_io & fn_drained & ~(fn_def_pos & room);
+    // An idle function takes the express lane even with deficit and room, because a normal
+    // grant would queue its COMMAND behind the whole window at a slow back end.
+    express_vec[NUM_FUNC-1:0] = cand & fn_idle_io & fn_drained;
     normal_vec[NUM_FUNC-1:0] = cand & fn_def_pos & room;
     refill_vec[NUM_FUNC-1:0] = blocking ? '0 : (cand & room);
     admin_vec[NUM_FUNC-1:0] = adm_cand_q & not_last;
