@@ -13,158 +13,132 @@ whether it is listed or not.
 Failing tests
 -------------
 
-* ``top:top:random_err``: all six seeds pass on the shipped design, but one earlier run of
-  ``seed_gentle_rain`` hung a CC.EN reset of function 43 (CSTS still 1h 60,000 cycles after the
-  write, with an SQ fetch MRd leaving after the function's ABORT). It has not reproduced since and
-  its cause is unknown, so the test stays listed until it is found. Reading the lifecycle's reset
-  sequence and the fetch engine found one window. An MRd that the fetch engine loads into its
-  output register in the last cycle before the function enters its reset stays offered under the
-  handshake rule, and ABORT needs at least four more cycles to reach the back end, so under a TX
-  stall the MRd leaves after ABORT. This is allowed, and its completion is dropped when it
-  arrives, so the window does not explain the hang. Function 43 had no faulty completions in that
-  test, so a quarantined fetch slot is not the cause either.
-* ``top:top:fairness_link``: the link-bound fair share misses its target. In a run of the test
-  alone on a loaded machine (1,086 seconds of wall clock, about 880 CPU-seconds, 1.83 million
-  cycles) the worst deviation was 52.93% (function 8, weight 1, 87 commands against a share of
-  56.9 in window 0) and 38.87% in window 1. In window 0, functions 0 to 7 dispatched 78, 156, 234
-  and then 312 commands for every weight from 4 to 8, so the shares follow the weights up to 4
-  and stay flat above it. Every SQ stayed backlogged, and the link moved one 4 KiB read every 104
-  cycles. The test gives each function a ``SHARED_CAP`` in proportion to its weight (7 for
-  weight 1, 56 for weight 8), so each function's tracker cap alone does not give equal counts
-  above weight 4. What sets the flat part has not been found. In the last full ``make test`` the test ran
-  into its 1,500-second wall-clock limit (1,298 CPU-seconds) beside the rest of the list.
+* ``unit:arb:idle_latency``: the arbiter bench's idle doorbell-to-grant latency is 8 cycles
+  against the bench's limit of 6 (both seeds). The registered scheduler pick, built so that the
+  pick meets 400 MHz at 64 functions, adds one cycle for the registered candidates and one for the
+  pick register. The limit was set for the arbiter before that change and is not a figure of the
+  requirement, whose idle target of 80 cycles from doorbell to back-end dispatch is met at the top
+  level (``latency_idle``, 34 cycles). The limit has not been changed.
+* ``unit:arb:qd1_load``: the same two cycles take the queue-depth-1 grant latency beside seven
+  saturated functions to 28 cycles against the bench's limit of 24.
+* ``unit:atc:isolate``: while function 0 misses, function 1's hits take 2 to 3 cycles where the
+  test requires exactly the idle 2, and up to 5 after function 0's first response, above its limit
+  of 4. Since the cache arrays moved into RAM, a fill is an operation of the lookup pipeline and
+  takes a lookup slot, where it used a write port of its own and flop copies of the valid and
+  replacement state before. A second copy of the set state for fills would remove the cost, and
+  has not been built. This is a small breach of latency isolation between functions.
+* ``top:top:latency_loaded_backend``: with the back end taking one COMMAND every 160 cycles
+  beside 63 loaded functions, the queue-depth-1 function's doorbell-to-dispatch latency is far
+  above the 400-cycle p99 target. On the design before the last arbiter change the p99 was 8,543
+  cycles over 100 commands, and only 69.7 commands were in flight against the window of 512,
+  because backlogged functions held back by the cap kept taking express grants. After that change
+  (express grants only for a function whose SQs stopped waiting, and an idle function's grant
+  always express) two runs were stopped after about a million cycles with fewer than 100 commands
+  measured, so the function still waits thousands of cycles per command. Whether its express
+  COMMAND overtakes the commands waiting in the tracker at such a slow back end has not been
+  found. The same test is in ``make test-long`` (``long:top:latency_loaded_backend``).
+* ``long:top:latency_loaded_backend``: the full-length run of the test above.
+* ``top:top:share_drain_guest``: every backlogged function stays within 2% of its share, but the
+  guest (function 0, weight 1), which rings one command each time its in-flight count reaches
+  zero, dispatched 191 commands against a share of 56.9. The interface specification gives such a
+  guest an express grant every time and keeps its debt down to one quantum while it has nothing
+  waiting, because the queue-depth-1 latency target needs it, so the test's check that the guest
+  stays within its share contradicts the specification. The test has not been changed.
+* ``top:top:aer_isolation``: the test posts 16 Asynchronous Event Requests to one function and
+  has the back end hold them all, then expects all 16 to be dispatched. The specification gives
+  every function 8 admin command slots and has firmware keep at most 4 Asynchronous Event Requests
+  outstanding (AERL = 3), so the ninth cannot be dispatched and the test contradicts the
+  specification. It needs rewriting to at most 4 requests and has not been changed.
+* ``long:top:fairness_link``: the full-length link-bound fair share missed its target on the
+  design before the last arbiter change, 61.72% off at worst (function 8, weight 1, window 0). It
+  has not been run since that change. Its CI twin checks the pairwise share bound over 800,000
+  cycles and passes (worst pair at 92% of the bound).
+
+* ``top:top:random_err``: all six seeds of the CI list pass, and 23 of 24 more seeds in
+  ``make test-long`` pass (see ``long:top:random_err``). One earlier run of
+  ``seed_gentle_rain`` ended with a CC.EN reset of function 43 still under way 60,000 cycles after
+  the write. A debug build that reports any function held in one reset step for 15,000 cycles
+  found no deadlock, but slow drains. In the slowest cases the lifecycle waits in its drain step
+  with the tracker and the DMA engine busy for the function, because the DMA engine returns the
+  XFER_DONE of an aborted transfer only after tens of thousands of cycles (at least 59,803 cycles
+  for function 12 of ``seed_faded_willow``, and at least 48,669 for function 43 of
+  ``seed_gentle_rain``). In six other cases nothing was busy, yet the tracker's abort sweep stayed
+  in its lap for over 15,000 cycles, because the sweep enters the entry pipeline only while the
+  tracker's queue toward the DMA engine is empty, so other functions' DMA traffic slows it. The
+  point inside the DMA engine that holds the aborted transfer has not been found, so the test stays
+  listed.
+* ``long:top:random_err``: ``seed_gentle_breeze`` shows the CC.EN reset that does not finish
+  (function 25, CSTS still 1h 60,000 cycles after the write), on the design before the last
+  arbiter and tracker changes. Before the admission window ``seed_sandy_cove`` failed in the
+  reference model ("function 9: PRP list read ... of 16 bytes is outside every list page of its
+  commands"), and it passed on the later design. Neither has been analysed further.
 
 Targets
 -------
 
-* Throughput with 128 KiB reads (90% of the link's payload bandwidth) is met (100.0%, see the
-  README), but the figure is taken while every one of the 4,096 commands is part-way through its
-  data. The back end hands out 4 KiB XFERs of all of them in turn, so the first 128 KiB command
-  would complete only after most of the 512 MiB has moved (about 13 million cycles), and the
-  window holds no SQE fetch, CQE or interrupt of these commands. These add a few beats per
-  128 KiB.
-* 128 KiB writes run at queue depth 4, not 64, because the host model builds every write's data
-  ahead and 4,096 commands of 128 KiB would need 512 MiB of it. They reach 62.3% of the link
-  payload rate with about 54 host reads of 512 bytes in flight, close to the 32 KiB completion
-  buffer. There is no target for writes.
-* Latency within 400 cycles at p99 while 63 functions are saturated is met (39 cycles, see the
-  README). The load at queue depth 64 fits in the tracker, so its SQs are mostly empty and the
-  arbiter serves only refills. A load with every SQ kept full, as in ``fairness``, is not
-  measured.
 * Fair share within 5% over every 16,384-command window: met in the arbiter-bound regime
-  (``fairness``, 2.88% at worst) and missed in the link-bound regime (``fairness_link``, 52.93%
-  at worst, see Failing tests).
-* The arbiter-bound ``fairness`` run moves 0.250 commands per cycle, half the scheduler's grant
-  rate, so something downstream of the arbiter sets its pace and the regime does not load the
-  scheduler alone.
-* FLR containment is met with all 62 other VFs running the 4 KiB read load
-  (``flr_containment_full``: FLR done 5,983 cycles after ABORT_ACK, every other function within
-  4.26% over 300,000-cycle windows) and with 8 loaded functions (``flr_containment``, 2.54%). The
-  margin of the full-size test is small. Its worst function completed 47 and 45 commands in the
-  two windows, so one command is about 2%, and the figure was 2.17% before the admin tracker slots
-  and the register and fetch changes. A function gets only about 16 commands in a
-  100,000-cycle window at full load, so the full-size test uses 300,000-cycle windows to resolve
-  5% per function. The many-resets case (``flr_crowd``) is met at 8,646 cycles.
-* 400 MHz on ASAP7 is not shown. The full-size design has no whole-chip cell count, area or timing.
-  A full-size ``make synth`` of an intermediate merge (the register, fetch, DMA, PRP, MSI-X and
-  cache changes, without the tracker, lifecycle and admin slot changes) was killed by the kernel at
-  5.0 GB when the shared machine ran out of memory during technology mapping. A second run of the
-  same merge was stopped after 85 minutes of wall clock, still in ABC mapping of ``bnv_arb_fn``, to
-  free the machine for unit runs of the final RTL. This is the third full-size run that has not
-  finished. The unit figures below come from ``make synth-unit`` at the slow corner, after the
-  flow's buffering step and before placement, on the shipped RTL unless stated.
-
-  - ``bnv_arb_fn`` -942 ps at 16 functions, from the generation compare through the candidate
-    vector to a pop strobe with a fanout of 306. A registered scheduler pick (-145 ps at the full
-    64 functions, TNS -8.2 ns, from the ``fw_fn_cfg`` inputs into the per-function limits) was
-    built and passed the arbiter bench, ``fairness`` (3.71%) and ``rate_limit``, but it was not
-    merged, because it conflicts with the admin tracker slots in the same module and the two have
-    not been built together.
-  - ``bnv_dma_h2c`` -199 ps (TNS -7.3 ns, 42,613 square microns), from ``p1_addr_q`` through the
-    MRRS length and the line check to ``take_valid``, most of it the buffer tree of ``p1_take``.
-    Next are ``err_ctx`` and ``drop_ctx`` (-197 ps), ``bytes_valid`` (-141 ps), ``axi_awaddr``
-    (-140 ps, from the writer's tag through the 160-entry tag table) and ``bytes_func`` (-125 ps).
-    The unit is 182,535 gates before mapping, most of it the 160-entry read tag table in flops
-    read through five ports and the 64 x 160 decode of ``h2c_fn_busy``, and its synthesis took
-    113 minutes of wall clock. A take decided a cycle earlier, a registered error report and the
-    AXI address in RAM behind the wrapper would remove the failing paths.
-  - ``bnv_dma_c2h`` -147 ps (TNS -0.1 ns), only on the path from the input ``dma_tx_wr_ready``
-    straight through to the output ``take_valid``, which a unit run gives 40% of the period
-    because both ends carry the 30% port budget. Register paths meet with +224 ps. Whether the
-    path fails at the top level depends on the sender of that ready, which has not been timed
-    with it.
-  - Met: ``bnv_prp`` +170 ps (-609 ps before the registered list-read header),
-    ``bnv_dma_queue`` +622 ps, ``bnv_regs`` +691 ps, ``bnv_qctx`` +727 ps,
-    ``bnv_cpl_msix`` +330 ps, ``bnv_life`` +792 ps (before the bus master check during an enable),
-    and from earlier probes without the buffering step ``bnv_pcie_tx`` +562 ps, ``bnv_fw_regs`` +605
-    ps and ``bnv_pcie_rx`` +1,439 ps. The -4,883 ps decode of an earlier ``bnv_regs`` probe (one OR3
-    driving 1,272 loads) is gone, because the CC, AQA, ASQ and ACQ arrays now have a one-hot read
-    select and a registered one-hot write enable.
-  - Not timed at the current RTL: ``bnv_track`` and ``bnv_fetch`` since the express lane, the
-    masked and lane RAMs and the shared link list (before them ``bnv_track`` met with +294 ps and
-    ``bnv_fetch`` with +612 ps). A word-level count gives ``bnv_track`` 190 register-file macros
-    (288 before) and ``bnv_fetch`` 59.
-  - Not timed: ``bnv_cpl`` (the rest of the completion engine) and ``bnv_atc``. The last mapping of
-    ``bnv_atc`` was stopped after 40 minutes.
-* ``make pnr`` of the reduced-size configuration (4 functions, 16 pool pairs, 256 tags) was
-  started on the design as it was before the timing changes listed above. Its synthesis passed the
-  memory check and finished after 3 hours of wall clock (7,422 CPU-seconds, mostly ABC) with
-  940,746 cells in 176,897 square microns, and the flow went on to floorplan. It had not reached
-  placement when this list was written, so there is no routing, DRC or slack figure at either
-  corner. At this cell count the reduced size is far past the flow's 40,000-cell guide, and a
-  unit-by-unit layout is the likely next step.
+  (``fairness``) and the back-end-bound regime (``fairness_backend``), see the README. In the
+  link-bound regime only the CI twin's pairwise bound has been checked on the current design
+  (see ``long:top:fairness_link``).
+* Latency within 400 cycles at p99 while 63 functions are saturated is met in the link-bound
+  regime with the window full (``latency_loaded``) and missed in the back-end-bound regime (see
+  ``top:top:latency_loaded_backend``).
+* Throughput with 128 KiB reads (90% of the link's payload bandwidth) is met (100.0%), but the
+  figure is taken while 512 commands, the window, are part-way through their data, and the window
+  holds no SQE fetch, CQE or interrupt of these commands. These add a few beats per 128 KiB.
+* 128 KiB writes run at queue depth 4, not 64, because the host model builds every write's data
+  ahead and 4,096 commands of 128 KiB would need 512 MiB of it. There is no target for writes.
+* FLR containment is met with all 62 other VFs running the 4 KiB read load and with 8 loaded
+  functions. The CI twin of ``flr_containment_full`` checks the 20,000-cycle bound and the loaded
+  functions' summed throughput only, because a 60,000-cycle window holds about 10 commands per
+  function, and the per-function 5% check runs in ``make test-long``.
+* 400 MHz on ASAP7 is not shown for the whole chip. No full-size ``make synth`` was run after the
+  RAM changes, because unit runs took the machine, so there is no whole-chip cell count, area or
+  slack. The per-unit figures are in the README. Not timed at the current RTL: ``bnv_arb_fn`` and
+  ``bnv_arb`` (every full-size mapping of ``bnv_arb_fn`` so far ran past 80 minutes or was killed
+  by the kernel for memory), ``bnv_fetch``, ``bnv_atc``, ``bnv_cpl``, ``bnv_cpl_msix``,
+  ``bnv_pcie_tx``, ``bnv_dma_c2h``, ``bnv_fw_regs`` and ``bnv_life``. Only some of the
+  combinational crossings between units have been listed (README), so the unit figures do not yet
+  compose into a chip figure.
+* Layout: ``make pnr-unit UNIT=bnv_pcie_tx`` is the only layout run of this design. Its die has
+  to be sized by its 5,573 pins, and global placement alone took over two hours. See the README
+  for how far it got. The reduced-size ``make pnr`` of the whole block is far past the flow's
+  40,000-cell guide and has not been run on this design.
 
 Checks
 ------
 
-* ``.ci/run`` does not meet its half-hour aim, and on two cores it is not well inside the two-hour
-  limit of CI. One clean-clone run of this design on the 8-core development machine, beside the
-  layout run and five unit timing runs, passed in 3,346 seconds of wall clock and 15,772
-  CPU-seconds: ``make lint`` 46 seconds, ``make elab`` 192, ``make test`` 1,844 (11,366 CPU-seconds,
-  of which the top-level build took 791, with the longest test at 1,500 seconds of wall clock), ``make coverage`` 5, ``make
-  formal`` 299 (941 CPU-seconds) and ``make mutants`` 960 (3,197 CPU-seconds). Its own estimate for
-  two cores is 133 minutes, 94 of them for ``make test``. The top-level list grew by the state and
-  first-access tests, and ``fairness_link`` (1,289 CPU-seconds to its wall-clock limit) and
-  ``flr_containment_full`` (about 900) are long. The CPU figures were taken under load and run about
-  25% above those of a quiet machine, so a quiet two-core run would take about 105 minutes by the
-  same estimate.
-* Line instrumentation of the RTL still costs a large share of the top-level simulation time. A
-  build without any instrumentation ran ``read_4k`` in 9.5 CPU-seconds against 16.7 on the
-  instrumented build of that time. Per-cycle loops in the RTL add to it, for example the
-  arbiter's loop over all 1,088 SQs in ``bnv_arb_sq``, which increments a branch counter in every
-  iteration.
-* The full-CQ rule is checked to depth 28 on one 2-entry CQ, which passes one wrap, because the
-  third CQE can leave at step 25. That harness has two tags, no translation, no interrupts and no
-  deletes. With three CQs, translation and deletes it is checked only to depth 15, where a 2-entry
-  CQ takes one CQE and a 4-entry CQ fills without wrapping. The ring rules have no unbounded
-  proof. abc pdr was still undecided after about seven minutes on one 2-entry CQ, and
-  k-induction would need lemmas that tie the CQ pointer RAM, the function rings and the transmit
-  queue to the harness's view of each tag, which have not been written.
-* The full-CQ rule and the host's phase check have no concurrent assertion. In simulation only the
-  host model of the testbench checks them, because the completion engine does not see the host
-  head and the arbiter's head copy also moves on doorbells that a faulty host writes.
-* The share bound is proved for weights 1 and 3, 1, 3 and 8, and 8, 8 and 1, at QSCALE 1 only, and
-  it is far from tight. Since an express grant is at most one quantum, the difference for weights 1
-  and 3 stays between 0 and 13 against the proved -32 and 34 (in simulation and a cover search up to
-  step 29), and for weights 3 and 1 it reaches -10. A tighter bound (a credit floor of minus the
-  weight instead of -8) has not been proved.
-* The doorbell harness is bounded to depth 12. Its pdr proofs did not finish within their time
-  limit and were taken out of the task list, and k-induction with strengthening invariants has not
-  been tried. At depth 12 ``bmc_progress`` cannot fail, because no event can be older than 11
-  cycles there and its bound is 32, so the progress of doorbell events is not checked formally.
-  The simulation twin (``a_db_in_time``) checks the same 32-cycle bound for every event that
-  leaves.
-* The mutation table has two waived rows, the most allowed. M25 is equivalent by reasoning (a DMA
-  context's error flag is read only while the context is busy, and allocation clears it), but no
-  miter proof has been written for it. A miter of the whole DMA engine would have to relate the
-  state of both data movers, and one that cuts them would need assumptions on what they report.
-  M33 lets the DMA engine's PRP request pointer also move in cycles without a taken request. The
-  PRP engine's ready is its run flag, high in every cycle after reset, so the pointer moves only
-  in idle cycles too, every pointer value offers a legal context, and no bench can hold that
-  ready low. Its equivalence has not been proved either.
-* M22 and M32 left the table because their lines are gone (the DMA read mover's and the MSI-X
-  engine's rotating searches were rewritten), and M05 for the same reason. M33 to M36 were drawn
-  in their place, so the table holds 30 rows again.
+* ``.ci/run``'s own two-core estimate is above its limit of 75 minutes. In ``make test`` of the
+  integration build on the 8-core machine, with other work running, the top-level build took 685
+  CPU-seconds, the top-level list 5,765, the unit builds 1,319 and the unit tests 54, about 65
+  minutes on two cores by the runner's estimate, and ``make mutants`` takes about 3,200
+  CPU-seconds. The long target tests moved to ``make test-long`` with twins, and the checker that
+  copied the whole doorbell expectation table every cycle now reads one value, which together cut
+  the top-level list from 10,374 to 5,765 CPU-seconds. The figure of the last clean-clone run is
+  in the README.
+* ``formal:arb_ring/arb_ring.sby:cover``: with the admin lane and the express grants, three covers
+  of the whole-arbiter ring harness are no longer reached within depth 24 (a grant of two or more
+  SQEs, a grant at the wrap and a grant after a full CQ). The new induction proof of the SQ ring
+  (``arb_sq_ring``) covers the wrap. The harness has not been changed.
+* ``formal:arb_share/arb_share.sby:cover_two_1_3`` and
+  ``formal:arb_share/arb_share.sby:cover_two_3_1``: the share harness now holds the window, the
+  express rule and the cap, and its reach covers (a difference of 13 with weights 1 and 3, and of
+  -10 with the weights swapped, taken from the harness before those rules) are not reached within
+  depth 30. The served, window-full and express covers are reached. The targets have not been
+  lowered.
+* The share bound is proved for weights 1 and 3, 1, 3 and 8, and 8, 8 and 1, at QSCALE 1 only, with
+  a window of 10. The proof assumes that no function is held back by the cap.
+* ``regs_db bmc_safety`` (depth 12) reaches its covers for a watched event at index 2 and for 7
+  pending events only at steps 14 and 16, so at its depth those cases are not checked. Depth 16 did
+  not finish in 6 minutes. ``arb_ring bmc`` (depth 20) does not reach the grant at the wrap within
+  24 steps.
+* The full-CQ rule and the phase check run as concurrent assertions only through
+  ``bnv_top_ring_fv_sva`` (room in the CQ counted from accepted head doorbells). The host model of
+  the testbench checks the phase it finds at every slot.
+* M33 is killed by the round-robin checker of the DMA bench, whose rule (contexts get their PRP
+  chunks in turn) the specification does not state.
+* The tracker and fetch unit benches run the new RAM wrappers against the project's own macro
+  models only, and the RAM bench does not check that read data holds while no read is issued.
 
 Weaknesses
 ----------
@@ -173,23 +147,40 @@ Weaknesses
   most about 32 commands per host round trip. With weight 1 and ``QSCALE`` 1 each grant carries
   one or two SQEs, so such a function spends a fetch slot and a read header on every command or
   two. A larger ``QSCALE`` gives larger reads.
+* The per-function cap uses a registered sum of the weights of the active functions, and a
+  function counts as active while it is listed or has commands in flight, which stands in for
+  "has unfetched entries". A parked SQ with nothing in flight therefore loses a positive deficit.
+  A function becomes idle for the express rule up to NUM_FUNC cycles late, because the arbiter
+  returns places one function per cycle.
+* A function whose commands finish fast takes an express grant every time it runs dry, and its
+  debt is kept down to one quantum whenever its lists are empty, so a guest that rings one command
+  each time its last one completes gets more than its weighted share. The specification accepts
+  this because the queue-depth-1 latency target needs it.
+* The tracker's express lane holds two COMMANDs, so a third express SQE stalls the tracker's input
+  until the first leaves.
 * The translation cache's 32 MSHRs are shared with a cap of 8 per function, so four functions
-  missing at once make a fifth function's misses wait (its hits are unaffected).
+  missing at once make a fifth function's misses wait (its hits are unaffected). Since the cache
+  arrays moved into RAM a fill takes a lookup slot of the pipeline, so another function's hit can
+  take one cycle longer while fills arrive (see ``unit:atc:isolate``), and a stream of fills can
+  delay an invalidation's apply, bounded by the 32 MSHRs.
 * A function with ATS enabled has one CQ page translation in flight at a time. CQEs on the same
   page share it, but a function whose consecutive CQEs go to different CQ pages gets at most one
   CQE per translation round trip.
-* The tracker's grant queue for event slot requests now holds one grant per function, but no
-  test drives more than 16 functions with full admin CQs at once.
 * The sweep is one of eight sources of the tracker's entry pipeline and waits while an XFER is
-  queued toward the DMA engine, so under heavy load a lap takes longer than 4,096 cycles. The lap
-  time under saturation has not been measured.
-* Each function's four admin tracker slots come from the shared pool, so while every shared slot
-  is held (every function at 32 + ``SHARED_CAP``, at the reset values) an admin command waits
-  until any function frees one. A fifth admin command in flight, for example a fifth
-  Asynchronous Event Request, takes one of the function's I/O slots until an admin command
-  completes.
+  queued toward the DMA engine, so under heavy load a lap takes longer than 4,096 cycles and a
+  function's reset time depends on other functions' DMA traffic.
 * Hardware admin commands wait while function resets or enables use the queue context store, so a
   stream of resets of other functions delays a Create or Delete by one queue clear per reset. The
   length of such a delay has not been measured.
-* The fetch engine takes 7 cycles from grant to MRd (5 before its timing stages), and idle
-  doorbell-to-dispatch latency went from 30 to 32 controller cycles.
+* The fetch engine takes 7 cycles from grant to MRd, and the registered scheduler pick adds two
+  cycles, so idle doorbell-to-dispatch latency went from 32 to 34 controller cycles.
+* A host read cut at the bus master cutoff reports its error at most 160 cycles after the cut,
+  exactly the bound of the specification. The host-to-controller DMA takes at most one MRd every
+  other cycle and one context every third cycle (42.7 bytes per cycle at MRRS 128). Its per-function
+  busy flag now falls when a read's data is written or the read fails, not when its tag returns to
+  the pool, so a function's reset no longer waits on another function's slow read.
+* Arrays still in flops that scale with the design: the fetch engine's per-slot tables (64
+  entries), the translation cache's MSHR array (32 x 123 bits), invalidation table (32 x 73),
+  waiter table (256 entries) and epoch counters (3,328 bits), and the queue context store's SQ and
+  CQ valid bits (1,088 each). The valid bits would need a clear pass of 1,088 cycles after reset
+  to move into the context words.

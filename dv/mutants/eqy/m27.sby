@@ -10,7 +10,7 @@ multiclock off
 smtbmc bitwuzla
 
 [script]
-read_slang --top m27_miter gold/bnv_pkg.sv gold/common/bnv_ram_1r1w_mask.sv gold/common/bnv_ram_1r1w_lane.sv gold/bnv_track_sweep.sv gate/common/bnv_ram_1r1w_mask.sv gate/common/bnv_ram_1r1w_lane.sv gate/bnv_track_sweep.sv m27_miter.sv
+read_slang --top m27_miter gold/bnv_pkg.sv gold/common/bnv_ram_1r1w.sv gold/common/bnv_ram_1r1w_mask.sv gold/common/bnv_ram_1r1w_lane.sv gold/bnv_track_sweep.sv gate/common/bnv_ram_1r1w.sv gate/common/bnv_ram_1r1w_mask.sv gate/common/bnv_ram_1r1w_lane.sv gate/bnv_track_sweep.sv m27_miter.sv
 prep -top m27_miter
 
 [files]

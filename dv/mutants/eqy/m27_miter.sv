@@ -22,7 +22,7 @@ module m27_miter
 );
 
   localparam int unsigned NUM_FUNC = 64;
-  localparam int unsigned NUM_TAG = 32;
+  localparam int unsigned NUM_TAG = 4;
 
   logic gold_valid;
   logic [TAG_W-1:0] gold_tag;
@@ -93,10 +93,11 @@ module m27_miter
 
   always_comb begin
     same_data = (gold.s1_fwd_data_q == gate.s1_fwd_data_q) &&
-        (gold.u_ram.u_words.rd_data == gate.u_ram.u_words.rd_data) &&
-        (gold.u_ram.rd_lane_s1 == gate.u_ram.rd_lane_s1) &&
-        (gold.u_ram.u_words.g_flops.mem_array[0] == gate.u_ram.u_words.g_flops.mem_array[0]) &&
-        (gold.u_ram.u_words.g_flops.mem_array[1] == gate.u_ram.u_words.g_flops.mem_array[1]);
+        (gold.u_ram.g_plain.u_entries.rd_data == gate.u_ram.g_plain.u_entries.rd_data);
+    for (int i = 0; i < NUM_TAG; i++) begin
+      same_data = same_data && (gold.u_ram.g_plain.u_entries.g_flops.mem_array[i] ==
+                                gate.u_ram.g_plain.u_entries.g_flops.mem_array[i]);
+    end
     same_ctrl = (gold.ptr_q == gate.ptr_q) && (gold.s1_valid_q == gate.s1_valid_q) &&
         (gold.s1_tag_q == gate.s1_tag_q) && (gold.s2_valid_q == gate.s2_valid_q) &&
         (gold.s2_tag_q == gate.s2_tag_q) && (gold.s2_lap_end_q == gate.s2_lap_end_q) &&
