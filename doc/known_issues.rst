@@ -100,9 +100,12 @@ Targets
   ``bnv_pcie_tx``, ``bnv_dma_c2h``, ``bnv_fw_regs`` and ``bnv_life``. Only some of the
   combinational crossings between units have been listed (README), so the unit figures do not yet
   compose into a chip figure.
-* Layout: ``make pnr-unit UNIT=bnv_pcie_tx`` is the only layout run of this design. Its die has
-  to be sized by its 5,573 pins, and global placement alone took over two hours. See the README
-  for how far it got. The reduced-size ``make pnr`` of the whole block is far past the flow's
+* Layout: ``make pnr-unit UNIT=bnv_pcie_tx`` is the only layout run of this design. Its first
+  run stopped at pin placement, because 5,573 pins need a perimeter of 535 microns and the die
+  sized by the flow's utilization had 254, so the unit layout now sizes its die by ``UNIT_UTIL``.
+  The second run, at a reduced priority beside the other work, took 2 hours 17 minutes in global
+  placement and had finished clock tree synthesis, but not routing, when this was written. There
+  is no routing, DRC or slack figure. The reduced-size ``make pnr`` of the whole block is far past the flow's
   40,000-cell guide and has not been run on this design.
 
 Checks

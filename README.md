@@ -248,6 +248,7 @@ has not been timed at its current RTL.
 | Unit | Worst slack | Cells | Area (square microns) | Flop bits | Macros | Largest part | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | `bnv_track` | +229 ps | 125,547 | 68,405 | about 15,700 | 190 register files | Entry RAM, 45,500 square microns of macros | `make synth-unit UNIT=bnv_track` |
+| `bnv_dma_h2c` | +243 ps (-199 ps before its read tag table moved into RAM) | 71,707 | 28,081 | 8,407 | 70 register files | Completion buffer and read tag copies in macros | `make synth-unit UNIT=bnv_dma_h2c` |
 | `bnv_regs` (with `bnv_regs_db`) | +751 ps | 91,627 | 17,081 | 15,130 | 18 | Register arrays and the per-function select, 68,181 cells | `make synth-unit UNIT=bnv_regs` |
 | `bnv_regs_db` | +567 ps | 8,140 | 5,905 | 843 | 18 | Two size-and-valid RAMs | `make synth-unit UNIT=bnv_regs_db` |
 | `bnv_qctx` | +727 ps | 29,896 | 13,349 | 2,757 | 36 | SQ and CQ RAMs | `make synth-unit UNIT=bnv_qctx` |
@@ -257,8 +258,7 @@ has not been timed at its current RTL.
 
 The units not in the table have not been timed at their current RTL, and are listed in the known
 issues. A word-level count (Yosys `read_slang`, `proc`, `memory -nomap`, `stat`, not a make
-target) gives `bnv_dma_h2c` 3,834 flop bits and 70 macros after its read tag table moved into RAM
-(24,810 flop bits before), `bnv_fetch` 7,141 flop bits and 59 macros, and the translation cache 18
+target) gives `bnv_fetch` 7,141 flop bits and 59 macros, and the translation cache 18
 macros.
 
 Only the combinational crossings of the register target, queue context store, lifecycle, TLP
