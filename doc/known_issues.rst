@@ -111,14 +111,16 @@ Targets
 Checks
 ------
 
-* ``.ci/run``'s own two-core estimate is above its limit of 75 minutes. In ``make test`` of the
-  integration build on the 8-core machine, with other work running, the top-level build took 685
-  CPU-seconds, the top-level list 5,765, the unit builds 1,319 and the unit tests 54, about 65
-  minutes on two cores by the runner's estimate, and ``make mutants`` takes about 3,200
-  CPU-seconds. The long target tests moved to ``make test-long`` with twins, and the checker that
-  copied the whole doorbell expectation table every cycle now reads one value, which together cut
-  the top-level list from 10,374 to 5,765 CPU-seconds. The figure of the last clean-clone run is
-  in the README.
+* ``.ci/run``'s own two-core estimate is above its limit of 75 minutes. In the clean-clone run of
+  this design on the 8-core machine, ``make lint`` took 50 CPU-seconds, ``make elab`` 193 and
+  ``make test`` 10,592 (88 minutes on two cores by the estimate). Within it, the top-level build
+  took 944 CPU-seconds, the top-level list 7,788 (of which ``latency_loaded_backend`` ran to its
+  1,200-second wall-clock limit with 1,134), the unit builds 1,764 and the unit tests 69.
+  ``make mutants`` took about 3,200 CPU-seconds in the last measured run. The long target tests
+  moved to ``make test-long`` with twins. The checker that copied the whole doorbell expectation
+  table every cycle now reads one value. Together these cut the top-level list from 10,374
+  CPU-seconds. Reaching 75 minutes would need more of the CI list in ``make test-long`` or cheaper
+  mutant builds.
 * ``formal:arb_ring/arb_ring.sby:cover``: with the admin lane and the express grants, three covers
   of the whole-arbiter ring harness are no longer reached within depth 24 (a grant of two or more
   SQEs, a grant at the wrap and a grant after a full CQ). The new induction proof of the SQ ring

@@ -232,8 +232,8 @@ says otherwise. Every test that fails is in the known issues.
 | Queue-depth-1 doorbell to grant beside 7 saturated functions | none | 28 cycles (above the bench's own limit of 24, see the known issues) | `make test` (`arb:qd1_load`) |
 | DMA controller-to-host, beats per cycle at the TX port | none | 0.992, 0.985 with a PRP1 offset | `make test` (`dma:dma_rate_c2h`) |
 | DMA host-to-controller, beats per cycle at the AXI port | none | 0.956 | `make test` (`dma:dma_rate_h2c`) |
-| RTL lines and branches covered by the top-level list | 90% each | 98.2% and 96.6% | `make coverage` |
-| Test plan cover points hit | all | 100 of 100 | `make coverage` |
+| RTL lines and branches covered by the top-level list | 90% each | 97.3% and 96.2%, in the clean-clone `.ci/run` | `make coverage` |
+| Test plan cover points hit | all | 100 of 100, in the clean-clone `.ci/run` | `make coverage` |
 
 ### Timing
 
