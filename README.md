@@ -127,21 +127,16 @@ it can fail at the proved depth. A copy of the doorbell target with one extra fl
 FIFO fails `bmc_progress` at step 11.
 
 Every harness also has a `cover` task that must reach every cover statement, so its bound cannot
-pass by over-constraint. The share covers aim at the ends that the scheduler can actually reach,
-which lie well inside the proved bound because an express grant is at most one quantum. With weights
-1 and 3 the difference peaks at 13 against a bound of 34 (`cover_two_1_3`), and it stays at or above
-zero because function 0 is served first in every round. With the weights swapped it reaches -10
-against a bound of -32 (`cover_two_3_1`). Both ends follow from the credit ranges (see the comment
-in the harness). A simulation of the harness over 20,000 random seeds of 120 cycles each never went
-past them, and a cover search for a negative difference with weights 1 and 3 found none up to step
-29. The CQ ring covers reach a full 4-entry CQ with the host
+pass by over-constraint. Three cover tasks that no longer do are listed in the known issues. The
+share harness has a window of 10, frees commands in any order and has a third function
+whose entries come and go, so that it takes express grants. Its served, window-full and express
+covers are reached, and its reach covers are not (see the known issues). The CQ ring covers reach a full 4-entry CQ with the host
 draining, two wraps of a 2-entry CQ with the tracker running ahead of the host, and, in the one-CQ
 harness, the third CQE landing in slot 0 with phase 0 after the host has drained the first two. Tail
 and phase do not depend on the host head, so the wrap task lifts the host limit to reach the second
 wrap within its depth, and it takes tags in turn. The one-CQ harness creates its CQ at reset and
 leaves out translation, interrupts and deletes, which do not move the slot of a CQE, so that its
-depth reaches past the wrap. The share proof holds the lemmas that close the induction (each
-function's deficit plus reserved budget stays within -8 and its weight plus 7).
+depth reaches past the wrap. The share proof holds the lemmas that close the induction.
 
 Each formal property also runs as a concurrent assertion in a bound checker that the top-level
 testbench compiles (`rtl/sva/*_fv_sva.sv` and the unit checkers), as below. Simulation checks a
@@ -166,11 +161,11 @@ backlogged set.
 The induction lemmas of the share proof and the harnesses' checks on their own inputs (no bad
 doorbell, no fatal error, tags in range) have no twin.
 
-In the clean-clone `.ci/run` of this design all 17 tasks passed, as listed in the table, in 299
-seconds of wall clock and 941 CPU-seconds. The longest were `bmc_full_cq2` (256 CPU-seconds) and
-the `arb_ring` cover task (225). The runner prints each task's wall and CPU seconds. The one-CQ
-harness was also simulated over 20,000 random seeds of 200 cycles, and a copy of the completion
-engine that wraps one entry late failed its slot assertion at once.
+In a `make formal` of this design before its last arbiter and tracker changes, the ring, share
+and doorbell proofs passed, and the three cover tasks listed in the known issues did not reach
+every cover. The runner prints each task's wall and CPU seconds. The one-CQ harness was also
+simulated over 20,000 random seeds of 200 cycles, and a copy of the completion engine that wraps
+one entry late failed its slot assertion at once.
 
 ### Mutants
 
