@@ -121,16 +121,12 @@ Checks
   table every cycle now reads one value. Together these cut the top-level list from 10,374
   CPU-seconds. Reaching 75 minutes would need more of the CI list in ``make test-long`` or cheaper
   mutant builds.
-* ``formal:arb_ring/arb_ring.sby:cover``: with the admin lane and the express grants, three covers
-  of the whole-arbiter ring harness are no longer reached within depth 24 (a grant of two or more
-  SQEs, a grant at the wrap and a grant after a full CQ). The new induction proof of the SQ ring
-  (``arb_sq_ring``) covers the wrap. The harness has not been changed.
-* ``formal:arb_share/arb_share.sby:cover_two_1_3`` and
-  ``formal:arb_share/arb_share.sby:cover_two_3_1``: the share harness now holds the window, the
-  express rule and the cap, and its reach covers (a difference of 13 with weights 1 and 3, and of
-  -10 with the weights swapped, taken from the harness before those rules) are not reached within
-  depth 30. The served, window-full and express covers are reached. The targets have not been
-  lowered.
+* ``formal:arb_share/arb_share.sby:cover_two_1_3``: the share harness now holds the window, the
+  express rule and the cap, and its reach cover (a difference of 13 with weights 1 and 3, taken
+  from the harness before those rules) is not reached within depth 30. The served, window-full and
+  express covers are reached. The target has not been lowered.
+* ``formal:arb_share/arb_share.sby:cover_two_3_1``: for the same reason the reach cover of the
+  swapped weights (a difference of -10) is not reached within depth 30.
 * The share bound is proved for weights 1 and 3, 1, 3 and 8, and 8, 8 and 1, at QSCALE 1 only, with
   a window of 10. The proof assumes that no function is held back by the cap.
 * ``regs_db bmc_safety`` (depth 12) reaches its covers for a watched event at index 2 and for 7

@@ -127,7 +127,7 @@ it can fail at the proved depth. A copy of the doorbell target with one extra fl
 FIFO fails `bmc_progress` at step 11.
 
 Every harness also has a `cover` task that must reach every cover statement, so its bound cannot
-pass by over-constraint. Three cover tasks that no longer do are listed in the known issues. The
+pass by over-constraint. Two share cover tasks that no longer do are listed in the known issues. The
 share harness has a window of 10, frees commands in any order and has a third function
 whose entries come and go, so that it takes express grants. Its served, window-full and express
 covers are reached, and its reach covers are not (see the known issues). The CQ ring covers reach a full 4-entry CQ with the host
@@ -161,9 +161,9 @@ backlogged set.
 The induction lemmas of the share proof and the harnesses' checks on their own inputs (no bad
 doorbell, no fatal error, tags in range) have no twin.
 
-In a `make formal` of this design before its last arbiter and tracker changes, the ring, share
-and doorbell proofs passed, and the three cover tasks listed in the known issues did not reach
-every cover. The runner prints each task's wall and CPU seconds. The one-CQ harness was also
+In the clean-clone `.ci/run` of this design every proof and bounded task passed, and so did
+every cover task except the two share covers listed in the known issues (1,637 CPU-seconds in
+all, the longest `arb_ring` cover at 397 and `bmc_full_cq2` at 307). The runner prints each task's wall and CPU seconds. The one-CQ harness was also
 simulated over 20,000 random seeds of 200 cycles, and a copy of the completion engine that wraps
 one entry late failed its slot assertion at once.
 
