@@ -179,7 +179,7 @@ afterwards, resets included. It asserts equal outputs in every cycle and a relat
 two copies' state that closes the induction, so the changed flop is never cut. At most two rows
 may be waived, and a third waiver fails `make mutants`.
 
-The table holds 30 rows and none is waived. M18 is proved equivalent by a combinational check,
+The table holds 30 rows and one is waived (M20, see the known issues). M18 is proved equivalent by a combinational check,
 and M25 and M27 by miters. M25's miter cuts out the data movers and the XFER queue, with stub flops that give both copies
 the same outputs and assertions that the inputs each copy feeds them are equal. M33 changes only
 the order in which DMA contexts get their PRP chunks, which the specification leaves free, so it
