@@ -47,7 +47,10 @@ if [ "$mode" != unit ]; then
   vflags+=(--build --coverage-line --coverage-user --output-split-cfuncs 2000
     "$root/dv/tb/coverage.vlt" -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O2)
 else
-  vflags+=(-CFLAGS -O1)
+  # Loops of more than four passes stay loops in a unit bench. Verilator would otherwise unroll
+  # every bench loop of up to 64 passes at each place its task is inlined, and gcc then spends
+  # minutes on one huge test coroutine (14 MB of C++ in the translation cache bench).
+  vflags+=(-CFLAGS -O1 --unroll-count 4)
 fi
 
 # A unit bench compiles its model as one file, which skips the precompiled header and parses the
