@@ -8,6 +8,8 @@ bmc: mode bmc
 bmc: timeout 900
 bmc: depth 20
 cover: mode cover
+# Cover traces are turned into VCD by simulating the witness, much quicker than by the solver
+cover: vcd_sim on
 cover: timeout 1800
 cover: depth 24
 multiclock off

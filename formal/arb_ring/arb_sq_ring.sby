@@ -9,6 +9,8 @@ prove: mode prove
 prove: depth 4
 prove: timeout 900
 cover: mode cover
+# Cover traces are turned into VCD by simulating the witness, much quicker than by the solver
+cover: vcd_sim on
 cover: depth 24
 cover: timeout 900
 multiclock off

@@ -15,6 +15,8 @@ cq4h: depth 15
 free: depth 16
 full: depth 28
 cover: mode cover
+# Cover traces are turned into VCD by simulating the witness, much quicker than by the solver
+cover: vcd_sim on
 cover: timeout 900
 multiclock off
 

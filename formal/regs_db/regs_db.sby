@@ -11,6 +11,8 @@ bmc: mode bmc
 bmc: timeout 900
 bmc: depth 12
 cover: mode cover
+# Cover traces are turned into VCD by simulating the witness, much quicker than by the solver
+cover: vcd_sim on
 cover: timeout 900
 cover: depth 30
 multiclock off
