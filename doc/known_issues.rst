@@ -36,7 +36,8 @@ Failing tests
   always express) two runs were stopped after about a million cycles with fewer than 100 commands
   measured, so the function still waits thousands of cycles per command. Whether its express
   COMMAND overtakes the commands waiting in the tracker at such a slow back end has not been
-  found. The same test is in ``make test-long`` (``long:top:latency_loaded_backend``).
+  found. The same test is in ``make test-long`` (``long:top:latency_loaded_backend``). The CI
+  twin stops at its cycle watchdog of 1,000,000 cycles, inside its wall-clock limit.
 * ``long:top:latency_loaded_backend``: the full-length run of the test above.
 * ``top:top:share_drain_guest``: every backlogged function stays within 2% of its share, but the
   guest (function 0, weight 1), which rings one command each time its in-flight count reaches
@@ -111,16 +112,17 @@ Targets
 Checks
 ------
 
-* ``.ci/run``'s own two-core estimate is above its limit of 75 minutes. In the clean-clone run of
-  this design on the 8-core machine, ``make lint`` took 50 CPU-seconds, ``make elab`` 193 and
-  ``make test`` 10,592 (88 minutes on two cores by the estimate). Within it, the top-level build
-  took 944 CPU-seconds, the top-level list 7,788 (of which ``latency_loaded_backend`` ran to its
-  1,200-second wall-clock limit with 1,134), the unit builds 1,764 and the unit tests 69.
-  ``make mutants`` took about 3,200 CPU-seconds in the last measured run. The long target tests
-  moved to ``make test-long`` with twins. The checker that copied the whole doorbell expectation
-  table every cycle now reads one value. Together these cut the top-level list from 10,374
-  CPU-seconds. Reaching 75 minutes would need more of the CI list in ``make test-long`` or cheaper
-  mutant builds.
+* ``.ci/run``'s own two-core estimate is above its limit of 75 minutes. The clean-clone run of
+  the design on an idle 8-core machine estimated about 130 minutes: ``make lint`` 50
+  CPU-seconds, ``make elab`` 193, ``make test`` 10,592 (top-level build 944, top-level list 7,788
+  with 1,134 of them in ``latency_loaded_backend`` at its wall-clock limit, unit builds 1,764),
+  ``make formal`` 1,637 and ``make mutants`` about 3,200. The unit builds now take 1,049
+  CPU-seconds, ``make formal`` 1,221 and ``make mutants`` 1,734, all measured at a load average
+  near 30 on the shared machine, and ``latency_loaded_backend`` should end at its cycle watchdog
+  after about 600. With the top-level build and list unchanged that gives an estimate of about
+  106 minutes. The top-level list alone is about 60 minutes on two cores, and 75% to 90% of its
+  time is the RTL's per-cycle evaluation at about 1,700 cycles per CPU-second, so reaching 75
+  minutes needs a top-level simulation about twice as fast or a shorter CI list.
 * ``formal:arb_share/arb_share.sby:cover_two_1_3``: the share harness now holds the window, the
   express rule and the cap, and its reach cover (a difference of 13 with weights 1 and 3, taken
   from the harness before those rules) is not reached within depth 30. The served, window-full and

@@ -75,6 +75,14 @@ coverage tables, at `-O0`. A unit bench compiles its model as a single file, and
 and mutant copies one build of Verilator's runtime library, made once per set of compile flags
 in `build/unit/runtime`.
 
+Unit benches and mutant copies are verilated with `--unroll-count 4`, so a loop of more than four
+passes stays a loop. A bench task is inlined at every call, and by default Verilator also unrolled
+each of its loops of up to 64 passes there. The translation cache bench calls its request task
+from 66 places, each with a loop over 64 request ids, which made 14 MB of C++ and a build of 549
+CPU-seconds. With the loops rolled it is 2.6 MB and builds in 52 CPU-seconds in the unit runner, and every
+unit test gives the result it gave before. The top-level build keeps the default, because its
+effect there on the simulation speed has not been measured.
+
 The runner starts the tests with the longest limits first and prints each test's wall and CPU
 time, the CPU time of the build and the tests, and an estimate for a two-core machine (half the
 CPU sum, but never less than the build followed by the longest test). `.ci/run` prints the wall
@@ -82,6 +90,36 @@ and CPU time of each make target with the same kind of estimate, and at the end 
 the whole run on two cores. There a target counts as half its CPU time, but never less than its
 longest chain that cannot be split: all of `lint`, `elab` and `coverage`, the top-level build
 followed by the longest top-level test, and the longest formal task.
+
+Most of the CI time is the top-level list. At full size the block simulates at about 1,700
+cycles per CPU-second whatever the traffic, and a profile of three top-level tests (perf, on the
+clean-clone build) puts 75% to 90% of the time in the RTL's own per-cycle evaluation, with the
+testbench, the reference model and Verilator's scheduler sharing the rest. Cheaper testbench code
+therefore gains little there. The table compares the clean-clone `.ci/run` of the design on an
+idle 8-core machine with runs after the unit build and cover trace changes. Those later runs
+shared the machine at a load average near 30, which inflates CPU time (the translation cache bench
+took 52 CPU-seconds to build alone and 209 beside the other benches), so they overstate the cost.
+
+| Make target | Part | Clean-clone run | After the changes |
+| --- | --- | --- | --- |
+| `make test` | Unit bench builds, all 13 | 1,764 CPU-s | 1,049 CPU-s |
+| `make test` | Translation cache bench build | 549 CPU-s | 52 CPU-s (built alone) |
+| `make test` | Unit tests | 69 CPU-s | 81 CPU-s, same results |
+| `make formal` | Every task | 1,637 CPU-s | 1,221 CPU-s (see below) |
+| `make formal` | `arb_ring` cover | 397 CPU-s | 45 CPU-s |
+| `make mutants` | Every row | about 3,200 CPU-s | 1,734 CPU-s, every row killed, proved or waived |
+
+Under that load three formal tasks that did not change reached their wall-clock limits
+(`bmc_full_cq2` after 224 CPU-seconds and the two listed share covers), so the formal figure
+counts them at their clean-clone CPU time. The other 20 tasks took 349 CPU-seconds against 765.
+The M25 equivalence proof took 1,494 seconds of wall time against its limit of 1,500.
+
+The top-level build and list were not run again, because their code did not change, except that
+`latency_loaded_backend` now stops at its cycle watchdog of 1,000,000 cycles (`+max_cycles` on
+its line) instead of at its 1,200-second wall-clock limit. At 1,700 cycles per CPU-second that is
+about 600 CPU-seconds in place of 1,134, but this run has not been timed to its end. Put
+together, `.ci/run`'s estimate becomes about 106 minutes on two cores, of which the top-level
+list alone is about 60.
 
 `fairness_link`, `flr_containment_full`, `latency_loaded` and `latency_loaded_backend` run at
 full length in `make test-long`. Each has a twin of the same name in the top-level list of CI that
@@ -163,7 +201,10 @@ doorbell, no fatal error, tags in range) have no twin.
 
 In the clean-clone `.ci/run` of this design every proof and bounded task passed, and so did
 every cover task except the two share covers listed in the known issues (1,637 CPU-seconds in
-all, the longest `arb_ring` cover at 397 and `bmc_full_cq2` at 307). The runner prints each task's wall and CPU seconds. The one-CQ harness was also
+all, the longest `arb_ring` cover at 397 and `bmc_full_cq2` at 307). Most of that cover's time
+went into the solver writing each trace as VCD. Cover tasks now leave that to a simulation of the
+witness (`vcd_sim on`), and the same cover took 45 CPU-seconds in `make formal`. The runner prints
+each task's wall and CPU seconds. The one-CQ harness was also
 simulated over 20,000 random seeds of 200 cycles, and a copy of the completion engine that wraps
 one entry late failed its slot assertion at once.
 
