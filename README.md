@@ -79,9 +79,9 @@ Unit benches and mutant copies are verilated with `--unroll-count 4`, so a loop 
 passes stays a loop. A bench task is inlined at every call, and by default Verilator also unrolled
 each of its loops of up to 64 passes there. The translation cache bench calls its request task
 from 66 places, each with a loop over 64 request ids, which made 14 MB of C++ and a build of 549
-CPU-seconds. With the loops rolled it is 2.6 MB and builds in 52 CPU-seconds in the unit runner, and every
-unit test gives the result it gave before. The top-level build keeps the default, because its
-effect there on the simulation speed has not been measured.
+CPU-seconds. With the loops rolled it is 2.6 MB and builds in 52 CPU-seconds in the unit
+runner, and every unit test gives the result it gave before. The top-level build keeps the
+default, because its effect there on the simulation speed has not been measured.
 
 The runner starts the tests with the longest limits first and prints each test's wall and CPU
 time, the CPU time of the build and the tests, and an estimate for a two-core machine (half the
