@@ -116,10 +116,11 @@ The M25 equivalence proof took 1,494 seconds of wall time against its limit of 1
 
 The top-level build and list were not run again, because their code did not change, except that
 `latency_loaded_backend` now stops at its cycle watchdog of 1,000,000 cycles (`+max_cycles` on
-its line) instead of at its 1,200-second wall-clock limit. At 1,700 cycles per CPU-second that is
-about 600 CPU-seconds in place of 1,134, but this run has not been timed to its end. Put
-together, `.ci/run`'s estimate becomes about 106 minutes on two cores, of which the top-level
-list alone is about 60.
+its line) instead of at its 1,200-second wall-clock limit. Run alone on the clean-clone binary
+with the line's plusargs and under the same load, it failed on that watchdog after 890
+CPU-seconds, against 1,134 at the wall-clock limit (about 600 at 1,700 cycles per CPU-second on
+an idle machine). Put together, `.ci/run`'s estimate becomes about 109 minutes on two cores, of
+which the top-level list alone is about 62.
 
 `fairness_link`, `flr_containment_full`, `latency_loaded` and `latency_loaded_backend` run at
 full length in `make test-long`. Each has a twin of the same name in the top-level list of CI that
