@@ -120,7 +120,7 @@ Checks
   CPU-seconds, ``make formal`` 1,221 and ``make mutants`` 1,734, all measured at a load average
   near 30 on the shared machine, and ``latency_loaded_backend`` ends at its cycle watchdog
   after 890 at that load. With the rest of the top-level build and list unchanged that gives an
-  estimate of about 109 minutes. The top-level list alone is about 62 minutes on two cores, and
+  estimate of about 109 minutes. The top-level list alone is about 63 minutes on two cores, and
   75% to 90% of its time is the RTL's per-cycle evaluation at about 1,700 cycles per CPU-second,
   so reaching 75 minutes needs a top-level simulation about twice as fast or a shorter CI list.
 * ``formal:arb_share/arb_share.sby:cover_two_1_3``: the share harness now holds the window, the

@@ -120,7 +120,7 @@ its line) instead of at its 1,200-second wall-clock limit. Run alone on the clea
 with the line's plusargs and under the same load, it failed on that watchdog after 890
 CPU-seconds, against 1,134 at the wall-clock limit (about 600 at 1,700 cycles per CPU-second on
 an idle machine). Put together, `.ci/run`'s estimate becomes about 109 minutes on two cores, of
-which the top-level list alone is about 62.
+which the top-level list alone is about 63.
 
 `fairness_link`, `flr_containment_full`, `latency_loaded` and `latency_loaded_backend` run at
 full length in `make test-long`. Each has a twin of the same name in the top-level list of CI that
