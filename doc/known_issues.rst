@@ -117,7 +117,7 @@ Checks
   CPU-seconds, ``make elab`` 193, ``make test`` 10,592 (top-level build 944, top-level list 7,788
   with 1,134 of them in ``latency_loaded_backend`` at its wall-clock limit, unit builds 1,764),
   ``make formal`` 1,637 and ``make mutants`` about 3,200. The unit builds now take 1,049
-  CPU-seconds, ``make formal`` 1,221 and ``make mutants`` 1,734, all measured at a load average
+  CPU-seconds, ``make formal`` 1,229 and ``make mutants`` 1,734, all measured at a load average
   near 30 on the shared machine, and ``latency_loaded_backend`` ends at its cycle watchdog
   after 890 at that load. With the rest of the top-level build and list unchanged that gives an
   estimate of about 109 minutes. The top-level list alone is about 63 minutes on two cores, and

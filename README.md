@@ -105,13 +105,14 @@ took 52 CPU-seconds to build alone and 209 beside the other benches), so they ov
 | `make test` | Unit bench builds, all 13 | 1,764 CPU-s | 1,049 CPU-s |
 | `make test` | Translation cache bench build | 549 CPU-s | 52 CPU-s (built alone) |
 | `make test` | Unit tests | 69 CPU-s | 81 CPU-s, same results |
-| `make formal` | Every task | 1,637 CPU-s | 1,221 CPU-s (see below) |
+| `make formal` | Every task | 1,637 CPU-s | 1,229 CPU-s (see below) |
 | `make formal` | `arb_ring` cover | 397 CPU-s | 45 CPU-s |
 | `make mutants` | Every row | about 3,200 CPU-s | 1,734 CPU-s, every row killed, proved or waived |
 
 Under that load three formal tasks that did not change reached their wall-clock limits
-(`bmc_full_cq2` after 224 CPU-seconds and the two listed share covers), so the formal figure
-counts them at their clean-clone CPU time. The other 20 tasks took 349 CPU-seconds against 765.
+(`bmc_full_cq2` after 224 CPU-seconds and the two listed share covers). Run again alone,
+`bmc_full_cq2` passed to depth 28 in 315 CPU-seconds. The formal figure counts it so and the two
+share covers at their clean-clone CPU time. The other 20 tasks took 349 CPU-seconds against 765.
 The M25 equivalence proof took 1,494 seconds of wall time against its limit of 1,500.
 
 The top-level build and list were not run again, because their code did not change, except that
