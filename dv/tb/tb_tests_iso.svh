@@ -3,6 +3,15 @@
 class tb_tests_iso extends tb_tests_perf;
   localparam int CQE_UNLOADED = 64;
   localparam int CQE_BURST = 512;
+  // Admin slots of a function, of which firmware keeps at most 4 on event requests (AERL = 3)
+  localparam int ADMIN_SLOTS = 8;
+  localparam int EVENTS_MAX = 4;
+  localparam int ADMIN_HOLD = 20000;
+  // Admin grant bound of the specification: 16 cycles to the arbiter, then 64 grants of 4
+  localparam int ADMIN_FETCH_BOUND = 16 + 4 * 64;
+  // Asynchronous Event Request Limit Exceeded, a command specific status of the NVMe
+  // specification's Asynchronous Event Request command
+  localparam bit [STATUS_W-1:0] ST_AER_LIMIT = 15'h4105;
 
   function new(tb_env env);
     super.new(env);
@@ -294,80 +303,167 @@ class tb_tests_iso extends tb_tests_perf;
     env.drain(100000, "bme_cutoff");
   endtask
 
-  // Function A's admin CQ stays full with 16 event requests waiting while function B's event
-  // request completes
+  function host_cmd admin_cmd(int f, bit [7:0] opc, int hold);
+    host_cmd c = host.new_cmd(f, 0, opc);
+    if (opc == OPC_ASYNC_EVENT) c.sqe = host.make_sqe(opc, c.cid, 0, 0, 0, 0, 0, 0);
+    else c.sqe = host.make_sqe(opc, c.cid, 0, 0, 0, 32'h7, 32'h000f_000f, 0);
+    c.be_hold = hold;
+    return c;
+  endfunction
+
+  task wait_dispatched(host_cmd c, int limit, string what);
+    longint unsigned start = cyc;
+    while (!c.dispatched) begin
+      cycles(16);
+      if (cyc - start > limit)
+        tb_fail($sformatf("aer_isolation: %s: f%0d admin %02h cid %0d not dispatched in %0d cycles",
+                          what, c.func, c.opc, c.cid, limit));
+    end
+  endtask
+
+  task wait_cqes(host_cq cq, longint unsigned count, int limit, string what);
+    longint unsigned start = cyc;
+    while (cq.cqes < count) begin
+      cycles(16);
+      if (cyc - start > limit)
+        tb_fail($sformatf("aer_isolation: %s: f%0d admin CQ took %0d of %0d CQEs in %0d cycles",
+                          what, cq.func, cq.cqes, count, limit));
+    end
+  endtask
+
+  function void check_admin_fetch(host_cmd c, string what);
+    longint took = c.fetch_mrd_cycle - c.db_cycle;
+    tb_check(c.db_cycle >= 0 && c.fetch_mrd_cycle >= 0, $sformatf(
+             "aer_isolation: %s has no doorbell or SQE read time", what));
+    tb_info($sformatf("aer_isolation: %s read %0d cycles after its doorbell (bound %0d)", what,
+                      took, ADMIN_FETCH_BOUND));
+    tb_check(took <= ADMIN_FETCH_BOUND, $sformatf(
+             "aer_isolation: %s read %0d cycles after its doorbell, bound %0d", what, took,
+             ADMIN_FETCH_BOUND));
+  endfunction
+
+  // Firmware answers an event request beyond its limit at once
+  function void refuse_event(host_cmd c);
+    be_rsp_t m = '0;
+    env.be.tags[c.be_tag].held = 0;
+    m.kind = BE_COMPLETE;
+    m.tag = TAG_W'(c.be_tag);
+    m.status = ST_AER_LIMIT;
+    env.be.send(m);
+  endfunction
+
+  // Function A keeps its four event requests outstanding and fills its other four admin slots,
+  // while function B's admin commands and event request go through the admin lane. Then A's
+  // events complete into its full admin CQ and must not hold up B's event CQE.
   task t_aer_isolation();
     int a = 1;
     int b = 2;
     host_cmd events_a[$];
+    host_cmd held_a[$];
+    host_cmd extra;
+    host_cmd ninth;
+    host_cmd admin_b;
     host_cmd event_b;
     host_cq acq;
+    longint unsigned base;
+    longint first_free = -1;
     longint d;
     knobs.be_latency = 0;
-    host.enable(a, 32, 4);
-    host.enable(b, 32, 4);
+    host.enable(a, 32, 8);
+    host.enable(b, 32, 32);
     acq = host.fns[a].cqs[0];
 
-    // Events first, so they are dispatched while the CQ still has room
-    for (int i = 0; i < 16; i++) begin
-      host_cmd c = host.new_cmd(a, 0, OPC_ASYNC_EVENT);
-      c.sqe = host.make_sqe(OPC_ASYNC_EVENT, c.cid, 0, 0, 0, 0, 0, 0);
-      host.submit(c);
+    // A's full set of event requests, which firmware keeps
+    for (int i = 0; i < EVENTS_MAX; i++) begin
+      host_cmd c = admin_cmd(a, OPC_ASYNC_EVENT, 0);
+      host.submit(c, 0);
       events_a.push_back(c);
     end
-    begin
-      longint unsigned start = cyc;
-      foreach (events_a[i])
-      while (!events_a[i].dispatched) begin
-        cycles(16);
-        if (cyc - start > 50000) tb_fail("aer_isolation: events of A not dispatched");
-      end
-    end
+    host.ring_sq(a, 0);
+    foreach (events_a[i]) wait_dispatched(events_a[i], 20000, "A's event requests");
 
-    // Fill A's admin CQ and stop draining it
+    // A fifth goes to firmware like any admin command, and firmware refuses it
+    extra = admin_cmd(a, OPC_ASYNC_EVENT, 0);
+    extra.exp_status = ST_AER_LIMIT;
+    extra.alt_status = ST_AER_LIMIT;
+    host.submit(extra);
+    wait_dispatched(extra, 20000, "A's fifth event request");
+    refuse_event(extra);
+    host.wait_done(extra, 20000);
+    tb_check(extra.status == ST_AER_LIMIT, $sformatf(
+             "aer_isolation: A's fifth event request completed with 0x%04h, firmware gave 0x%04h",
+             extra.status, ST_AER_LIMIT));
+
+    // A's other four slots, held by the back end, then a ninth admin command that must wait
+    cycles(200);
     acq.paused = 1;
-    for (int i = 0; i < 3; i++) begin
-      host_cmd c = host.new_cmd(a, 0, 8'h09);
-      c.sqe = host.make_sqe(8'h09, c.cid, 0, 0, 0, 32'h7, 32'h000f_000f, 0);
+    base = acq.cqes;
+    for (int i = 0; i < ADMIN_SLOTS - EVENTS_MAX; i++) begin
+      host_cmd c = admin_cmd(a, 8'h09, ADMIN_HOLD);
+      host.submit(c, 0);
+      held_a.push_back(c);
+    end
+    host.ring_sq(a, 0);
+    foreach (held_a[i])
+    wait_dispatched(held_a[i], 20000, "A's admin commands beside its event requests");
+    ninth = admin_cmd(a, 8'h09, 0);
+    host.submit(ninth);
+
+    // B's admin command and event request pass A's waiting one
+    admin_b = admin_cmd(b, 8'h09, 0);
+    event_b = admin_cmd(b, OPC_ASYNC_EVENT, 0);
+    host.submit(admin_b, 0);
+    host.submit(event_b, 0);
+    host.ring_sq(b, 0);
+    host.wait_done(admin_b, 20000);
+    wait_dispatched(event_b, 20000, "B's event request");
+    check_admin_fetch(admin_b, "B's admin command beside A's eight");
+    check_admin_fetch(event_b, "B's event request beside A's eight");
+    tb_check(!ninth.dispatched, $sformatf(
+             "aer_isolation: A's ninth admin command dispatched at cycle %0d with eight outstanding",
+             ninth.dispatch_cycle));
+
+    // A's held commands complete, and only then its ninth is dispatched
+    wait_cqes(acq, base + ADMIN_SLOTS - EVENTS_MAX + 1, 3 * ADMIN_HOLD, "A's held commands");
+    foreach (held_a[i])
+    if (first_free < 0 || held_a[i].complete_cycle < first_free) first_free = held_a[i].complete_cycle;
+    tb_check(ninth.dispatched && ninth.dispatch_cycle > first_free, $sformatf(
+             "aer_isolation: A's ninth admin command dispatched at cycle %0d, its first slot freed at %0d",
+             ninth.dispatch_cycle, first_free));
+
+    // Fill A's admin CQ, which the host no longer drains
+    for (longint unsigned n = acq.cqes - base; n < acq.entries - 1; n++) begin
+      host_cmd c = admin_cmd(a, 8'h09, 0);
       host.submit(c);
     end
-    begin
-      longint unsigned start = cyc;
-      while (acq.cqes < 3) begin
-        cycles(16);
-        if (cyc - start > 50000) tb_fail("aer_isolation: A's admin CQ did not fill");
-      end
-    end
-    tb_check(env.be.complete_events(a, 16) == 16, "aer_isolation: back end holds fewer than 16 events of A");
-    cycles(2000);
-    tb_check(acq.cqes == 3, $sformatf("aer_isolation: A's full admin CQ took %0d CQEs", acq.cqes));
+    wait_cqes(acq, base + acq.entries - 1, 20000, "filling A's admin CQ");
 
-    // B's event
-    event_b = host.new_cmd(b, 0, OPC_ASYNC_EVENT);
-    event_b.sqe = host.make_sqe(OPC_ASYNC_EVENT, event_b.cid, 0, 0, 0, 0, 0, 0);
-    host.submit(event_b);
-    begin
-      longint unsigned start = cyc;
-      while (!event_b.dispatched) begin
-        cycles(4);
-        if (cyc - start > 20000) tb_fail("aer_isolation: event of B not dispatched");
-      end
-    end
-    tb_check(env.be.complete_events(b, 1) == 1, "aer_isolation: back end holds no event of B");
+    // A's events complete and wait for room in its own admin CQ
+    tb_check(env.be.complete_events(a, EVENTS_MAX) == EVENTS_MAX, $sformatf(
+             "aer_isolation: firmware holds fewer than %0d event requests of A", EVENTS_MAX));
+    cycles(2000);
+    tb_check(acq.cqes == base + acq.entries - 1, $sformatf(
+             "aer_isolation: A's full admin CQ took %0d CQEs", acq.cqes - base));
+
+    // B's event CQE is not delayed by them, and B's admin commands still flow
+    tb_check(env.be.complete_events(b, 1) == 1, "aer_isolation: firmware holds no event request of B");
     host.wait_done(event_b, 20000);
     d = cqe_delay(event_b);
     tb_info($sformatf(
-            "aer_isolation: B's event CQE %0d cycles after its COMPLETE with 16 of A's waiting (bound %0d)",
-            d,
-            CQE_UNLOADED
-            ));
+            "aer_isolation: B's event CQE %0d cycles after its COMPLETE with %0d of A's waiting (bound %0d)",
+            d, EVENTS_MAX, CQE_UNLOADED));
     tb_check(d >= 0 && d <= CQE_UNLOADED, $sformatf(
              "aer_isolation: B's event CQE %0d cycles after its COMPLETE, bound %0d", d, CQE_UNLOADED
              ));
+    admin_b = admin_cmd(b, 8'h09, 0);
+    host.submit(admin_b);
+    host.wait_done(admin_b, 20000);
+    check_admin_fetch(admin_b, "B's admin command beside A's full admin CQ");
 
     // A drains and gets every event
     host.unpause(acq);
     wait_all(events_a, 50000, "aer_isolation events of A");
+    wait_all(held_a, 50000, "aer_isolation admin commands of A");
     env.drain(20000, "aer_isolation");
   endtask
 
