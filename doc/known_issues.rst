@@ -44,11 +44,6 @@ Failing tests
   guest an express grant every time and keeps its debt down to one quantum while it has nothing
   waiting, because the queue-depth-1 latency target needs it, so the test's check that the guest
   stays within its share contradicts the specification. The test has not been changed.
-* ``top:top:aer_isolation``: the test posts 16 Asynchronous Event Requests to one function and
-  has the back end hold them all, then expects all 16 to be dispatched. The specification gives
-  every function 8 admin command slots and has firmware keep at most 4 Asynchronous Event Requests
-  outstanding (AERL = 3), so the ninth cannot be dispatched and the test contradicts the
-  specification. It needs rewriting to at most 4 requests and has not been changed.
 * ``long:top:fairness_link``: the full-length link-bound fair share missed its target on the
   design before the last arbiter change, 61.72% off at worst (function 8, weight 1, window 0). It
   has not been run since that change. Its CI twin checks the pairwise share bound over 800,000
