@@ -46,8 +46,10 @@ Failing tests
   stays within its share contradicts the specification. The test has not been changed.
 * ``long:top:fairness_link``: the full-length link-bound fair share missed its target on the
   design before the last arbiter change, 61.72% off at worst (function 8, weight 1, window 0). It
-  has not been run since that change. Its CI twin checks the pairwise share bound over 800,000
-  cycles and passes (worst pair at 92% of the bound).
+  has not been run to the end since that change. A full-length run on the current design was
+  stopped unfinished at 3,586 of its 20,480 measured commands (cycle 327,324), so there is no
+  figure for the current design. Its CI twin checks the pairwise share bound over 800,000 cycles
+  and passes (worst pair at 92% of the bound).
 
 * ``top:top:random_err``: all six seeds of the CI list pass, and 23 of 24 more seeds in
   ``make test-long`` pass (see ``long:top:random_err``). One earlier run of
@@ -86,7 +88,8 @@ Targets
 * FLR containment is met with all 62 other VFs running the 4 KiB read load and with 8 loaded
   functions. The CI twin of ``flr_containment_full`` checks the 20,000-cycle bound and the loaded
   functions' summed throughput only, because a 60,000-cycle window holds about 10 commands per
-  function, and the per-function 5% check runs in ``make test-long``.
+  function, and the per-function 5% check runs in ``make test-long`` (within 2.17% on the current
+  design, FLR done 4,999 cycles after ABORT_ACK).
 * 400 MHz on ASAP7 is not shown for the whole chip. No full-size ``make synth`` was run after the
   RAM changes, because unit runs took the machine, so there is no whole-chip cell count, area or
   slack. The per-unit figures are in the README. Not timed at the current RTL: ``bnv_arb_fn`` and
