@@ -121,13 +121,14 @@ class tb_tests_window extends tb_tests_perf;
   // Eight functions of weights 1 to 8 and QSCALE 8, so a pick may take 8 SQEs, behind a window of
   // 40 that no completion frees. Each function first puts one command in flight, which keeps
   // express grants out of the count. The count must stop between W and W + 7, and stay there
-  // while single places are freed one at a time.
+  // while places are freed one at a time and then in bursts.
   task t_window_overrun();
     int first = 0;
     int last = 7;
     int window = 40;
     int held;
     int worst = 0;
+    int bursts[3] = '{4, 12, 24};
     knobs.be_latency = 0;
     env.be.apb_write(16'h0004, 32'd8);
     set_window(window);
@@ -166,6 +167,35 @@ class tb_tests_window extends tb_tests_perf;
       tb_check(held >= window && held <= window + OVERRUN, $sformatf(
                "window_overrun: after place %0d was freed the count is %0d, the window of %0d allows %0d to %0d",
                i, held, window, window, window + OVERRUN));
+    end
+
+    // Several places freed in a burst, so the refill takes more than one pick
+    foreach (bursts[k]) begin
+      int spare = 0;
+      int freed = 0;
+      longint unsigned done = host.completed;
+      longint unsigned start = cyc;
+      for (int f = first; f <= last; f++)
+      if (env.be.held_completes.exists(f) && env.be.held_completes[f].size() > 1)
+        spare += env.be.held_completes[f].size() - 1;
+      tb_check(spare >= bursts[k], $sformatf(
+               "window_overrun: %0d commands to free, a burst of %0d wanted", spare, bursts[k]));
+      while (freed < bursts[k]) begin
+        int f = int'(rng.range(first, last));
+        if (!env.be.held_completes.exists(f) || env.be.held_completes[f].size() < 2) continue;
+        release_one(f);
+        freed++;
+      end
+      while (host.completed < done + bursts[k]) begin
+        cycles(16);
+        if (cyc - start > 20000)
+          tb_fail($sformatf("window_overrun: a burst of %0d COMPLETEs not posted", bursts[k]));
+      end
+      settle(first, last, QUIET, 100000, "window_overrun burst refill", held);
+      if (held - window > worst) worst = held - window;
+      tb_check(held >= window && held <= window + OVERRUN, $sformatf(
+               "window_overrun: after a burst of %0d frees the count is %0d, the window of %0d allows %0d to %0d",
+               bursts[k], held, window, window, window + OVERRUN));
     end
     for (int f = first; f <= last; f++) check_backlog(f, 1, "window_overrun");
     tb_info($sformatf("window_overrun: largest overrun %0d (bound %0d)", worst, OVERRUN));

@@ -221,7 +221,7 @@ says otherwise. Every test that fails is in the known issues.
 | Same, every 16,384-command window | within 5% | 61.72% off at worst before the last arbiter change, no figure on the current design (a run was stopped unfinished) | `make test-long` (`fairness_link`) |
 | Throughput of 59 functions beside five guests whose commands the back end holds | within 5% of a run without them | 0.10% | `make test` (`share_slow_guests`) |
 | Delete I/O SQ of every function with admin commands and all Asynchronous Event Requests held and the pool and window full | completes | all 64 in 264,208 cycles per phase, on the current design | `make test` (`admin_lane_full`) |
-| Admission window count with 8 functions of weights 1 to 8 and QSCALE 8 behind a window of 40 that the back end holds, after the fill and after each of 16 single frees | W to W + 7 | 47 at most (overrun 7), on the current design | `make test` (`window_overrun`) |
+| Admission window count with 8 functions of weights 1 to 8 and QSCALE 8 behind a window of 40 that the back end holds, after the fill, after each of 16 single frees and after bursts of 4, 12 and 24 frees | W to W + 7 | 47 at most (overrun 7), on the current design | `make test` (`window_overrun`) |
 | Others' dispatch after an FLR of the function that holds a window of 40, with its ABORT_ACK held for 12,000 cycles | window refilled within 1,500 cycles, and W to W + 7 after the sweep | refilled in 512 cycles, 40 after the FLR ended, on the current design | `make test` (`window_flr_return`) |
 | I/O commands of a function with 16 backlogged SQs beside 7 functions with one command each in flight, window of 48, weights 1 | granted while at most 7, so at most 15 | 8, and 48 once it is alone, on the current design | `make test` (`window_cap`) |
 | Event CQE of one function after its COMPLETE, while another function's event completions wait for room in its full admin CQ | 64 cycles | 14 cycles, on the current design | `make test` (`aer_isolation`) |
