@@ -65,11 +65,22 @@ mutants:
 	RUN_TESTS_RUNTIME=$(abspath $(BUILD))/unit/runtime \
 	  dv/mutants/run_mutants.sh $(BUILD)/mutants $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 
+# Bottom-up: every unit of bnv_top in its own unit run, then one linked netlist timed as a chip
 synth:
-	syn/run_flow.sh synth $(BUILD)/flow
+	syn/run_flow.sh synth $(BUILD)/flow $(BUILD)/unit_flow
+
+# The link and chip timing alone, over the unit netlists already in $(BUILD)/unit_flow
+synth-link:
+	syn/run_flow.sh link $(BUILD)/flow $(BUILD)/unit_flow
+
+# Combinational crossings between the units of bnv_top, from a cone check of each unit's RTL
+crossings:
+	syn/run_flow.sh crossings $(BUILD)/crossings
 
 synth-unit:
 	syn/run_flow.sh unit $(BUILD)/unit_flow/$(UNIT) $(UNIT)
+
+.PHONY: synth-link crossings
 
 pnr:
 	syn/run_flow.sh pnr $(BUILD)/flow

@@ -1,12 +1,5 @@
 # Slow-corner timing of one unit synthesized by the stock flow, before placement
-set platform $::env(FLOW_HOME)/platforms/asap7
-foreach lib {
-  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
-  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
-  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz fakeregfile_128x64.lib fakeram7_256x32.lib
-} {
-  read_liberty $platform/lib/NLDM/$lib
-}
+source [file dirname [info script]]/slow_corner.tcl
 foreach lef {
   asap7_tech_1x_201209.lef asap7sc7p5t_28_R_1x_220121a.lef fakeregfile_128x64.lef
   fakeram7_256x32.lef
@@ -26,3 +19,8 @@ report_checks -path_delay max -group_path_count 3 -format full -fields {fanout} 
 report_worst_slack -max -digits 0
 report_tns -digits 0
 report_checks -path_delay max -group_path_count 200 -format end -digits 0
+
+# The buffered netlist is what the whole-chip run links
+if {[info exists ::env(UNIT_REPAIRED)]} {
+  write_verilog $::env(UNIT_REPAIRED)
+}
