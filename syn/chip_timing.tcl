@@ -59,32 +59,39 @@ report_checks -path_delay max -group_path_count 200 -format end -digits 0
 
 puts "time [clock seconds] reported"
 
-# Worst path between each pair of units, among the worst paths of the worst endpoints. A point
+# Paths that enter each unit from outside it, named by the units they pass through. A point
 # outside every unit is a top-level port or the top's own logic.
 proc owner {pin} {
-  set name [get_full_name $pin]
-  if {[regexp {^(u_[a-z_0-9]+)/} $name -> instance]} { return $instance }
+  if {[regexp {^(u_[a-z_0-9]+)/} [get_full_name $pin] -> instance]} { return $instance }
   return top
 }
-set pairs [dict create]
-set path_ends [find_timing_paths -path_delay max -group_path_count 20000 -endpoint_path_count 1 \
-  -sort_by_slack]
-foreach path_end $path_ends {
-  if {[regexp {/(RESETN|SETN)$} [get_full_name [get_property $path_end endpoint]]]} continue
-  set from [owner [get_property $path_end startpoint]]
-  set to [owner [get_property $path_end endpoint]]
-  if {$from eq $to} continue
-  set slack [get_property $path_end slack]
-  set key "$from $to"
-  if {![dict exists $pairs $key]} {
-    dict set pairs $key [list $slack 0 [get_full_name [get_property $path_end startpoint]] \
-      [get_full_name [get_property $path_end endpoint]]]
+set chains [dict create]
+foreach instance [get_cells u_*] {
+  if {[llength [get_lib_cells -quiet */[get_property $instance ref_name]]] > 0} continue
+  set inputs [get_pins -quiet [get_full_name $instance]/* -filter "direction == input"]
+  if {[llength $inputs] == 0} continue
+  foreach path_end [find_timing_paths -path_delay max -through $inputs -group_path_count 100 \
+      -endpoint_path_count 1 -sort_by_slack] {
+    set route {}
+    foreach point [get_property $path_end points] {
+      set unit [owner [get_property $point pin]]
+      if {[lindex $route end] ne $unit} { lappend route $unit }
+    }
+    set slack [get_property $path_end slack]
+    set key [join $route " > "]
+    if {![dict exists $chains $key] || $slack < [lindex [dict get $chains $key] 0]} {
+      dict set chains $key [list $slack [get_full_name [get_property $path_end startpoint]] \
+        [get_full_name [get_property $path_end endpoint]]]
+    }
   }
-  dict set pairs $key [lreplace [dict get $pairs $key] 1 1 [expr {[lindex [dict get $pairs $key] 1] + 1}]]
 }
-puts "Paths between units, among the worst [llength $path_ends] endpoints"
-dict for {key value} $pairs {
-  lassign $value slack count startpoint endpoint
-  puts [format "crossing %-12s %-12s %6.0f %5d %s -> %s" {*}$key $slack $count $startpoint $endpoint]
+puts "Worst path of each route between units"
+set rows {}
+dict for {key value} $chains {
+  lappend rows [list {*}$value $key]
+}
+foreach row [lsort -real -index 0 $rows] {
+  lassign $row slack startpoint endpoint key
+  puts [format "route %6.0f ps  %s  (%s -> %s)" $slack $key $startpoint $endpoint]
 }
 puts "time [clock seconds] done"

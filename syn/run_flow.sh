@@ -88,6 +88,9 @@ case "$step" in
     fi
     if [ "$(stat -c %Y "$netlist")" != "$before" ]; then
       echo "done in $(($(date +%s) - start)) s" >"$build/$unit.synth_status"
+    elif [ "$build/$unit.repaired.v" -nt "$netlist" ] &&
+      [ "$build/$unit.repaired.v" -nt "$root/syn/unit_timing.tcl" ]; then
+      exit 0
     fi
     UNIT="$unit" UNIT_SDC="$root/syn/constraint.sdc" UNIT_NETLIST="$netlist" \
       UNIT_REPAIRED="$build/$unit.repaired.v" \
