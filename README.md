@@ -38,7 +38,7 @@ a target of 400 MHz on ASAP7.
 | `dv/` | Unit testbenches (`dv/unit/`), top-level testbench (`dv/tb/`), reference model (`dv/model/`), test lists and mutation tables |
 | `doc/` | Interface specification, architecture, design review, known issues |
 | `model/` | Murphi models of the translation protocol |
-| `syn/` | Elaboration check, OpenROAD flow configuration, macro simulation models |
+| `syn/` | Elaboration check, OpenROAD flow configuration, unit and chip timing scripts, crossing check, macro simulation models |
 | `sw/` | C register header for host drivers and firmware |
 
 ## Running
@@ -59,7 +59,9 @@ every Verilator build compiles with two.
 | `make mutants` | Each row of `dv/mutants/mutants.tsv` on a copy of the tree, run by the test runner or by its equivalence proof |
 | `make test-long` | The full-length target tests and extra `random_err` seeds of `dv/tests/list_long.txt` on the top-level build (outside CI) |
 | `make model` | Murphi model checks with rumur (outside CI) |
-| `make synth` | OpenROAD flow synthesis of the full-size design (outside CI) |
+| `make synth` | Full-size synthesis bottom-up: a unit run for each unit of `bnv_top`, then the netlists linked into one chip and timed at the slow corner (outside CI) |
+| `make synth-link` | The link and chip timing of `make synth` alone, over the unit netlists already built (outside CI) |
+| `make crossings` | The table of combinational crossings between units, from a Yosys cone check of each unit (outside CI) |
 | `make synth-unit UNIT=<module>` | The same flow on one module at its default parameters, timed at the slow corner (outside CI) |
 | `make pnr` | OpenROAD flow layout of the reduced-size configuration (outside CI) |
 | `make pnr-unit UNIT=<module>` | OpenROAD flow layout of one module at its default parameters, on a die sized by `UNIT_UTIL` (percent, 8 by default) so that its perimeter holds every pin (outside CI) |
@@ -232,23 +234,23 @@ says otherwise. Every test that fails is in the known issues.
 
 ### Timing
 
-The full-size `make synth` has not finished on the shared development machine, so the design has
-no whole-chip cell count, area or timing yet (see the known issues). The slacks below come from
-`make synth-unit`, which runs the same flow configuration on one module at its default
-parameters and times it at the slow corner with the top-level constraints on the module's own
-ports (30% of the period for each input and output). Large fanouts are buffered before
-placement, and there are no wire parasitics yet, so these are early figures. A module not listed
-has not been timed at its current RTL.
+The slacks below come from `make synth-unit`, which runs the flow configuration on one module
+at its default parameters and times it at the slow corner with the top-level constraints on the
+module's own ports (30% of the period for each input and output). Large fanouts are buffered
+before placement, and there are no wire parasitics yet, so these are early figures. A module not
+listed has not been timed at its current RTL.
 
 | Unit | Worst slack | Cells | Area (square microns) | Flop bits | Macros | Largest part | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `bnv_track` | +229 ps | 125,547 | 68,405 | about 15,700 | 190 register files | Entry RAM, 45,500 square microns of macros | `make synth-unit UNIT=bnv_track` |
+| `bnv_track` | +229 ps | 125,547 | 68,405 | 15,701 | 190 register files | Entry RAM, 45,500 square microns of macros | `make synth-unit UNIT=bnv_track` |
+| `bnv_prp` | +170 ps | 149,434 | 48,743 | 14,542 | 112 register files | | `make synth-unit UNIT=bnv_prp` |
 | `bnv_dma_h2c` | +243 ps (-199 ps before its read tag table moved into RAM) | 71,707 | 28,081 | 8,407 | 70 register files | Completion buffer and read tag copies in macros | `make synth-unit UNIT=bnv_dma_h2c` |
 | `bnv_regs` (with `bnv_regs_db`) | +751 ps | 91,627 | 17,081 | 15,130 | 18 | Register arrays and the per-function select, 68,181 cells | `make synth-unit UNIT=bnv_regs` |
 | `bnv_regs_db` | +567 ps | 8,140 | 5,905 | 843 | 18 | Two size-and-valid RAMs | `make synth-unit UNIT=bnv_regs_db` |
 | `bnv_qctx` | +727 ps | 29,896 | 13,349 | 2,757 | 36 | SQ and CQ RAMs | `make synth-unit UNIT=bnv_qctx` |
+| `bnv_fw_regs` | +585 ps, from `apb_penable` to `apb_prdata` | 109,909 | 14,383 | 16,958 | 1 | | `make synth-unit UNIT=bnv_fw_regs` |
+| `bnv_life` | +791 ps | 30,370 | 4,652 | 3,553 | 3 | | `make synth-unit UNIT=bnv_life` |
 | `bnv_pcie_rx` | +1,352 ps | 4,770 | 793 | 1,351 | 0 | Beat registers | `make synth-unit UNIT=bnv_pcie_rx` |
-| `bnv_prp` | +170 ps, before this release's last changes elsewhere (its RTL is unchanged) | | | | | | `make synth-unit UNIT=bnv_prp` |
 | `bnv_dma_queue` | +622 ps (RTL unchanged) | | | | | | `make synth-unit UNIT=bnv_dma_queue` |
 
 The units not in the table have not been timed at their current RTL, and are listed in the known
@@ -256,27 +258,106 @@ issues. A word-level count (Yosys `read_slang`, `proc`, `memory -nomap`, `stat`,
 target) gives `bnv_fetch` 7,141 flop bits and 59 macros, and the translation cache 18
 macros.
 
-Only the combinational crossings of the register target, queue context store, lifecycle, TLP
-transmit and completion engine have been traced (with a Yosys cone check per unit). Each unit's
-budget assumes that its inputs arrive at 750 ps.
+### Whole chip
 
-| Crossing | Arrival or size |
-| --- | --- |
-| `regs_tx_data` after its flop | 808 ps, 58 ps past the 750 ps that the TLP transmit unit assumes |
-| `track_qctx_cmd_ready` from `track_qctx_cmd_valid`, `life_qctx_req_valid` and `life_qctx_req_pend` | 973 ps, the 750 ps input included |
-| `life_qctx_req_ready` from `life_qctx_req_valid` | 854 ps |
-| `life_qctx_req_pend` | a 64-input OR of 195 cells, into the queue context ready above |
-| Every client ready of the TLP transmit unit | from `pcie_tx_ready` and every client valid |
-| `cpl_fetch_sqhd_valid` and `cpl_fetch_sqhd_qid` | from `track_cpl_cqe`, into a RAM read address of the fetch engine |
-| `cpl_track_free_valid` and `cpl_track_free_tag` | from `cpl_tx_ready`, `cpl_atc_req_ready`, `life_fn_state` and `life_fn_gen` |
+`make synth` builds the chip bottom-up, because a flat full-size run of `bnv_top` has never
+finished. Each unit that `bnv_top` instantiates goes through its own unit run (the same flow as
+`make synth-unit`), and the buffered netlist of that run is kept. The top's own logic (the reset
+synchronizer) is then synthesized with every unit as a black box, and OpenSTA reads that netlist
+and the unit netlists as one design. It times the chip at the slow corner with
+`syn/constraint.sdc` on the chip's own ports, so paths between units are timed as they are
+linked. The report (`build/flow/bnv_top.timing.txt`) gives each unit run's result, the total
+cells, area and macros, the worst slack and its paths, and the worst path of every route
+between units. A unit run that is already up to date is not repeated, `SYNTH_UNIT_MINUTES` sets
+a time limit per unit run, and `make synth-link` links and times the unit netlists that exist
+without starting any unit run. A unit without a netlist stays a black box, and the paths into
+and out of it are not timed.
 
-The longest chain runs from the top-level `pcie_tx_ready` port through the TX arbiter, then
-`cpl_tx_ready`, the CQE tag free in the completion engine and the tracker's source pick. The
-arbiter, fetch engine, tracker, DMA engine, translation cache and firmware registers have not been
-traced.
+Two things differ from a flat run. The linked netlist is not buffered again, because each unit
+was buffered in its own run and a net between units drives one input buffer in each unit it
+reaches. Reset pins are not timed before placement, because the reset tree is not yet built,
+which is how the unit runs treat them too.
 
-A path from an input straight to an output gets only 40% of the period in a unit run, because
-both ends carry the 30% budget.
+### Crossings between units
+
+A unit run assumes that every input arrives 750 ps after the clock and that every output is due
+750 ps before the next one, so the unit figures add up to a chip figure only where a signal
+leaves a flop in one unit and ends at a flop in the next. `make crossings` finds where that is
+not so. It reads each unit's RTL into Yosys on its own (after `proc`, `flatten`, `opt` and
+`memory`, with no technology mapping), and for each output it lists the inputs whose cone reaches
+it without passing a flop or a macro. Depth counts the word-level cells on the longest such path,
+so a 32-bit add counts as one, and it is a rough guide only. The run also writes
+`build/crossings/inputs.md`, the inputs that meet logic before their first flop, which is nearly
+every input. The table below is its `crossings.md` on this design.
+
+| Unit | Output | Inputs it depends on without a flop | Depth (word-level cells) |
+| --- | --- | --- | --- |
+| `bnv_qctx` | `life_qctx_req_ready` | `life_qctx_req_valid` | 1 |
+| `bnv_qctx` | `track_qctx_cmd_ready` | `life_qctx_req_pend`, `life_qctx_req_valid`, `track_qctx_cmd_valid` | 4 |
+| `bnv_arb` | `track_arb_slot_ready` | `life_fn_state`, `regs_arb_db_valid`, `track_arb_slot`, `track_arb_slot_valid` | 16 |
+| `bnv_fetch` | `arb_fetch_grant_ready` | `fetch_atc_req_ready` | 3 |
+| `bnv_track` | `be_rsp_ready` | `be_rsp`, `be_rsp_valid`, `cpl_track_free_valid`, `dma_track_done_valid`, `fetch_track_sqe`, `fetch_track_sqe_valid`, `qctx_track_rsp_valid` | 17 |
+| `bnv_track` | `dma_track_done_ready` | `be_rsp`, `be_rsp_valid`, `cpl_track_free_valid`, `dma_track_done_valid`, `fetch_track_sqe`, `fetch_track_sqe_valid`, `qctx_track_rsp_valid` | 17 |
+| `bnv_track` | `fetch_track_sqe_ready` | `be_rsp`, `be_rsp_valid`, `cpl_track_free_valid`, `dma_track_done_valid`, `fetch_track_sqe`, `fetch_track_sqe_valid`, `qctx_track_rsp_valid` | 17 |
+| `bnv_track` | `qctx_track_rsp_ready` | `be_rsp`, `be_rsp_valid`, `cpl_track_free_valid`, `dma_track_done_valid`, `fetch_track_sqe`, `fetch_track_sqe_valid`, `qctx_track_rsp_valid` | 17 |
+| `bnv_dma` | `dma_arb_bytes_count` | `dma_tx_wr_ready` | 5 |
+| `bnv_dma` | `dma_arb_bytes_func` | `dma_tx_wr_ready` | 5 |
+| `bnv_dma` | `dma_arb_bytes_valid` | `dma_tx_wr_ready` | 5 |
+| `bnv_dma` | `dma_atc_rel` | `dma_tx_wr_ready` | 6 |
+| `bnv_dma` | `dma_atc_rel_valid` | `dma_tx_wr_ready` | 7 |
+| `bnv_atc` | `cpl_atc_req_ready` | `cpl_atc_req_valid`, `dma_atc_req_valid`, `fetch_atc_req_valid`, `prp_atc_req_valid` | 19 |
+| `bnv_atc` | `dma_atc_req_ready` | `cpl_atc_req_valid`, `dma_atc_req_valid`, `fetch_atc_req_valid`, `prp_atc_req_valid` | 19 |
+| `bnv_atc` | `fetch_atc_req_ready` | `cpl_atc_req_valid`, `dma_atc_req_valid`, `fetch_atc_req_valid`, `prp_atc_req_valid` | 19 |
+| `bnv_atc` | `prp_atc_req_ready` | `cpl_atc_req_valid`, `dma_atc_req_valid`, `fetch_atc_req_valid`, `prp_atc_req_valid` | 19 |
+| `bnv_cpl` | `cpl_fetch_sqhd_qid` | `track_cpl_cqe` | 0 |
+| `bnv_cpl` | `cpl_fetch_sqhd_valid` | `track_cpl_cqe`, `track_cpl_cqe_valid` | 4 |
+| `bnv_cpl` | `cpl_life_fatal_func` | `atc_cpl_rsp` | 0 |
+| `bnv_cpl` | `cpl_life_fatal_valid` | `atc_cpl_rsp`, `atc_cpl_rsp_valid`, `life_fn_gen` | 3 |
+| `bnv_cpl` | `cpl_track_free_tag` | `cpl_atc_req_ready`, `cpl_tx_ready`, `life_fn_gen`, `life_fn_state` | 71 |
+| `bnv_cpl` | `cpl_track_free_valid` | `cpl_atc_req_ready`, `cpl_tx_ready`, `life_fn_gen`, `life_fn_state` | 71 |
+| `bnv_cpl` | `track_cpl_cqe_ready` | `track_cpl_cqe` | 3 |
+| `bnv_pcie_tx` | `cpl_tx_ready` | `cpl_tx_valid`, `dma_tx_rd_valid`, `dma_tx_wr_valid`, `fetch_tx_valid`, `pcie_tx_ready`, `prp_tx_valid`, `regs_tx_valid` | 17 |
+| `bnv_pcie_tx` | `dma_tx_rd_ready` | `cpl_tx_valid`, `dma_tx_rd_valid`, `dma_tx_wr_valid`, `fetch_tx_valid`, `pcie_tx_ready`, `prp_tx_valid`, `regs_tx_valid` | 17 |
+| `bnv_pcie_tx` | `dma_tx_wr_ready` | `cpl_tx_valid`, `dma_tx_rd_valid`, `dma_tx_wr_valid`, `fetch_tx_valid`, `pcie_tx_ready`, `prp_tx_valid`, `regs_tx_valid` | 17 |
+| `bnv_pcie_tx` | `fetch_tx_ready` | `cpl_tx_valid`, `dma_tx_rd_valid`, `dma_tx_wr_valid`, `fetch_tx_valid`, `pcie_tx_ready`, `prp_tx_valid`, `regs_tx_valid` | 17 |
+| `bnv_pcie_tx` | `prp_tx_ready` | `cpl_tx_valid`, `dma_tx_rd_valid`, `dma_tx_wr_valid`, `fetch_tx_valid`, `pcie_tx_ready`, `prp_tx_valid`, `regs_tx_valid` | 17 |
+| `bnv_pcie_tx` | `regs_tx_ready` | `cpl_tx_valid`, `dma_tx_rd_valid`, `dma_tx_wr_valid`, `fetch_tx_valid`, `pcie_tx_ready`, `prp_tx_valid`, `regs_tx_valid` | 17 |
+| `bnv_pcie_tx` | `tx_atc_rel_valid` | `pcie_tx_ready` | 4 |
+| `bnv_pcie_tx` | `tx_dma_wr_hdr_valid` | `pcie_tx_ready` | 4 |
+| `bnv_pcie_tx` | `tx_rd_drop_valid` | `pcie_tx_ready` | 6 |
+| `bnv_fw_regs` | `apb_prdata` | `apb_penable`, `apb_psel`, `apb_pwrite` | 5 |
+| `bnv_fw_regs` | `apb_pslverr` | `apb_penable`, `apb_psel` | 3 |
+| `bnv_fw_regs` | `life_fw_event_ready` | `life_fw_event_valid`, `track_fw_event_valid` | 6 |
+| `bnv_fw_regs` | `track_fw_event_ready` | `life_fw_event_valid`, `track_fw_event_valid` | 6 |
+
+The register target, lifecycle, TLP receive unit and PRP engine have no such output. Most of
+the rows are ready signals of a valid/ready handshake that depend on the valid of a competing
+request, which is normal inside a unit but chains across units. The APB read data is the only
+one that runs from chip input to chip output inside one unit, and its unit run times it exactly
+(950 ps, met with 585 ps to spare). The chains that pass through more than one unit are listed
+below with the budget each one gets. The budget is the
+time from where the chain starts to where it must be stable: a flop starts at the clock edge and
+a chip input at 750 ps, a flop must be set up by 2,450 ps (the period less the uncertainty) and a
+chip output by 1,700 ps. We split a budget evenly between the units on the chain, so that each
+unit has a share it can be designed to.
+
+| Chain | Units on it | Budget | Share per unit |
+| --- | --- | --- | --- |
+| `pcie_tx_ready` to `be_rsp_ready`: the TX arbiter, `cpl_tx_ready`, the CQE tag free, `cpl_track_free_valid` and the tracker's source pick | `bnv_pcie_tx`, `bnv_cpl`, `bnv_track` | 950 ps, chip input at 750 ps to chip output at 1,700 ps | 317 ps |
+| The same from `pcie_tx_ready`, ending at a tracker flop or, through `dma_track_done_ready`, `fetch_track_sqe_ready` or `qctx_track_rsp_ready`, at a flop of the DMA engine, fetch engine or queue context store | `bnv_pcie_tx`, `bnv_cpl`, `bnv_track` and the receiving unit | 1,700 ps, 750 ps to 2,450 ps | 425 ps |
+| A translation request valid, the translation cache's request pick, `cpl_atc_req_ready`, the CQE tag free and the tracker's source pick, to `be_rsp_ready` | the requesting unit, `bnv_atc`, `bnv_cpl`, `bnv_track` | 1,700 ps, flop to chip output | 425 ps |
+| A translation request valid, the request pick, `fetch_atc_req_ready` and `arb_fetch_grant_ready`, to an arbiter flop | the requesting unit, `bnv_atc`, `bnv_fetch`, `bnv_arb` | 2,450 ps, flop to flop | 612 ps |
+| `pcie_tx_ready`, the TX arbiter, `dma_tx_wr_ready` and the DMA write path, to `dma_atc_rel_valid` or `dma_arb_bytes_valid` at a translation cache or arbiter flop | `bnv_pcie_tx`, `bnv_dma`, `bnv_atc` or `bnv_arb` | 1,700 ps | 567 ps |
+| `pcie_tx_ready`, the TX arbiter and a client ready, `tx_rd_drop_valid`, `tx_atc_rel_valid` or `tx_dma_wr_hdr_valid`, to a flop of the client | `bnv_pcie_tx` and the client | 1,700 ps | 850 ps |
+| `life_qctx_req_pend` (a 64-input OR after lifecycle flops), the queue context store and `track_qctx_cmd_ready`, to a tracker flop | `bnv_life`, `bnv_qctx`, `bnv_track` | 2,450 ps | 817 ps |
+| `track_arb_slot_valid` or `regs_arb_db_valid`, the arbiter's slot pick and `track_arb_slot_ready`, to a tracker flop | `bnv_track` or `bnv_regs`, `bnv_arb`, `bnv_track` | 2,450 ps | 817 ps |
+| `life_fw_event_valid` or `track_fw_event_valid`, the firmware event pick and its ready, to a lifecycle or tracker flop | `bnv_life` or `bnv_track`, `bnv_fw_regs`, and back | 2,450 ps | 817 ps |
+| `track_cpl_cqe`, the completion engine and `cpl_fetch_sqhd_qid`, to a RAM read address in the fetch engine | `bnv_track`, `bnv_cpl`, `bnv_fetch` | 2,450 ps, less the macro's setup | 817 ps |
+| `atc_cpl_rsp`, the completion engine and `cpl_life_fatal_valid`, to a lifecycle flop | `bnv_atc`, `bnv_cpl`, `bnv_life` | 2,450 ps | 817 ps |
+
+The unit runs do not check these shares, because they give every input the same 750 ps. The
+whole-chip run times the chains as linked, and its route list names the units that each worst
+path passes through.
 
 ## Known issues
 
