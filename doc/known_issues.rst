@@ -92,14 +92,24 @@ Targets
   functions. The CI twin of ``flr_containment_full`` checks the 20,000-cycle bound and the loaded
   functions' summed throughput only, because a 60,000-cycle window holds about 10 commands per
   function, and the per-function 5% check runs in ``make test-long``.
-* 400 MHz on ASAP7 is not shown for the whole chip. No full-size ``make synth`` was run after the
-  RAM changes, because unit runs took the machine, so there is no whole-chip cell count, area or
-  slack. The per-unit figures are in the README. Not timed at the current RTL: ``bnv_arb_fn`` and
-  ``bnv_arb`` (every full-size mapping of ``bnv_arb_fn`` so far ran past 80 minutes or was killed
-  by the kernel for memory), ``bnv_fetch``, ``bnv_atc``, ``bnv_cpl``, ``bnv_cpl_msix``,
-  ``bnv_pcie_tx``, ``bnv_dma_c2h``, ``bnv_fw_regs`` and ``bnv_life``. Only some of the
-  combinational crossings between units have been listed (README), so the unit figures do not yet
-  compose into a chip figure.
+* 400 MHz on ASAP7 is not shown for the whole chip. ``make synth`` now builds the chip from unit
+  runs, but the unit runs of ``bnv_arb``, ``bnv_atc``, ``bnv_cpl`` and ``bnv_dma`` have not
+  finished on the shared development machine, where the synthesis slots were held by other unit
+  runs (``bnv_arb_fn`` has never mapped in under 80 minutes at full size). ``make synth-link``
+  over the other nine units gives 754,052 cells, 211,201 square microns with 419 register-file
+  macros and a worst slack of +170 ps at the slow corner, with the four units as black boxes, so
+  no path into or out of them is timed. The completion engine, the translation cache,
+  ``bnv_cpl_msix``, ``bnv_arb_fn`` and ``bnv_dma_c2h`` have still not been timed at their current
+  RTL.
+* The chains of combinational crossings between units (README, crossings between units) have
+  budgets but no check. A unit run gives every input 750 ps, so a chain through two or three
+  units can fail in the chip while each unit passes its own run. The longest, from
+  ``pcie_tx_ready`` through the TX arbiter, the completion engine's tag free and the tracker's
+  source pick to ``be_rsp_ready``, runs from a chip input to a chip output in 950 ps, and it was
+  not timed because the completion engine has no netlist yet.
+* The route list of the chip timing, which names the units on the worst paths between units,
+  took more than 25 minutes over nine linked units and was stopped. It searches through every
+  input pin of every unit, and needs a cheaper form before it can run over the whole chip.
 * Layout: ``make pnr-unit UNIT=bnv_pcie_tx`` is the only layout run of this design. Its first
   run stopped at pin placement, because 5,573 pins need a perimeter of 535 microns and the die
   sized by the flow's utilization had 254, so the unit layout now sizes its die by ``UNIT_UTIL``.

@@ -251,12 +251,13 @@ listed has not been timed at its current RTL.
 | `bnv_fw_regs` | +585 ps, from `apb_penable` to `apb_prdata` | 109,909 | 14,383 | 16,958 | 1 | | `make synth-unit UNIT=bnv_fw_regs` |
 | `bnv_life` | +791 ps | 30,370 | 4,652 | 3,553 | 3 | | `make synth-unit UNIT=bnv_life` |
 | `bnv_pcie_rx` | +1,352 ps | 4,770 | 793 | 1,351 | 0 | Beat registers | `make synth-unit UNIT=bnv_pcie_rx` |
+| `bnv_fetch` | +513 ps | 111,616 | 31,259 | 17,206 | 59 register files | | `make synth-unit UNIT=bnv_fetch` |
+| `bnv_pcie_tx` | +507 ps, from `prp_tx_valid` to `dma_tx_rd_ready` | 12,518 | 1,548 | 1,279 | 0 | | `make synth-unit UNIT=bnv_pcie_tx` |
 | `bnv_dma_queue` | +622 ps (RTL unchanged) | | | | | | `make synth-unit UNIT=bnv_dma_queue` |
 
 The units not in the table have not been timed at their current RTL, and are listed in the known
 issues. A word-level count (Yosys `read_slang`, `proc`, `memory -nomap`, `stat`, not a make
-target) gives `bnv_fetch` 7,141 flop bits and 59 macros, and the translation cache 18
-macros.
+target) gives the translation cache 18 macros.
 
 ### Whole chip
 
@@ -277,6 +278,49 @@ Two things differ from a flat run. The linked netlist is not buffered again, bec
 was buffered in its own run and a net between units drives one input buffer in each unit it
 reaches. Reset pins are not timed before placement, because the reset tree is not yet built,
 which is how the unit runs treat them too.
+
+The unit runs below were made with `make synth-unit` in one build folder, which is where `make
+synth` finds them, and the chip was then linked with `make synth-link`, both on the RTL and scripts of commit
+0a6dd57. Synthesis is the flow's own synthesis step, and the unit's timing run
+takes from a few seconds to about six minutes more.
+
+| Unit | Synthesis | Worst slack of the unit run | In the linked chip |
+| --- | --- | --- | --- |
+| `bnv_pcie_rx` | 58 s | +1,352 ps | linked |
+| `bnv_regs` | 264 s | +751 ps | linked |
+| `bnv_life` | 294 s | +791 ps | linked |
+| `bnv_qctx` | 196 s | +727 ps | linked |
+| `bnv_arb` | not started, no synthesis slot came free | | black box |
+| `bnv_fetch` | 493 s | +513 ps | linked |
+| `bnv_track` | 744 s | +229 ps | linked |
+| `bnv_prp` | 723 s | +170 ps | linked |
+| `bnv_dma` | 1,732 s, its timing run had not finished when the chip was linked | | black box |
+| `bnv_atc` | started late and stopped after 4 minutes | | black box |
+| `bnv_cpl` | not started, no synthesis slot came free | | black box |
+| `bnv_pcie_tx` | 90 s | +507 ps | linked |
+| `bnv_fw_regs` | 541 s | +585 ps | linked |
+
+With those nine units, the linked chip has 754,052 cells in 211,201 square microns, 419 of them
+register-file macros (`fakeregfile_128x64`), and its worst slack at the slow corner is +170 ps
+with no negative slack. That path runs from the chip input `fn_bme` into the PRP engine's TX
+header register, the same worst path as in the PRP engine's own run. The arbiter, DMA engine,
+translation cache and completion engine are black boxes in that netlist, so no path into or out
+of them is timed, and the figure is not a whole-chip figure yet.
+
+The route list of that nine-unit run did not finish in 25 minutes and was stopped, because it
+searches the paths through every input pin of every unit. An earlier `make synth-link` with the
+same scripts and six units linked (`bnv_pcie_rx`, `bnv_regs`, `bnv_life`, `bnv_qctx`,
+`bnv_track` and `bnv_fw_regs`, 442,518 cells and a worst slack of +229 ps inside the tracker),
+finished it. Its tightest routes between units were these.
+
+| Route | Worst slack | Worst path |
+| --- | --- | --- |
+| chip input, `bnv_track`, chip output | +388 ps | `be_rsp` to `be_rsp_ready` |
+| chip input, `bnv_fw_regs`, chip output | +585 ps | `apb_penable` to `apb_prdata` |
+| chip input, `bnv_track`, `bnv_qctx` | +1,022 ps | `be_rsp` through `qctx_track_rsp_ready` to the queue context state |
+| `bnv_fw_regs` to `bnv_regs` | +1,329 ps | function configuration to a size-and-valid RAM read enable |
+| `bnv_fw_regs` to `bnv_qctx` | +1,374 ps | global configuration to the queue init register |
+| `bnv_life` to `bnv_regs` | +1,533 ps | `life_fn_state` to a size-and-valid RAM row register |
 
 ### Crossings between units
 
