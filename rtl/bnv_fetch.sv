@@ -68,6 +68,7 @@ module bnv_fetch
   localparam int unsigned BUSY_W = SLOT_W + 1;
   localparam int unsigned LINE_BYTES_LOG2 = 6;
   localparam int unsigned PAGE_LINES_W = 12 - LINE_BYTES_LOG2;
+  localparam int unsigned SQHD_LANES = 4;
 
   typedef enum logic [2:0] {
     SLOT_FREE  = 3'd0,
@@ -83,6 +84,11 @@ module bnv_fetch
     logic [PAGE_W-1:0] page;
     logic at;
   } issue_entry_t;
+
+  typedef struct packed {
+    logic [PAGE_W-1:0] base;
+    logic [SLOT_W-1:0] last;
+  } sq_word_t;
 
   // Slot table
   slot_state_e [NUM_SLOT-1:0] slot_state_q;
@@ -131,6 +137,11 @@ module bnv_fetch
   logic [PAGE_W-1:0] g1_base_page;
   logic [PAGE_W-1:0] g1_page;
   logic [SLOT_W-1:0] g1_last_rd;
+  sq_word_t g1_sq_word;
+  logic sq_wr_en;
+  logic [QADDR_W-1:0] sq_wr_addr;
+  sq_word_t sq_wr_data;
+  sq_word_t sq_wr_mask;
   logic [SLOT_W-1:0] g1_last;
   logic g1_pred_valid;
   logic [QPTR_W:0] g1_head_sum;
@@ -308,32 +319,31 @@ module bnv_fetch
     end
   end
 
-  // SQ base and last slot per SQ
-  bnv_ram_1r1w #(
+  // SQ base page and last slot share one word per SQ. A grant rewrites only the last slot, and an
+  // initialise event never meets a grant, so the word has one writer per cycle.
+  assign sq_wr_en = g1_fire || (init_fire && !init_q.is_cq);
+  assign sq_wr_addr = g1_fire ? g1_grant_q.sqid[QADDR_W-1:0] : init_q.qid[QADDR_W-1:0];
+  assign sq_wr_data.base = init_q.base[ADDR_W-1-:PAGE_W];
+  assign sq_wr_data.last = g1_fire ? g1_slot_q : '0;
+  assign sq_wr_mask.base = (!g1_fire && !init_q.del) ? '1 : '0;
+  assign sq_wr_mask.last = '1;
+
+  bnv_ram_1r1w_mask #(
       .DEPTH(NUM_QUEUE),
-      .WIDTH(PAGE_W)
-  ) u_base_ram (
+      .WIDTH($bits(sq_word_t))
+  ) u_sq_ram (
       .clk(clk),
       .rd_en(alloc_en),
       .rd_addr(arb_fetch_grant.sqid[QADDR_W-1:0]),
-      .rd_data(g1_base_page),
-      .wr_en(init_fire && !init_q.is_cq && !init_q.del),
-      .wr_addr(init_q.qid[QADDR_W-1:0]),
-      .wr_data(init_q.base[ADDR_W-1-:PAGE_W])
+      .rd_data(g1_sq_word),
+      .wr_en(sq_wr_en),
+      .wr_addr(sq_wr_addr),
+      .wr_mask(sq_wr_mask),
+      .wr_data(sq_wr_data)
   );
 
-  bnv_ram_1r1w #(
-      .DEPTH(NUM_QUEUE),
-      .WIDTH(SLOT_W)
-  ) u_last_ram (
-      .clk(clk),
-      .rd_en(alloc_en),
-      .rd_addr(arb_fetch_grant.sqid[QADDR_W-1:0]),
-      .rd_data(g1_last_rd),
-      .wr_en(g1_fire || (init_fire && !init_q.is_cq)),
-      .wr_addr(g1_fire ? g1_grant_q.sqid[QADDR_W-1:0] : init_q.qid[QADDR_W-1:0]),
-      .wr_data(g1_fire ? g1_slot_q : '0)
-  );
+  assign g1_base_page = g1_sq_word.base;
+  assign g1_last_rd = g1_sq_word.last;
 
   // Translation request. The page sum is registered before it reaches the cache, for timing.
   assign g1_page = g1_base_page + PAGE_W'(g1_grant_q.head[QPTR_W-1:PAGE_LINES_W]);
@@ -860,9 +870,15 @@ module bnv_fetch
   assign sqhd_wr_addr = rel_sqhd_wr_en ? rel_sqhd_wr_qid[QADDR_W-1:0] : init_q.qid[QADDR_W-1:0];
   assign sqhd_wr_data = rel_sqhd_wr_en ? rel_sqhd_wr_value : '0;
 
-  bnv_ram_1r1w #(
+  // Four heads to a word, so the table takes a quarter of the macros
+  if ((NUM_QUEUE % SQHD_LANES) != 0) begin : g_sqhd_lanes_check
+    $error("bnv_fetch: the queue count must be a multiple of SQHD_LANES");
+  end
+
+  bnv_ram_1r1w_lane #(
       .DEPTH(NUM_QUEUE),
-      .WIDTH(QPTR_W)
+      .WIDTH(QPTR_W),
+      .LANES(SQHD_LANES)
   ) u_sqhd_ram (
       .clk(clk),
       .rd_en(cpl_fetch_sqhd_valid),

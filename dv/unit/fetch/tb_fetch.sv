@@ -870,6 +870,53 @@ module tb_fetch;
         sqhd_model[poll_sq] = 0;
         sq_head[poll_sq] = 0;
       end
+      "fetch_ram_ports": begin
+        // A new SQ base read by a grant in the cycle after its write, every port of the SQ word
+        // used back to back, and one SQHD lane polled while the other lanes of its word change
+        int unsigned q;
+        ready_pct = 100;
+        reverse_cpl = 1;
+        for (int round = 0; round < 4; round++) begin
+          q_init_t e;
+          q = NUM_FUNC + 4 + round;
+          sq_base[q] = sq_base[q] + PAGE_W'((round + 1) * 256);
+          e = '0;
+          e.qid = QID_W'(q);
+          e.func = FUNC_W'(1);
+          e.size = QPTR_W'(RING_SIZE - 1);
+          e.base = {sq_base[q], 12'h000};
+          sq_head[q] = 0;
+          sqhd_model[q] = 0;
+          @(posedge clk);
+          qctx_init_valid <= 1'b1;
+          qctx_init <= e;
+          @(posedge clk);
+          qctx_init_valid <= 1'b0;
+          // Held by the pending event, the grant is taken in the cycle after the base is written
+          void'(make_grant(1, q, 8));
+          while (!fetch_qctx_init_done) @(posedge clk);
+          wait_idle(5000);
+        end
+        // Grants to one SQ in consecutive cycles, then two SQs taking turns
+        for (int round = 0; round < 6; round++) begin
+          for (int k = 0; k < 4; k++) void'(make_grant(1, NUM_FUNC + 4, $urandom_range(8, 1)));
+          wait_idle(5000);
+          for (int k = 0; k < 4; k++) begin
+            void'(make_grant(1, NUM_FUNC + 4 + (k % 2), $urandom_range(8, 1)));
+          end
+          wait_idle(5000);
+        end
+        // Lane 0 of the word of SQs 8 to 11 is polled while all four take SQEs
+        reverse_cpl = 0;
+        poll_sq = NUM_FUNC + 4;
+        poll_en = 1;
+        for (int k = 0; k < 48; k++) begin
+          while (!make_grant(1, NUM_FUNC + 4 + (k % 4), $urandom_range(8, 1))) @(posedge clk);
+        end
+        wait_idle(20000);
+        poll_en = 0;
+        if (poll_reads < 100) fail("too few SQHD polls");
+      end
       "fetch_sqhd_stall": begin
         // Full grants while the tracker stalls often, so slots sit half delivered
         poll_sq   = NUM_FUNC + 3;
