@@ -81,6 +81,10 @@ module bnv_fetch
 
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
+    logic [FUNC_W-1:0] func;
+    logic [GRANT_W-1:0] count;
+    logic [PAGE_LINES_W-1:0] offset;
+    logic [EPOCH_W-1:0] epoch;
     logic [PAGE_W-1:0] page;
     logic at;
   } issue_entry_t;
@@ -169,6 +173,9 @@ module bnv_fetch
   logic [NUM_FUNC-1:0] rsp_func_sel_q;
   logic [NUM_FUNC-1:0] rsp_gen_moved;
   logic [GEN_W-1:0] rsp_gen_q;
+  logic [FUNC_W-1:0] rsp_func_q;
+  logic [GRANT_W-1:0] rsp_count_q;
+  logic [PAGE_LINES_W-1:0] rsp_offset_q;
   logic rsp_en;
   logic [SLOT_W-1:0] rsp_slot;
   logic rsp_stale;
@@ -187,6 +194,7 @@ module bnv_fetch
   logic tx_valid_q;
   tx_hdr_t tx_hdr_q;
   logic [SLOT_W-1:0] tx_slot_q;
+  logic [GRANT_W-1:0] tx_count_q;
   logic tx_fire;
   logic [SLOT_W-1:0] cut_slot;
   logic cut_read;
@@ -404,6 +412,9 @@ module bnv_fetch
     if (atc_fetch_rsp_valid) begin
       rsp_q <= atc_fetch_rsp;
       rsp_gen_q <= slot_gen_q[rsp_in_slot];
+      rsp_func_q <= slot_func_q[rsp_in_slot];
+      rsp_count_q <= slot_count_q[rsp_in_slot];
+      rsp_offset_q <= slot_offset_q[rsp_in_slot];
       for (int f = 0; f < NUM_FUNC; f++) begin
         rsp_func_sel_q[f] <= (slot_func_q[rsp_in_slot] == FUNC_W'(f));
       end
@@ -421,8 +432,13 @@ module bnv_fetch
   assign rsp_stale = |(rsp_func_sel_q & rsp_gen_moved);
   assign rsp_issue = rsp_en && rsp_q.ok && !rsp_stale;
 
-  // Issue queue, one entry per translated slot
+  // Issue queue, one entry per translated slot. The entry carries every slot field that the MRd
+  // needs, so the issue stage reads no slot table.
   assign iq_wr_data.slot = rsp_slot;
+  assign iq_wr_data.func = rsp_func_q;
+  assign iq_wr_data.count = rsp_count_q;
+  assign iq_wr_data.offset = rsp_offset_q;
+  assign iq_wr_data.epoch = rsp_q.epoch;
   assign iq_wr_data.page = rsp_q.page;
   assign iq_wr_data.at = rsp_q.at;
   assign iq_rd_en = (iq_count_q != '0) && !iq_pend_q && (!tx_valid_q || fetch_tx_ready);
@@ -461,7 +477,7 @@ module bnv_fetch
   end
 
   // MRd output stage. A read of a function without bus mastering is never offered to TX.
-  assign iq_func = slot_func_q[iq_rd_data.slot];
+  assign iq_func = iq_rd_data.func;
   assign iq_load_cut = iq_pend_q && !fn_bme[iq_func];
   assign iq_load_ok = iq_pend_q && fn_bme[iq_func] &&
       ((life_fn_state[iq_func] == FN_RUN) || (life_fn_state[iq_func] == FN_DRAIN));
@@ -483,11 +499,12 @@ module bnv_fetch
   always_ff @(posedge clk) begin
     if (iq_load_ok) begin
       tx_slot_q <= iq_rd_data.slot;
+      tx_count_q <= iq_rd_data.count;
       tx_hdr_q.kind <= TX_MRD;
       tx_hdr_q.func <= iq_func;
-      tx_hdr_q.addr <= {iq_rd_data.page, slot_offset_q[iq_rd_data.slot], LINE_BYTES_LOG2'(0)};
+      tx_hdr_q.addr <= {iq_rd_data.page, iq_rd_data.offset, LINE_BYTES_LOG2'(0)};
       tx_hdr_q.at <= iq_rd_data.at;
-      tx_hdr_q.len_dw <= 10'({slot_count_q[iq_rd_data.slot], 4'b0000});
+      tx_hdr_q.len_dw <= 10'({iq_rd_data.count, 4'b0000});
       tx_hdr_q.first_be <= 4'hf;
       tx_hdr_q.last_be <= 4'hf;
       tx_hdr_q.tag <= RD_TAG_W'(FETCH_TAG_BASE) + RD_TAG_W'(iq_rd_data.slot);
@@ -496,7 +513,7 @@ module bnv_fetch
       tx_hdr_q.lower_addr <= '0;
       tx_hdr_q.cpl_status <= CPL_SC;
       tx_hdr_q.epoch_release <= 1'b0;
-      tx_hdr_q.epoch <= slot_epoch_q[iq_rd_data.slot];
+      tx_hdr_q.epoch <= iq_rd_data.epoch;
     end
   end
 
@@ -678,7 +695,7 @@ module bnv_fetch
 
     if (tx_fire) begin
       slot_state_d[tx_slot_q]  = SLOT_READ;
-      slot_remain_d[tx_slot_q] = LINES_W'(slot_count_q[tx_slot_q]);
+      slot_remain_d[tx_slot_q] = LINES_W'(tx_count_q);
       slot_stamp_wr[tx_slot_q] = 1'b1;
     end
 
@@ -799,8 +816,6 @@ module bnv_fetch
       .rel_pick_slot(rel_pick_slot),
       .rel_pick_func(slot_func_q[rel_pick_slot]),
       .rel_pick_gen(slot_gen_q[rel_pick_slot]),
-      .rel_pick_sqid(slot_sqid_q[rel_pick_slot]),
-      .rel_pick_count(slot_count_q[rel_pick_slot]),
       .rel_pick_err(slot_err_q[rel_pick_slot]),
       .rel_pick_cut(slot_cut_q[rel_pick_slot]),
       .rel_pick_epoch_held(slot_epoch_held_q[rel_pick_slot]),
@@ -813,7 +828,14 @@ module bnv_fetch
       .rel_leave_func(rel_leave_func),
       .info_wr_en(g1_fire),
       .info_wr_slot(g1_slot_q),
-      .info_wr_data({g1_grant_q.host_sqid, g1_grant_q.cqid, g1_grant_q.head, g1_head_next}),
+      .info_wr_data({
+        g1_grant_q.sqid,
+        g1_grant_q.count,
+        g1_grant_q.host_sqid,
+        g1_grant_q.cqid,
+        g1_grant_q.head,
+        g1_head_next
+      }),
       .buf_wr_en(x_wr_en),
       .buf_wr_addr({x_cur_slot, x_cur_line}),
       .buf_wr_data(x0_beat_q.data),

@@ -13,7 +13,7 @@ module bnv_fetch_rel
     parameter  int unsigned NUM_SLOT = bnv_pkg::FETCH_TAG_NUM,
     localparam int unsigned SLOT_W   = $clog2(NUM_SLOT),
     localparam int unsigned LINE_W   = 3,
-    localparam int unsigned INFO_W   = HQID_W + QID_W + 2 * QPTR_W
+    localparam int unsigned INFO_W   = 2 * QID_W + GRANT_W + HQID_W + 2 * QPTR_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -25,8 +25,6 @@ module bnv_fetch_rel
     output logic [SLOT_W-1:0] rel_pick_slot,
     input logic [FUNC_W-1:0] rel_pick_func,
     input logic [GEN_W-1:0] rel_pick_gen,
-    input logic [QID_W-1:0] rel_pick_sqid,
-    input logic [GRANT_W-1:0] rel_pick_count,
     input logic rel_pick_err,
     input logic rel_pick_cut,
     input logic rel_pick_epoch_held,
@@ -81,6 +79,8 @@ module bnv_fetch_rel
   } rel_phase_e;
 
   typedef struct packed {
+    logic [QID_W-1:0] sqid;
+    logic [GRANT_W-1:0] count;
     logic [HQID_W-1:0] host_sqid;
     logic [QID_W-1:0]  cqid;
     logic [QPTR_W-1:0] head;
@@ -196,8 +196,6 @@ module bnv_fetch_rel
     if (pick_en) begin
       rel_slot_func <= rel_pick_func;
       rel_slot_gen <= rel_pick_gen;
-      rel_slot_sqid <= rel_pick_sqid;
-      rel_slot_count <= rel_pick_count;
       rel_slot_err <= rel_pick_err;
       rel_slot_cut <= rel_pick_cut;
       rel_slot_epoch_held <= rel_pick_epoch_held;
@@ -208,6 +206,11 @@ module bnv_fetch_rel
       end
     end
   end
+
+  // The SQ and SQE count come from the information word, which stays on the RAM output while the
+  // slot is in REL_INFO
+  assign rel_slot_sqid = info_rd.sqid;
+  assign rel_slot_count = (phase_q == REL_INFO) ? info_rd.count : meta_count_q;
 
   // Discard decision
   always_comb begin
