@@ -67,7 +67,9 @@ module bnv_fetch_rel
     input fn_state_e [NUM_FUNC-1:0] life_fn_state
 );
 
-  localparam int unsigned SQE_FIFO_DEPTH = 4;
+  // Three SQEs are the fewest that keep one per cycle, because the read credit also counts the
+  // buffer read in flight
+  localparam int unsigned SQE_FIFO_DEPTH = 3;
   localparam int unsigned DONE_FIFO_DEPTH = 4;
   localparam int unsigned SQE_CNT_W = $clog2(SQE_FIFO_DEPTH + 1);
   localparam int unsigned DONE_CNT_W = $clog2(DONE_FIFO_DEPTH + 1);
