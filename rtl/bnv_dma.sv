@@ -2,7 +2,8 @@
 // A popped XFER takes one of 16 contexts, which asks the PRP engine for its segments in chunks of
 // up to 4 KiB, translates one segment at a time and offers it to bnv_dma_c2h (MWr) or bnv_dma_h2c
 // (MRd). Every XFER ends with exactly one XFER_DONE, sent once nothing of it is in flight. Aborts,
-// stale generations and fatal functions stop a context before its next TLP.
+// stale generations and fatal functions stop a context before its next TLP, and an XFER that is
+// already dead when it leaves the queue is answered without a context.
 module bnv_dma
   import bnv_pkg::*;
 #(
@@ -144,6 +145,16 @@ module bnv_dma
   logic pop_valid;
   xfer_req_t pop_xfer;
   logic pop_aborted;
+  logic pop_flush;
+  logic pop_stale;
+  logic pop_fatal;
+  logic pop_dead;
+  logic pop_live;
+  logic [NUM_FUNC-1:0] fn_flush;
+  logic dead_valid_q;
+  xfer_done_t dead_done_q;
+  logic [FUNC_W-1:0] dead_func_q;
+  logic done_from_dead;
   logic [CTX_W-1:0] free_ctx;
   logic [CTX_W:0] free_count;
 
@@ -241,12 +252,48 @@ module bnv_dma
       .done_valid(dma_track_done_valid && dma_track_done_ready),
       .done_tag(dma_track_done.tag),
       .fn_can_start(fn_can_start),
+      .fn_flush(fn_flush),
+      .pop_room(!dead_valid_q),
       .fw_fn_cfg(fw_fn_cfg),
       .pop_valid(pop_valid),
       .pop_xfer(pop_xfer),
       .pop_aborted(pop_aborted),
+      .pop_flush(pop_flush),
       .fn_queued(fn_queued)
   );
+
+  // Every queued XFER of a function in reset is of an old generation
+  always_comb begin
+    for (int unsigned f = 0; f < NUM_FUNC; f++) begin
+      fn_flush[f] = (life_fn_state[f] == FN_RESET);
+    end
+  end
+
+  // A popped XFER that would stop at once takes no context. Its XFER_DONE waits in one register
+  // for the done queue, and the queue pops nothing while the register is full.
+  assign pop_stale = pop_xfer.gen != life_fn_gen[pop_xfer.func];
+  assign pop_fatal = (life_fn_state[pop_xfer.func] == FN_FATAL);
+  assign pop_dead = pop_valid && (pop_flush || pop_aborted || pop_stale || pop_fatal);
+  assign pop_live = pop_valid && !pop_dead;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dead_valid_q <= 1'b0;
+      dead_done_q  <= '0;
+      dead_func_q  <= '0;
+    end else begin
+      if (done_from_dead && done_push_ready) begin
+        dead_valid_q <= 1'b0;
+      end
+      if (pop_dead) begin
+        dead_valid_q <= 1'b1;
+        dead_done_q.tag <= pop_xfer.tag;
+        dead_done_q.status <= (pop_fatal && !pop_flush && !pop_aborted && !pop_stale) ?
+            ST_DATA_XFER_ERROR : ST_ABORT_REQUESTED;
+        dead_func_q <= pop_xfer.func;
+      end
+    end
+  end
 
   // Context allocation, counting the pop that is being placed this cycle
   always_comb begin
@@ -388,16 +435,18 @@ module bnv_dma
     end
   end
 
-  // XFER_DONE queue, one entry per context at most
+  // XFER_DONE queue. A dead XFER goes first, and a finished context waits a cycle.
+  assign done_from_dead = dead_valid_q;
+
   bnv_fifo #(
       .DEPTH(NUM_CTX),
       .WIDTH($bits(xfer_done_t))
   ) u_done_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .push_valid(done_found),
+      .push_valid(done_from_dead || done_found),
       .push_ready(done_push_ready),
-      .push_data({xfer_q[done_ctx].tag, status_q[done_ctx]}),
+      .push_data(done_from_dead ? dead_done_q : {xfer_q[done_ctx].tag, status_q[done_ctx]}),
       .pop_valid(dma_track_done_valid),
       .pop_ready(dma_track_done_ready),
       .pop_data(dma_track_done),
@@ -566,10 +615,10 @@ module bnv_dma
         end
 
         // Completion and a new transfer
-        if (done_found && done_push_ready && (done_ctx == CTX_W'(c))) begin
+        if (done_found && done_push_ready && !done_from_dead && (done_ctx == CTX_W'(c))) begin
           busy_q[c] <= 1'b0;
         end
-        if (pop_valid && (free_ctx == CTX_W'(c))) begin
+        if (pop_live && (free_ctx == CTX_W'(c))) begin
           busy_q[c] <= 1'b1;
           xfer_q[c] <= pop_xfer;
           req_pos_q[c] <= '0;
@@ -581,12 +630,8 @@ module bnv_dma
           seg_pos_q[c] <= '0;
           outst_q[c] <= '0;
           err_q[c] <= 1'b0;
-          stop_q[c] <= pop_aborted || (pop_xfer.gen != life_fn_gen[pop_xfer.func]) ||
-              (life_fn_state[pop_xfer.func] == FN_FATAL);
-          status_q[c] <= (life_fn_state[pop_xfer.func] == FN_FATAL) &&
-              !pop_aborted && (pop_xfer.gen == life_fn_gen[pop_xfer.func]) ?
-              ST_DATA_XFER_ERROR : (pop_aborted || (pop_xfer.gen != life_fn_gen[pop_xfer.func])) ?
-              ST_ABORT_REQUESTED : ST_SUCCESS;
+          stop_q[c] <= 1'b0;
+          status_q[c] <= ST_SUCCESS;
         end
       end
     end
@@ -600,8 +645,9 @@ module bnv_dma
       for (int unsigned f = 0; f < NUM_FUNC; f++) begin
         logic inc;
         logic dec;
-        inc = pop_valid && (pop_xfer.func == FUNC_W'(f));
-        dec = done_found && done_push_ready && (xfer_q[done_ctx].func == FUNC_W'(f));
+        inc = pop_live && (pop_xfer.func == FUNC_W'(f));
+        dec = done_found && done_push_ready && !done_from_dead &&
+            (xfer_q[done_ctx].func == FUNC_W'(f));
         if (inc != dec) begin
           fn_ctx_q[f] <= inc ? fn_ctx_q[f] + 1'b1 : fn_ctx_q[f] - 1'b1;
         end
@@ -725,7 +771,8 @@ module bnv_dma
 
   always_comb begin
     for (int unsigned f = 0; f < NUM_FUNC; f++) begin
-      dma_fn_busy[f] = fn_queued[f] || (fn_ctx_q[f] != '0) || h2c_fn_busy[f];
+      dma_fn_busy[f] = fn_queued[f] || (fn_ctx_q[f] != '0) || h2c_fn_busy[f] ||
+          (dead_valid_q && (dead_func_q == FUNC_W'(f)));
     end
   end
 

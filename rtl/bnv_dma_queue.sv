@@ -3,6 +3,8 @@
 // stalls, and is linked onto its function's list. Functions take turns by deficit round robin in
 // 64-byte lines: a turn adds weight x 4 KiB to the function's deficit, and it pops while the deficit
 // is positive, each pop charging the XFER's lines, so shares follow bytes and not XFER counts.
+// A function in reset is flushed ahead of the turns, one XFER every other cycle, because its
+// XFERs are all dead and must not wait for contexts that other functions hold.
 module bnv_dma_queue
   import bnv_pkg::*;
 #(
@@ -23,14 +25,17 @@ module bnv_dma_queue
     input logic done_valid,
     input logic [TAG_W-1:0] done_tag,
 
-    // Functions that may take a context now
+    // Functions that may take a context now, functions to flush and room for a dead pop
     input logic [NUM_FUNC-1:0] fn_can_start,
+    input logic [NUM_FUNC-1:0] fn_flush,
+    input logic pop_room,
     input fn_cfg_t [NUM_FUNC-1:0] fw_fn_cfg,
 
     // Popped transfer, one cycle pulse
     output logic pop_valid,
     output xfer_req_t pop_xfer,
     output logic pop_aborted,
+    output logic pop_flush,
     output logic [NUM_FUNC-1:0] fn_queued
 );
 
@@ -68,8 +73,16 @@ module bnv_dma_queue
   logic [FUNC_IDX_W-1:0] next_func;
   logic next_valid_q;
   logic [FUNC_IDX_W-1:0] next_q;
+  logic [NUM_FUNC-1:0] flush_want;
+  logic flush_found;
+  logic flush_valid_q;
+  logic [FUNC_IDX_W-1:0] flush_q;
+  logic flush_go;
+  logic turn_hold;
+  logic [TAG_IDX_W-1:0] pop_head;
   logic pop_s0;
   logic pop_s1_q;
+  logic pop_s1_flush_q;
   logic [FUNC_IDX_W-1:0] pop_s1_func_q;
   logic pop_s1_succ_q;
   logic [TAG_IDX_W-1:0] pop_s1_tag_q;
@@ -111,7 +124,7 @@ module bnv_dma_queue
   ) u_xfer_ram (
       .clk(clk),
       .rd_en(pop_s0),
-      .rd_addr(head_q[pick_func]),
+      .rd_addr(pop_head),
       .rd_data(xfer_rd_data),
       .wr_en(in_fire),
       .wr_addr(in_tag),
@@ -125,7 +138,7 @@ module bnv_dma_queue
   ) u_next_ram (
       .clk(clk),
       .rd_en(pop_s0),
-      .rd_addr(head_q[pick_func]),
+      .rd_addr(pop_head),
       .rd_data(next_rd_data),
       .wr_en(in_fire && (count_q[in_func] != '0) &&
              !(pop_s0 && (pick_func == in_func) && (count_q[in_func] == CNT_W'(1'b1)))),
@@ -140,9 +153,13 @@ module bnv_dma_queue
   // The next function is searched a cycle ahead and registered, so the 64-entry deficit and weight
   // arrays are indexed from a flop. A move uses it only if it is still eligible and no move came
   // between, because the search started from the old turn.
+  // The flush candidate is also searched a cycle ahead, and its list is checked again when used.
+  // Turns stand still while a flush pops or a dead pop would find no room, so a holder with a
+  // positive deficit keeps it.
   always_comb begin
     for (int unsigned f = 0; f < NUM_FUNC; f++) begin
-      eligible[f] = (count_q[f] != '0) && fn_can_start[f];
+      eligible[f]   = (count_q[f] != '0) && fn_can_start[f] && !fn_flush[f];
+      flush_want[f] = (count_q[f] != '0) && fn_flush[f];
     end
     // Next eligible function after the turn holder, wrapping round to the holder itself
     for (int unsigned f = 0; f < NUM_FUNC; f++) begin
@@ -150,13 +167,17 @@ module bnv_dma_queue
     end
     next_found = (eligible != '0);
     next_func = (after != '0) ? first_func(after) : first_func(eligible);
+    flush_found = (flush_want != '0);
+    flush_go = !pop_s1_q && pop_room && flush_valid_q && flush_want[flush_q];
+    turn_hold = pop_s1_q || !pop_room || flush_go;
     turn_deficit = deficit_q[turn_q];
-    pick_found = !pop_s1_q && eligible[turn_q] && (turn_deficit > 0);
-    pick_func = turn_q;
-    turn_move = !pop_s1_q && !pick_found && next_valid_q && eligible[next_q];
+    pick_found = !turn_hold && eligible[turn_q] && (turn_deficit > 0);
+    pick_func = flush_go ? flush_q : turn_q;
+    pop_head = flush_go ? head_q[flush_q] : head_q[turn_q];
+    turn_move = !turn_hold && !pick_found && next_valid_q && eligible[next_q];
   end
 
-  assign pop_s0 = pick_found;
+  assign pop_s0 = pick_found || flush_go;
   assign weight = (fw_fn_cfg[next_q].weight == '0) ? 4'd1 : fw_fn_cfg[next_q].weight;
   assign pop_lines = xfer_rd_data.length + XFER_LEN_W'(63);
   assign charge = DEF_W'(pop_lines[XFER_LEN_W-1:6]);
@@ -168,21 +189,30 @@ module bnv_dma_queue
       next_valid_q <= 1'b0;
       next_q <= '0;
       pop_s1_q <= 1'b0;
+      pop_s1_flush_q <= 1'b0;
       pop_s1_func_q <= '0;
       pop_s1_succ_q <= 1'b0;
       pop_s1_tag_q <= '0;
+      flush_valid_q <= 1'b0;
+      flush_q <= '0;
     end else begin
       pop_s1_q <= pop_s0;
+      pop_s1_flush_q <= flush_go;
       next_valid_q <= next_found && !turn_move;
       if (next_found) begin
         next_q <= next_func;
       end
+      flush_valid_q <= flush_found;
+      if (flush_found) begin
+        flush_q <= first_func(flush_want);
+      end
       if (pop_s0) begin
         pop_s1_func_q <= pick_func;
         pop_s1_succ_q <= (count_q[pick_func] > CNT_W'(1'b1));
-        pop_s1_tag_q  <= head_q[pick_func];
+        pop_s1_tag_q  <= pop_head;
       end
-      if (pop_s1_q) begin
+      // An XFER that moves no data is not charged
+      if (pop_s1_q && !pop_s1_flush_q && !pop_aborted) begin
         deficit_q[pop_s1_func_q] <= deficit_q[pop_s1_func_q] - charge;
       end
       // A deficit left over from an earlier turn is dropped, a debt is kept
@@ -253,6 +283,7 @@ module bnv_dma_queue
   end
 
   assign pop_valid = pop_s1_q;
+  assign pop_flush = pop_s1_flush_q;
   assign pop_xfer = xfer_rd_data;
   assign pop_aborted = abort_q[pop_s1_tag_q] || (abort_set && (abort_tag == pop_s1_tag_q));
 

@@ -208,7 +208,7 @@ bind bnv_dma bnv_dma_sva #(
     .axi_rvalid(axi_rvalid),
     .segq_count(segq_count_q),
     .busy(busy_q),
-    .done_push(done_found && done_push_ready),
+    .done_push(done_found && done_push_ready && !done_from_dead),
     .done_ctx(done_ctx),
     .r_open(u_c2h.rq_pop_valid),
     .c2h_used(u_c2h.used_q),
