@@ -159,6 +159,7 @@ module bnv_track
   logic grant_pop;
   logic [GRANT_CNT_W-1:0] aer_pending_q;
   logic sweep_valid;
+  logic sweep_urgent;
   logic [TAG_W-1:0] sweep_tag;
   logic sweep_lap_end;
   logic sweep_mark;
@@ -187,7 +188,6 @@ module bnv_track
   logic slot_ok;
   logic aer_ok;
   logic rsp_ok;
-  logic dma_idle;
 
   // Second stage
   logic e1_valid_q;
@@ -372,8 +372,6 @@ module bnv_track
   assign slot_ok = (32'(slotq_count) + 2) <= QUEUE_DEPTH;
   // Exact, because only the second stage raises the count
   assign aer_ok = (32'(aer_pending_q) < GRANT_DEPTH);
-  assign dma_idle = (dmaq_count == '0) &&
-      !(e1_valid_q && (e1_src_q == SRC_RSP) && (e1_rsp_q.kind == BE_XFER));
 
   always_comb begin
     unique case (be_rsp.kind)
@@ -397,7 +395,7 @@ module bnv_track
     // generation compare out of the request keeps it off the path to the ready outputs.
     src_req[3'(SRC_ALLOC)] = fetch_track_sqe_valid && free_head_valid &&
         alloc_lane_ok && qc_ok && slot_ok && cqe_ok;
-    src_req[3'(SRC_SWEEP)] = sweep_valid && cqe_ok && slot_ok && dma_idle;
+    src_req[3'(SRC_SWEEP)] = sweep_valid && cqe_ok && slot_ok;
     src_req[3'(SRC_ABORT)] = abort_msg_valid && be_ok;
     src_req[3'(SRC_LIST)] = list_valid && cqe_ok && slot_ok;
     if (!init_done) begin
@@ -419,6 +417,11 @@ module bnv_track
         src_pick = src_e'({1'b0, index[2:0]});
         src_any  = 1'b1;
       end
+    end
+    // A sweep visit that lost a turn wins the next one, so a lap has a bound under any load
+    if (sweep_urgent && src_req[3'(SRC_SWEEP)]) begin
+      src_pick = SRC_SWEEP;
+      src_any  = 1'b1;
     end
   end
 
@@ -1107,6 +1110,7 @@ module bnv_track
       .fn_cmd_timeout(fn_cmd_timeout),
       .unit_now(unit_now_q),
       .sweep_valid(sweep_valid),
+      .sweep_urgent(sweep_urgent),
       .sweep_ready(!free_now && src_any && (src_pick == SRC_SWEEP)),
       .sweep_tag(sweep_tag),
       .sweep_lap_end(sweep_lap_end),

@@ -1,7 +1,8 @@
 // Tracker sweep. It walks every tag once per lap and passes an entry to the
 // entry pipeline only when its function or SQ is being aborted or its command
 // may have timed out, plus the last tag of each lap, which marks the lap
-// boundary. The pipeline re-checks each entry against its own copy.
+// boundary. The pipeline re-checks each entry against its own copy. A visit
+// that has waited a cycle wins the next pipeline slot from the other sources.
 module bnv_track_sweep
   import bnv_pkg::*;
 #(
@@ -28,8 +29,9 @@ module bnv_track_sweep
     input logic [NUM_FUNC-1:0][15:0] fn_cmd_timeout,
     input logic [STAMP_W-1:0] unit_now,
 
-    // Visit toward the entry pipeline
+    // Visit toward the entry pipeline, urgent once it has waited a cycle
     output logic sweep_valid,
+    output logic sweep_urgent,
     input logic sweep_ready,
     output logic [TAG_W-1:0] sweep_tag,
     output logic sweep_lap_end,
@@ -67,6 +69,7 @@ module bnv_track_sweep
   logic [TADDR_W-1:0] s2_tag_q;
   logic s2_lap_end_q;
   logic s2_load;
+  logic s2_waited_q;
   logic advance;
 
   assign wr_data.func  = sweep_wr_func;
@@ -120,7 +123,16 @@ module bnv_track_sweep
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_waited_q <= 1'b0;
+    end else begin
+      s2_waited_q <= s2_valid_q && !sweep_ready;
+    end
+  end
+
   assign sweep_valid = s2_valid_q;
+  assign sweep_urgent = s2_waited_q;
   assign sweep_tag = TAG_W'(s2_tag_q);
   assign sweep_lap_end = s2_lap_end_q;
   assign sweep_mark = s2_mark_q;

@@ -63,7 +63,13 @@ module bnv_track_sva
     input logic alloc_admin,
     input logic [FUNC_W-1:0] alloc_func,
     input logic credit_admin,
-    input logic [FUNC_W-1:0] credit_func
+    input logic [FUNC_W-1:0] credit_func,
+    input logic sweep_valid,
+    input logic sweep_taken,
+    input logic sweep_lap_end,
+    input logic free_now,
+    input logic cqe_ok,
+    input logic slot_ok
 );
 
   logic reset_seen;
@@ -228,6 +234,36 @@ module bnv_track_sva
   a_info_with_state :
   assert property (@(posedge clk) disable iff (!rst_n) info_wr_en |-> dyn_wr_en);
 
+  // Sweep lap bound. Every tag costs one cycle and a visit at most one more, besides the cycles
+  // in which a free takes the pipeline or the CQE or slot queue has no room for the visit.
+  localparam int unsigned LAP_W = 32;
+  localparam int unsigned LAP_LIMIT = 2 * NUM_TAG + 8;
+  logic lap_seen_q;
+  logic [LAP_W-1:0] lap_cycles_q;
+  logic [LAP_W-1:0] lap_held_q;
+  logic lap_close;
+
+  assign lap_close = sweep_valid && sweep_taken && sweep_lap_end;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lap_seen_q   <= 1'b0;
+      lap_cycles_q <= '0;
+      lap_held_q   <= '0;
+    end else if (lap_close) begin
+      lap_seen_q   <= 1'b1;
+      lap_cycles_q <= '0;
+      lap_held_q   <= '0;
+    end else begin
+      lap_cycles_q <= lap_cycles_q + 1'b1;
+      lap_held_q   <= lap_held_q + LAP_W'(sweep_valid && (free_now || !(cqe_ok && slot_ok)));
+    end
+  end
+
+  a_sweep_lap_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lap_close && lap_seen_q |-> lap_cycles_q <= LAP_W'(LAP_LIMIT) + lap_held_q);
+
   // One SQ deletion at a time
   a_one_sq_scope :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -297,5 +333,11 @@ bind bnv_track bnv_track_sva #(
     .alloc_admin(alloc_admin),
     .alloc_func(e1_sqe_q.func),
     .credit_admin(credit_admin),
-    .credit_func(credit_func)
+    .credit_func(credit_func),
+    .sweep_valid(sweep_valid),
+    .sweep_taken(!free_now && src_any && (src_pick == SRC_SWEEP)),
+    .sweep_lap_end(sweep_lap_end),
+    .free_now(free_now),
+    .cqe_ok(cqe_ok),
+    .slot_ok(slot_ok)
 );
