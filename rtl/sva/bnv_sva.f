@@ -24,3 +24,4 @@ rtl/sva/bnv_top_ring_fv_sva.sv
 rtl/sva/bnv_track_sva.sv
 rtl/sva/bnv_track_dispatch_sva.sv
 rtl/sva/bnv_fifo_ram_sva.sv
+rtl/sva/bnv_top_reset_sva.sv
