@@ -43,8 +43,27 @@ module bnv_dma_queue
   localparam int unsigned CNT_W = TAG_IDX_W + 1;
   localparam int unsigned DEF_W = XFER_LEN_W - 4;
   localparam int unsigned QUANTUM_LINES = 64;
+  localparam int unsigned NEXT_LANES = 4;
+  localparam int unsigned SIDE_LANES = 8;
 
   typedef logic signed [DEF_W-1:0] deficit_t;
+
+  // An XFER is stored without its tag, which is the address. Function and direction go to a narrow
+  // side table, so the body is exactly four macro columns wide.
+  typedef struct packed {
+    logic [GEN_W-1:0] gen;
+    logic [31:0] offset;
+    logic [XFER_LEN_W-1:0] length;
+    logic [31:0] total;
+    logic [AXI_ADDR_W-1:0] buf_addr;
+    logic [ADDR_W-1:0] prp1;
+    logic [ADDR_W-1:0] prp2;
+  } xfer_body_t;
+
+  typedef struct packed {
+    logic [FUNC_W-1:0] func;
+    logic to_ctrl;
+  } xfer_side_t;
 
   logic [NUM_FUNC-1:0][TAG_IDX_W-1:0] head_q;
   logic [NUM_FUNC-1:0][TAG_IDX_W-1:0] tail_q;
@@ -88,6 +107,10 @@ module bnv_dma_queue
   logic [TAG_IDX_W-1:0] pop_s1_tag_q;
   logic [TAG_IDX_W-1:0] next_rd_data;
   xfer_req_t xfer_rd_data;
+  xfer_body_t body_wr_data;
+  xfer_body_t body_rd_data;
+  xfer_side_t side_wr_data;
+  xfer_side_t side_rd_data;
   logic [3:0] weight;
   // Only whole lines are charged
   /* verilator lint_off UNUSEDSIGNAL */
@@ -118,23 +141,62 @@ module bnv_dma_queue
   assign in_func = track_dma_xfer.func[FUNC_IDX_W-1:0];
   assign in_tag = track_dma_xfer.tag[TAG_IDX_W-1:0];
 
+  assign body_wr_data.gen = track_dma_xfer.gen;
+  assign body_wr_data.offset = track_dma_xfer.offset;
+  assign body_wr_data.length = track_dma_xfer.length;
+  assign body_wr_data.total = track_dma_xfer.total;
+  assign body_wr_data.buf_addr = track_dma_xfer.buf_addr;
+  assign body_wr_data.prp1 = track_dma_xfer.prp1;
+  assign body_wr_data.prp2 = track_dma_xfer.prp2;
+  assign side_wr_data.func = track_dma_xfer.func;
+  assign side_wr_data.to_ctrl = track_dma_xfer.to_ctrl;
+
   bnv_ram_1r1w #(
       .DEPTH(NUM_TAG),
-      .WIDTH($bits(xfer_req_t))
+      .WIDTH($bits(xfer_body_t))
   ) u_xfer_ram (
       .clk(clk),
       .rd_en(pop_s0),
       .rd_addr(pop_head),
-      .rd_data(xfer_rd_data),
+      .rd_data(body_rd_data),
       .wr_en(in_fire),
       .wr_addr(in_tag),
-      .wr_data(track_dma_xfer)
+      .wr_data(body_wr_data)
   );
 
-  // Link from each queued tag to the next one of its function
-  bnv_ram_1r1w #(
+  bnv_ram_1r1w_lane #(
       .DEPTH(NUM_TAG),
-      .WIDTH(TAG_IDX_W)
+      .WIDTH($bits(xfer_side_t)),
+      .LANES(SIDE_LANES)
+  ) u_side_ram (
+      .clk(clk),
+      .rd_en(pop_s0),
+      .rd_addr(pop_head),
+      .rd_data(side_rd_data),
+      .wr_en(in_fire),
+      .wr_addr(in_tag),
+      .wr_data(side_wr_data)
+  );
+
+  always_comb begin
+    xfer_rd_data = '0;
+    xfer_rd_data.tag = TAG_W'(pop_s1_tag_q);
+    xfer_rd_data.func = side_rd_data.func;
+    xfer_rd_data.gen = body_rd_data.gen;
+    xfer_rd_data.to_ctrl = side_rd_data.to_ctrl;
+    xfer_rd_data.offset = body_rd_data.offset;
+    xfer_rd_data.length = body_rd_data.length;
+    xfer_rd_data.total = body_rd_data.total;
+    xfer_rd_data.buf_addr = body_rd_data.buf_addr;
+    xfer_rd_data.prp1 = body_rd_data.prp1;
+    xfer_rd_data.prp2 = body_rd_data.prp2;
+  end
+
+  // Link from each queued tag to the next one of its function, four links to a word
+  bnv_ram_1r1w_lane #(
+      .DEPTH(NUM_TAG),
+      .WIDTH(TAG_IDX_W),
+      .LANES(NEXT_LANES)
   ) u_next_ram (
       .clk(clk),
       .rd_en(pop_s0),

@@ -1,5 +1,7 @@
 rtl/bnv_pkg.sv
 rtl/common/bnv_ram_1r1w.sv
+rtl/common/bnv_ram_1r1w_mask.sv
+rtl/common/bnv_ram_1r1w_lane.sv
 rtl/common/bnv_fifo.sv
 rtl/common/bnv_fifo_ram.sv
 rtl/bnv_prp_fetch.sv

@@ -670,6 +670,41 @@ module tb_dma;
   // cycles, and a read of a word in the cycle it is written. The completion copy is read by the
   // first beat of every completion, the writer copy by every pick, and the sweep copy every cycle.
   bit port_test = 0;
+
+  // Transfer queue RAM: each popped XFER must equal the one taken for its tag. The bench counts
+  // pops in the second cycle after their tag was taken (a read right after the write) and
+  // intake in consecutive cycles.
+  bit queue_test = 0;
+  xfer_req_t queue_taken[int];
+  int queue_take_cycle[int];
+  int queue_rd_after_wr = 0;
+  int queue_take_b2b = 0;
+  int queue_pop_b2b = 0;
+  int queue_pops = 0;
+  bit queue_prev_take = 0;
+  int queue_prev_pop = -10;
+  always @(posedge clk) begin
+    if (queue_test && rst_n) begin
+      if (dut.u_queue.pop_valid) begin
+        int t;
+        t = int'(dut.u_queue.pop_xfer.tag);
+        queue_pops++;
+        if (!queue_taken.exists(t)) fail($sformatf("queue popped tag %0d that was never taken", t));
+        else if (dut.u_queue.pop_xfer != queue_taken[t])
+          fail($sformatf("queue returned another XFER for tag %0d", t));
+        if (queue_take_cycle.exists(t) && (cycle_count - queue_take_cycle[t] == 2))
+          queue_rd_after_wr++;
+        if (cycle_count - queue_prev_pop == 2) queue_pop_b2b++;
+        queue_prev_pop = cycle_count;
+      end
+      if (track_dma_xfer_valid && track_dma_xfer_ready) begin
+        queue_taken[int'(track_dma_xfer.tag)] = track_dma_xfer;
+        queue_take_cycle[int'(track_dma_xfer.tag)] = cycle_count;
+        if (queue_prev_take) queue_take_b2b++;
+      end
+      queue_prev_take = track_dma_xfer_valid && track_dma_xfer_ready;
+    end
+  end
   int port_cpl_rd_b2b = 0;
   int port_recv_wr_b2b = 0;
   int port_recv_same = 0;
@@ -1632,6 +1667,14 @@ module tb_dma;
       for (int f = 0; f < NUM_FUNC; f++) fw_fn_cfg[f].xctx_limit = 5'd8;
       for (int i = 0; i < 32; i++)
       add_cmd(i % NUM_FUNC, 1, 4 * (1 + rnd(4000)), 4 * rnd(1024), 8 * rnd(500), 1 + rnd(2));
+    end else if (test_name == "dma_queue_ram") begin
+      // Neighbouring tags share a word of the function and direction table, and every function
+      // and both directions are mixed among them
+      queue_test = 1;
+      ready_pct = 100;
+      cpl_delay_pct = 0;
+      for (int i = 0; i < 48; i++)
+      add_cmd(i % NUM_FUNC, ((i / 2) % 2) == 1, 64 * (1 + rnd(32)), 4 * rnd(16), 'h100, 1 + rnd(3));
     end else if (test_name == "dma_h2c_latency") begin
       // One read transfer alone, every port ready and the host answering at once
       lat_test = 1;
@@ -1694,6 +1737,14 @@ module tb_dma;
         fail($sformatf(
              "function %0d: %0d units reported for %0d bytes", f, bytes_reported[f], bytes_moved[f]
              ));
+    end
+    if (test_name == "dma_queue_ram") begin
+      $display("queue: %0d pops, %0d right after the write, %0d intakes and %0d pops back to back",
+               queue_pops, queue_rd_after_wr, queue_take_b2b, queue_pop_b2b);
+      if (queue_pops != xfers_total) fail("queue pops differ from the XFERs sent");
+      if (queue_rd_after_wr == 0) fail("no XFER was read in the cycle after its write");
+      if (queue_take_b2b == 0) fail("no XFERs were taken in consecutive cycles");
+      if (queue_pop_b2b == 0) fail("no pops came at the queue's full rate");
     end
     if (test_name == "dma_errors") begin
       for (int i = 0; i < 4; i++)
