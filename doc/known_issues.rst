@@ -184,8 +184,12 @@ Weaknesses
   other cycle and one context every third cycle (42.7 bytes per cycle at MRRS 128). Its per-function
   busy flag now falls when a read's data is written or the read fails, not when its tag returns to
   the pool, so a function's reset no longer waits on another function's slow read.
-* Arrays still in flops that scale with the design: the fetch engine's per-slot tables (64
-  entries), the translation cache's MSHR array (32 x 123 bits), invalidation table (32 x 73),
-  waiter table (256 entries) and epoch counters (3,328 bits), and the queue context store's SQ and
-  CQ valid bits (1,088 each). The valid bits would need a clear pass of 1,088 cycles after reset
-  to move into the context words.
+* Arrays still in flops that scale with the design: the fetch engine's per-slot state (64 slots,
+  about 5,000 bits of state, flags, function, generation, SQ, count, offset, epoch, predecessor
+  and time stamp), which the grant, translation, completion, sweep and release paths each read by
+  slot index, the DMA queue's abort marks (4,096 bits, which an abort sets and an XFER_DONE clears
+  in the same cycle, so one RAM write port is not enough), the controller-to-host mover's
+  per-context burst queues (16 x 16 x 14 bits), the translation cache's MSHR array (32 x 123
+  bits), invalidation table (32 x 73), waiter table (256 entries) and epoch counters (3,328 bits),
+  and the queue context store's SQ and CQ valid bits (1,088 each). The valid bits would need a
+  clear pass of 1,088 cycles after reset to move into the context words.
