@@ -251,12 +251,17 @@ has not been timed at its current RTL.
 | `bnv_prp` (with `bnv_prp_fetch`) | +170 ps | 149,434 | 48,743 | 14,542 | 112 register files (917,504 bits) | Per-tag cursor RAM, 96 macros and 27,200 square microns, and the list fetcher's per-context state, 82,784 cells | `make synth-unit UNIT=bnv_prp` |
 | `bnv_life` | +791 ps | 30,370 | 4,652 | 3,553 | 3 register files (24,576 bits) | Per-function sequencer state and its next-state logic | `make synth-unit UNIT=bnv_life` |
 | `bnv_fw_regs` | +585 ps | 109,909 | 14,383 | 16,958 | 1 register file (8,192 bits) | Per-function configuration flops, which every unit reads in parallel, and their APB read select | `make synth-unit UNIT=bnv_fw_regs` |
-| `bnv_dma_queue` | +622 ps (RTL unchanged) | | | | | | `make synth-unit UNIT=bnv_dma_queue` |
+| `bnv_dma_queue` | +622 ps, before its XFER and link tables were repacked | 66,529 | 61,227 | 7,801 | 192 register files (1,572,864 bits) | XFER RAM, 160 macros and 45,300 square microns, and the next links, 32 macros | `make synth-unit UNIT=bnv_dma_queue` |
+| `bnv_fetch` (with `bnv_fetch_rel`) | +513 ps, before its tables were repacked | 111,616 | 31,259 | 17,206 | 59 register files (483,328 bits) | Slot table logic, 50,856 cells, the issue queue and slot information in flops, 40,010 cells, and the reassembly buffer, 32 macros | `make synth-unit UNIT=bnv_fetch` |
 
 The units not in the table have not been timed at their current RTL, and are listed in the known
-issues. A word-level count (Yosys `read_slang`, `proc`, `memory -nomap`, `stat`, not a make
-target) gives `bnv_fetch` 7,141 flop bits and 59 macros, and the translation cache 18
-macros.
+issues. The fetch engine now packs SQ base and last slot into one word and four SQ heads to a
+word, and its issue and slot information entries carry their own fields, so the RAM wrappers tile
+it into 48 macros instead of 59 and its two 64-entry tables leave flops. The DMA queue stores each
+XFER in four macro columns without its tag, with function and direction eight to a word and the
+next links four to a word, which tiles into 140 macros instead of 192. Neither repacked unit has
+been timed yet. A word-level count (Yosys `read_slang`, `proc`, `memory -nomap`, `stat`, not a
+make target) gives the translation cache 18 macros.
 
 Only the combinational crossings of the register target, queue context store, lifecycle, TLP
 transmit and completion engine have been traced (with a Yosys cone check per unit). Each unit's
