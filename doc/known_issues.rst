@@ -97,10 +97,9 @@ Targets
   slack. The per-unit figures are in the README. Not timed at the current RTL: ``bnv_arb_fn`` and
   ``bnv_arb`` (every full-size mapping of ``bnv_arb_fn`` so far ran past 80 minutes or was killed
   by the kernel for memory), ``bnv_atc``, ``bnv_cpl``, ``bnv_cpl_msix``, ``bnv_pcie_tx`` and
-  ``bnv_dma_c2h``, and ``bnv_fetch`` and ``bnv_dma_queue`` since their tables were repacked (both
-  were timed just before, at +513 ps and +622 ps). Only some of the combinational crossings
-  between units have been listed (README), so the unit figures do not yet compose into a chip
-  figure.
+  ``bnv_dma_c2h``, and ``bnv_dma_queue`` since its tables were repacked (it was timed just before,
+  at +622 ps). Only some of the combinational crossings between units have been listed (README),
+  so the unit figures do not yet compose into a chip figure.
 * Layout: ``make pnr-unit UNIT=bnv_pcie_tx`` is the only layout run of this design. Its first
   run stopped at pin placement, because 5,573 pins need a perimeter of 535 microns and the die
   sized by the flow's utilization had 254, so the unit layout now sizes its die by ``UNIT_UTIL``.

@@ -252,15 +252,15 @@ has not been timed at its current RTL.
 | `bnv_life` | +791 ps | 30,370 | 4,652 | 3,553 | 3 register files (24,576 bits) | Per-function sequencer state and its next-state logic | `make synth-unit UNIT=bnv_life` |
 | `bnv_fw_regs` | +585 ps | 109,909 | 14,383 | 16,958 | 1 register file (8,192 bits) | Per-function configuration flops, which every unit reads in parallel, and their APB read select | `make synth-unit UNIT=bnv_fw_regs` |
 | `bnv_dma_queue` | +622 ps, before its XFER and link tables were repacked | 66,529 | 61,227 | 7,801 | 192 register files (1,572,864 bits) | XFER RAM, 160 macros and 45,300 square microns, and the next links, 32 macros | `make synth-unit UNIT=bnv_dma_queue` |
-| `bnv_fetch` (with `bnv_fetch_rel`) | +513 ps, before its tables were repacked | 111,616 | 31,259 | 17,206 | 59 register files (483,328 bits) | Slot table logic, 50,856 cells, the issue queue and slot information in flops, 40,010 cells, and the reassembly buffer, 32 macros | `make synth-unit UNIT=bnv_fetch` |
+| `bnv_fetch` (with `bnv_fetch_rel`) | +495 ps (+513 ps before its tables were repacked) | 65,959 (was 111,616) | 21,834 (was 31,259) | 8,946 (was 17,206) | 48 register files (393,216 bits, was 59) | Slot table logic, 49,229 cells and 6,500 square microns, and the reassembly buffer, 32 macros and 9,160 square microns | `make synth-unit UNIT=bnv_fetch` |
 
 The units not in the table have not been timed at their current RTL, and are listed in the known
 issues. The fetch engine now packs SQ base and last slot into one word and four SQ heads to a
 word, and its issue and slot information entries carry their own fields, so the RAM wrappers tile
 it into 48 macros instead of 59 and its two 64-entry tables leave flops. The DMA queue stores each
 XFER in four macro columns without its tag, with function and direction eight to a word and the
-next links four to a word, which tiles into 140 macros instead of 192. Neither repacked unit has
-been timed yet. A word-level count (Yosys `read_slang`, `proc`, `memory -nomap`, `stat`, not a
+next links four to a word, which tiles into 140 macros instead of 192. The repacked DMA queue has
+not been timed yet. A word-level count (Yosys `read_slang`, `proc`, `memory -nomap`, `stat`, not a
 make target) gives the translation cache 18 macros.
 
 Only the combinational crossings of the register target, queue context store, lifecycle, TLP
