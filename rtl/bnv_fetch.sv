@@ -68,6 +68,7 @@ module bnv_fetch
   localparam int unsigned BUSY_W = SLOT_W + 1;
   localparam int unsigned LINE_BYTES_LOG2 = 6;
   localparam int unsigned PAGE_LINES_W = 12 - LINE_BYTES_LOG2;
+  localparam int unsigned SQHD_LANES = 4;
 
   typedef enum logic [2:0] {
     SLOT_FREE  = 3'd0,
@@ -80,9 +81,18 @@ module bnv_fetch
 
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
+    logic [FUNC_W-1:0] func;
+    logic [GRANT_W-1:0] count;
+    logic [PAGE_LINES_W-1:0] offset;
+    logic [EPOCH_W-1:0] epoch;
     logic [PAGE_W-1:0] page;
     logic at;
   } issue_entry_t;
+
+  typedef struct packed {
+    logic [PAGE_W-1:0] base;
+    logic [SLOT_W-1:0] last;
+  } sq_word_t;
 
   // Slot table
   slot_state_e [NUM_SLOT-1:0] slot_state_q;
@@ -131,6 +141,11 @@ module bnv_fetch
   logic [PAGE_W-1:0] g1_base_page;
   logic [PAGE_W-1:0] g1_page;
   logic [SLOT_W-1:0] g1_last_rd;
+  sq_word_t g1_sq_word;
+  logic sq_wr_en;
+  logic [QADDR_W-1:0] sq_wr_addr;
+  sq_word_t sq_wr_data;
+  sq_word_t sq_wr_mask;
   logic [SLOT_W-1:0] g1_last;
   logic g1_pred_valid;
   logic [QPTR_W:0] g1_head_sum;
@@ -158,6 +173,9 @@ module bnv_fetch
   logic [NUM_FUNC-1:0] rsp_func_sel_q;
   logic [NUM_FUNC-1:0] rsp_gen_moved;
   logic [GEN_W-1:0] rsp_gen_q;
+  logic [FUNC_W-1:0] rsp_func_q;
+  logic [GRANT_W-1:0] rsp_count_q;
+  logic [PAGE_LINES_W-1:0] rsp_offset_q;
   logic rsp_en;
   logic [SLOT_W-1:0] rsp_slot;
   logic rsp_stale;
@@ -176,6 +194,7 @@ module bnv_fetch
   logic tx_valid_q;
   tx_hdr_t tx_hdr_q;
   logic [SLOT_W-1:0] tx_slot_q;
+  logic [GRANT_W-1:0] tx_count_q;
   logic tx_fire;
   logic [SLOT_W-1:0] cut_slot;
   logic cut_read;
@@ -308,32 +327,31 @@ module bnv_fetch
     end
   end
 
-  // SQ base and last slot per SQ
-  bnv_ram_1r1w #(
+  // SQ base page and last slot share one word per SQ. A grant rewrites only the last slot, and an
+  // initialise event never meets a grant, so the word has one writer per cycle.
+  assign sq_wr_en = g1_fire || (init_fire && !init_q.is_cq);
+  assign sq_wr_addr = g1_fire ? g1_grant_q.sqid[QADDR_W-1:0] : init_q.qid[QADDR_W-1:0];
+  assign sq_wr_data.base = init_q.base[ADDR_W-1-:PAGE_W];
+  assign sq_wr_data.last = g1_fire ? g1_slot_q : '0;
+  assign sq_wr_mask.base = (!g1_fire && !init_q.del) ? '1 : '0;
+  assign sq_wr_mask.last = '1;
+
+  bnv_ram_1r1w_mask #(
       .DEPTH(NUM_QUEUE),
-      .WIDTH(PAGE_W)
-  ) u_base_ram (
+      .WIDTH($bits(sq_word_t))
+  ) u_sq_ram (
       .clk(clk),
       .rd_en(alloc_en),
       .rd_addr(arb_fetch_grant.sqid[QADDR_W-1:0]),
-      .rd_data(g1_base_page),
-      .wr_en(init_fire && !init_q.is_cq && !init_q.del),
-      .wr_addr(init_q.qid[QADDR_W-1:0]),
-      .wr_data(init_q.base[ADDR_W-1-:PAGE_W])
+      .rd_data(g1_sq_word),
+      .wr_en(sq_wr_en),
+      .wr_addr(sq_wr_addr),
+      .wr_mask(sq_wr_mask),
+      .wr_data(sq_wr_data)
   );
 
-  bnv_ram_1r1w #(
-      .DEPTH(NUM_QUEUE),
-      .WIDTH(SLOT_W)
-  ) u_last_ram (
-      .clk(clk),
-      .rd_en(alloc_en),
-      .rd_addr(arb_fetch_grant.sqid[QADDR_W-1:0]),
-      .rd_data(g1_last_rd),
-      .wr_en(g1_fire || (init_fire && !init_q.is_cq)),
-      .wr_addr(g1_fire ? g1_grant_q.sqid[QADDR_W-1:0] : init_q.qid[QADDR_W-1:0]),
-      .wr_data(g1_fire ? g1_slot_q : '0)
-  );
+  assign g1_base_page = g1_sq_word.base;
+  assign g1_last_rd = g1_sq_word.last;
 
   // Translation request. The page sum is registered before it reaches the cache, for timing.
   assign g1_page = g1_base_page + PAGE_W'(g1_grant_q.head[QPTR_W-1:PAGE_LINES_W]);
@@ -394,6 +412,9 @@ module bnv_fetch
     if (atc_fetch_rsp_valid) begin
       rsp_q <= atc_fetch_rsp;
       rsp_gen_q <= slot_gen_q[rsp_in_slot];
+      rsp_func_q <= slot_func_q[rsp_in_slot];
+      rsp_count_q <= slot_count_q[rsp_in_slot];
+      rsp_offset_q <= slot_offset_q[rsp_in_slot];
       for (int f = 0; f < NUM_FUNC; f++) begin
         rsp_func_sel_q[f] <= (slot_func_q[rsp_in_slot] == FUNC_W'(f));
       end
@@ -411,8 +432,13 @@ module bnv_fetch
   assign rsp_stale = |(rsp_func_sel_q & rsp_gen_moved);
   assign rsp_issue = rsp_en && rsp_q.ok && !rsp_stale;
 
-  // Issue queue, one entry per translated slot
+  // Issue queue, one entry per translated slot. The entry carries every slot field that the MRd
+  // needs, so the issue stage reads no slot table.
   assign iq_wr_data.slot = rsp_slot;
+  assign iq_wr_data.func = rsp_func_q;
+  assign iq_wr_data.count = rsp_count_q;
+  assign iq_wr_data.offset = rsp_offset_q;
+  assign iq_wr_data.epoch = rsp_q.epoch;
   assign iq_wr_data.page = rsp_q.page;
   assign iq_wr_data.at = rsp_q.at;
   assign iq_rd_en = (iq_count_q != '0) && !iq_pend_q && (!tx_valid_q || fetch_tx_ready);
@@ -451,7 +477,7 @@ module bnv_fetch
   end
 
   // MRd output stage. A read of a function without bus mastering is never offered to TX.
-  assign iq_func = slot_func_q[iq_rd_data.slot];
+  assign iq_func = iq_rd_data.func;
   assign iq_load_cut = iq_pend_q && !fn_bme[iq_func];
   assign iq_load_ok = iq_pend_q && fn_bme[iq_func] &&
       ((life_fn_state[iq_func] == FN_RUN) || (life_fn_state[iq_func] == FN_DRAIN));
@@ -473,11 +499,12 @@ module bnv_fetch
   always_ff @(posedge clk) begin
     if (iq_load_ok) begin
       tx_slot_q <= iq_rd_data.slot;
+      tx_count_q <= iq_rd_data.count;
       tx_hdr_q.kind <= TX_MRD;
       tx_hdr_q.func <= iq_func;
-      tx_hdr_q.addr <= {iq_rd_data.page, slot_offset_q[iq_rd_data.slot], LINE_BYTES_LOG2'(0)};
+      tx_hdr_q.addr <= {iq_rd_data.page, iq_rd_data.offset, LINE_BYTES_LOG2'(0)};
       tx_hdr_q.at <= iq_rd_data.at;
-      tx_hdr_q.len_dw <= 10'({slot_count_q[iq_rd_data.slot], 4'b0000});
+      tx_hdr_q.len_dw <= 10'({iq_rd_data.count, 4'b0000});
       tx_hdr_q.first_be <= 4'hf;
       tx_hdr_q.last_be <= 4'hf;
       tx_hdr_q.tag <= RD_TAG_W'(FETCH_TAG_BASE) + RD_TAG_W'(iq_rd_data.slot);
@@ -486,7 +513,7 @@ module bnv_fetch
       tx_hdr_q.lower_addr <= '0;
       tx_hdr_q.cpl_status <= CPL_SC;
       tx_hdr_q.epoch_release <= 1'b0;
-      tx_hdr_q.epoch <= slot_epoch_q[iq_rd_data.slot];
+      tx_hdr_q.epoch <= iq_rd_data.epoch;
     end
   end
 
@@ -668,7 +695,7 @@ module bnv_fetch
 
     if (tx_fire) begin
       slot_state_d[tx_slot_q]  = SLOT_READ;
-      slot_remain_d[tx_slot_q] = LINES_W'(slot_count_q[tx_slot_q]);
+      slot_remain_d[tx_slot_q] = LINES_W'(tx_count_q);
       slot_stamp_wr[tx_slot_q] = 1'b1;
     end
 
@@ -789,8 +816,6 @@ module bnv_fetch
       .rel_pick_slot(rel_pick_slot),
       .rel_pick_func(slot_func_q[rel_pick_slot]),
       .rel_pick_gen(slot_gen_q[rel_pick_slot]),
-      .rel_pick_sqid(slot_sqid_q[rel_pick_slot]),
-      .rel_pick_count(slot_count_q[rel_pick_slot]),
       .rel_pick_err(slot_err_q[rel_pick_slot]),
       .rel_pick_cut(slot_cut_q[rel_pick_slot]),
       .rel_pick_epoch_held(slot_epoch_held_q[rel_pick_slot]),
@@ -803,7 +828,14 @@ module bnv_fetch
       .rel_leave_func(rel_leave_func),
       .info_wr_en(g1_fire),
       .info_wr_slot(g1_slot_q),
-      .info_wr_data({g1_grant_q.host_sqid, g1_grant_q.cqid, g1_grant_q.head, g1_head_next}),
+      .info_wr_data({
+        g1_grant_q.sqid,
+        g1_grant_q.count,
+        g1_grant_q.host_sqid,
+        g1_grant_q.cqid,
+        g1_grant_q.head,
+        g1_head_next
+      }),
       .buf_wr_en(x_wr_en),
       .buf_wr_addr({x_cur_slot, x_cur_line}),
       .buf_wr_data(x0_beat_q.data),
@@ -860,9 +892,15 @@ module bnv_fetch
   assign sqhd_wr_addr = rel_sqhd_wr_en ? rel_sqhd_wr_qid[QADDR_W-1:0] : init_q.qid[QADDR_W-1:0];
   assign sqhd_wr_data = rel_sqhd_wr_en ? rel_sqhd_wr_value : '0;
 
-  bnv_ram_1r1w #(
+  // Four heads to a word, so the table takes a quarter of the macros
+  if ((NUM_QUEUE % SQHD_LANES) != 0) begin : g_sqhd_lanes_check
+    $error("bnv_fetch: the queue count must be a multiple of SQHD_LANES");
+  end
+
+  bnv_ram_1r1w_lane #(
       .DEPTH(NUM_QUEUE),
-      .WIDTH(QPTR_W)
+      .WIDTH(QPTR_W),
+      .LANES(SQHD_LANES)
   ) u_sqhd_ram (
       .clk(clk),
       .rd_en(cpl_fetch_sqhd_valid),

@@ -292,21 +292,26 @@ listed has not been timed at its current RTL.
 | Unit | Worst slack | Cells | Area (square microns) | Flop bits | Macros | Largest part | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | `bnv_track` | +229 ps | 125,547 | 68,405 | 15,701 | 190 register files | Entry RAM, 45,500 square microns of macros | `make synth-unit UNIT=bnv_track` |
-| `bnv_prp` | +170 ps | 149,434 | 48,743 | 14,542 | 112 register files | | `make synth-unit UNIT=bnv_prp` |
 | `bnv_dma_h2c` | +243 ps (-199 ps before its read tag table moved into RAM) | 71,707 | 28,081 | 8,407 | 70 register files | Completion buffer and read tag copies in macros | `make synth-unit UNIT=bnv_dma_h2c` |
 | `bnv_regs` (with `bnv_regs_db`) | +751 ps | 91,627 | 17,081 | 15,130 | 18 | Register arrays and the per-function select, 68,181 cells | `make synth-unit UNIT=bnv_regs` |
 | `bnv_regs_db` | +567 ps | 8,140 | 5,905 | 843 | 18 | Two size-and-valid RAMs | `make synth-unit UNIT=bnv_regs_db` |
 | `bnv_qctx` | +727 ps | 29,896 | 13,349 | 2,757 | 36 | SQ and CQ RAMs | `make synth-unit UNIT=bnv_qctx` |
-| `bnv_fw_regs` | +585 ps, from `apb_penable` to `apb_prdata` | 109,909 | 14,383 | 16,958 | 1 | | `make synth-unit UNIT=bnv_fw_regs` |
-| `bnv_life` | +791 ps | 30,370 | 4,652 | 3,553 | 3 | | `make synth-unit UNIT=bnv_life` |
 | `bnv_pcie_rx` | +1,352 ps | 4,770 | 793 | 1,351 | 0 | Beat registers | `make synth-unit UNIT=bnv_pcie_rx` |
-| `bnv_fetch` | +513 ps | 111,616 | 31,259 | 17,206 | 59 register files | | `make synth-unit UNIT=bnv_fetch` |
-| `bnv_pcie_tx` | +507 ps, from `prp_tx_valid` to `dma_tx_rd_ready` | 12,518 | 1,548 | 1,279 | 0 | | `make synth-unit UNIT=bnv_pcie_tx` |
-| `bnv_dma_queue` | +622 ps (RTL unchanged) | | | | | | `make synth-unit UNIT=bnv_dma_queue` |
+
+| `bnv_prp` (with `bnv_prp_fetch`) | +170 ps | 149,434 | 48,743 | 14,542 | 112 register files (917,504 bits) | Per-tag cursor RAM, 96 macros and 27,200 square microns, and the list fetcher's per-context state, 82,784 cells | `make synth-unit UNIT=bnv_prp` |
+| `bnv_life` | +791 ps | 30,370 | 4,652 | 3,553 | 3 register files (24,576 bits) | Per-function sequencer state and its next-state logic | `make synth-unit UNIT=bnv_life` |
+| `bnv_fw_regs` | +585 ps | 109,909 | 14,383 | 16,958 | 1 register file (8,192 bits) | Per-function configuration flops, which every unit reads in parallel, and their APB read select | `make synth-unit UNIT=bnv_fw_regs` |
+| `bnv_dma_queue` | +622 ps, before its XFER and link tables were repacked | 66,529 | 61,227 | 7,801 | 192 register files (1,572,864 bits) | XFER RAM, 160 macros and 45,300 square microns, and the next links, 32 macros | `make synth-unit UNIT=bnv_dma_queue` |
+| `bnv_fetch` (with `bnv_fetch_rel`) | +495 ps (+513 ps before its tables were repacked) | 65,959 (was 111,616) | 21,834 (was 31,259) | 8,946 (was 17,206) | 48 register files (393,216 bits, was 59) | Slot table logic, 49,229 cells and 6,500 square microns, and the reassembly buffer, 32 macros and 9,160 square microns | `make synth-unit UNIT=bnv_fetch` |
 
 The units not in the table have not been timed at their current RTL, and are listed in the known
-issues. A word-level count (Yosys `read_slang`, `proc`, `memory -nomap`, `stat`, not a make
-target) gives the translation cache 18 macros.
+issues. The fetch engine now packs SQ base and last slot into one word and four SQ heads to a
+word, and its issue and slot information entries carry their own fields, so the RAM wrappers tile
+it into 48 macros instead of 59 and its two 64-entry tables leave flops. The DMA queue stores each
+XFER in four macro columns without its tag, with function and direction eight to a word and the
+next links four to a word, which tiles into 140 macros instead of 192. The repacked DMA queue has
+not been timed yet. A word-level count (Yosys `read_slang`, `proc`, `memory -nomap`, `stat`, not a
+make target) gives the translation cache 18 macros.
 
 ### Whole chip
 
