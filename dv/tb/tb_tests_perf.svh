@@ -1,6 +1,10 @@
 // Throughput, latency, fair-share and FLR containment tests
 
 class tb_tests_perf extends tb_tests;
+  // A full latency run ends after this many cycles per command, about twice what a command takes
+  // when it meets the target
+  localparam longint FULL_CYCLES_PER_CMD = 2000;
+
   bit feeding;
   int sent[int];
   int setups_left;
@@ -771,6 +775,8 @@ class tb_tests_perf extends tb_tests;
     string what = (regime == 2) ? "latency_loaded_backend" : "latency_loaded";
     longint net[$];
     longint raw[$];
+    longint to_read[$];
+    longint from_read[$];
     real p99;
     real raw_p99;
     longint worst = 0;
@@ -784,6 +790,14 @@ class tb_tests_perf extends tb_tests;
     bit admit_present;
     int empty_before[int];
     real inflight_mean;
+    longint limit;
+    longint unsigned measured_cycles;
+    bit open_at_limit = 0;
+    longint sqe_read_sum = 0;
+    longint after_sum = 0;
+    real own_rate;
+    real share_rate;
+    real target_rate;
     knobs.host_rt = 400;
     knobs.host_rt_jitter = 0;
     knobs.be_latency = 0;
@@ -813,23 +827,34 @@ class tb_tests_perf extends tb_tests;
     c0 = env.be.commands;
     inflight_on = 1;
 
-    // A short twin stops after that many cycles, with at least 100 commands for a p99
+    // The measure ends on its own cycle limit, a short twin's after that many cycles with at least
+    // 100 commands for a p99. A command still open at the limit counts as a miss.
+    limit = (measure > 0) ? longint'(measure) : longint'(n) * FULL_CYCLES_PER_CMD;
     for (int i = 0; i < n; i++) begin
       host_cmd c;
-      if (measure > 0 && i >= 100 && cyc - t0 >= longint'(measure)) break;
+      if (cyc - t0 >= limit) break;
       c = host.flush_cmd(0, 1);
       if (i > 0 && i % 100 == 0) tb_info($sformatf("%s: %0d commands measured", what, i));
       host.submit(c);
-      host.wait_done(c, 100000);
+      while (!c.done && !c.discarded && cyc - t0 < limit) cycles(1);
+      if (!c.done) begin
+        open_at_limit = 1;
+        break;
+      end
       tb_check(
           c.db_cycle >= 0 && c.dispatch_cycle >= 0 && c.fetch_mrd_cycle >= 0 && c.fetch_cpl_cycle >= 0,
           "latency probe points missing");
       raw.push_back(c.dispatch_cycle - c.db_cycle);
       net.push_back(c.dispatch_cycle - c.db_cycle - (c.fetch_cpl_cycle - c.fetch_mrd_cycle));
+      to_read.push_back(c.fetch_mrd_cycle - c.db_cycle);
+      from_read.push_back(c.dispatch_cycle - c.fetch_cpl_cycle);
+      sqe_read_sum += c.fetch_cpl_cycle - c.fetch_mrd_cycle;
+      after_sum += c.done_cycle - c.dispatch_cycle;
       if (net[$] > worst) worst = net[$];
     end
-    load_rate = real'(env.pcie.tx_payload_bytes - host_message_bytes() - d0) / real'(cyc - t0);
-    cmd_rate = real'(env.be.commands - c0) / real'(cyc - t0);
+    measured_cycles = cyc - t0;
+    load_rate = real'(env.pcie.tx_payload_bytes - host_message_bytes() - d0) / real'(measured_cycles);
+    cmd_rate = real'(env.be.commands - c0) / real'(measured_cycles);
     inflight_on = 0;
     feeding = 0;
     inflight_mean = real'(inflight_sum) / real'(inflight_samples);
@@ -837,8 +862,37 @@ class tb_tests_perf extends tb_tests;
       tb_check(host.fns[f].sqs[1].empty_count == empty_before[f], $sformatf(
                "%s: f%0d SQ of the load ran empty at cycle %0d", what, f,
                host.fns[f].sqs[1].empty_cycle));
+    tb_check(!open_at_limit, $sformatf(
+             "%s: a command was still open at the cycle limit of %0d, after %0d commands", what,
+             limit, net.size()));
+    tb_check(net.size() >= ((measure > 0) ? 100 : n), $sformatf(
+             "%s: %0d commands measured in %0d cycles, too few for a p99", what, net.size(),
+             measured_cycles));
+    if (net.size() == 0) tb_fail($sformatf("%s: no command completed in %0d cycles", what, measured_cycles));
+
+    // What the queue-depth-1 function got, its weighted share of the COMMANDs (every function has
+    // weight 1 here), and what it would ask for if every command met the target
+    own_rate = real'(net.size()) / real'(measured_cycles);
+    share_rate = cmd_rate / real'(nf);
+    target_rate = 1.0 / (400.0 + real'(sqe_read_sum + after_sum) / real'(net.size()));
+    tb_info($sformatf(
+            "%s: f0 took one command per %0.0f cycles, its share is one per %0.0f, and at the target it would ask for one per %0.0f",
+            what,
+            1.0 / own_rate,
+            1.0 / share_rate,
+            1.0 / target_rate
+            ));
     p99 = percentile(net, 0.99);
     raw_p99 = percentile(raw, 0.99);
+    // Where the controller cycles go: doorbell to SQE read, and SQE read data to COMMAND
+    tb_info($sformatf(
+            "%s: doorbell to SQE read p50 %0.0f p99 %0.0f, SQE data to COMMAND p50 %0.0f p99 %0.0f",
+            what,
+            percentile(to_read, 0.5),
+            percentile(to_read, 0.99),
+            percentile(from_read, 0.5),
+            percentile(from_read, 0.99)
+            ));
     tb_info($sformatf(
             "%s: controller cycles p99 %0.0f, worst %0d, p50 %0.0f over %0d commands (target 400 at p99); raw p99 %0.0f, p50 %0.0f",
             what,
