@@ -862,12 +862,6 @@ class tb_tests_perf extends tb_tests;
       tb_check(host.fns[f].sqs[1].empty_count == empty_before[f], $sformatf(
                "%s: f%0d SQ of the load ran empty at cycle %0d", what, f,
                host.fns[f].sqs[1].empty_cycle));
-    tb_check(!open_at_limit, $sformatf(
-             "%s: a command was still open at the cycle limit of %0d, after %0d commands", what,
-             limit, net.size()));
-    tb_check(net.size() >= ((measure > 0) ? 100 : n), $sformatf(
-             "%s: %0d commands measured in %0d cycles, too few for a p99", what, net.size(),
-             measured_cycles));
     if (net.size() == 0) tb_fail($sformatf("%s: no command completed in %0d cycles", what, measured_cycles));
 
     // What the queue-depth-1 function got, its weighted share of the COMMANDs (every function has
@@ -936,6 +930,9 @@ class tb_tests_perf extends tb_tests;
              admit
              ));
     tb_check(p99 <= 400.0, $sformatf("%s: p99 %0.0f controller cycles, target 400", what, p99));
+    tb_check(!open_at_limit && (net.size() >= ((measure > 0) ? 100 : n)), $sformatf(
+             "%s: %0d commands measured in %0d cycles%s, too few for a p99", what, net.size(),
+             measured_cycles, open_at_limit ? " and one still open at the limit" : ""));
     env.be.cmd_interval = 0;
     flr_all(0, nf - 1, 400000);
     tb_info($sformatf("%s: every function reset", what));
