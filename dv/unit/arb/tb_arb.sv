@@ -163,6 +163,7 @@ module tb_arb;
   longint db_accept_grants[NUM_QUEUE];
   longint grant_seen_cycle[NUM_QUEUE];
   int max_grant_latency;
+  int fetch_peak;
   longint gen_change_cycle;
   longint grants_at_reset;
 
@@ -511,6 +512,7 @@ module tb_arb;
         end
         if (sq_fetching[s] >= SQ_FETCH_LIMIT) fail($sformatf("SQ %0d granted at the fetch limit", s));
         sq_fetching[s] += int'(g.count);
+        if (sq_fetching[s] > fetch_peak) fetch_peak = sq_fetching[s];
         sq_head[s] = (sq_head[s] + g.count) % (sq_size[s] + 1);
         sq_granted[s] += g.count;
         cq_used[sq_cq[s]] += g.count;
@@ -2044,6 +2046,25 @@ module tb_arb;
     end
   endtask
 
+  // Grants of eight SQEs take one SQ to its fetch limit, so only the done that frees it can list
+  // it again, because no doorbell follows
+  task automatic test_fetch_limit_burst();
+    create_cq(NUM_FUNC, 0, 255);
+    create_sq(NUM_FUNC + 1, 0, NUM_FUNC, 255, 2);
+    fw_glb_cfg.quantum_scale = 8'd8;
+    for (int lat = 40; lat < 200; lat += 23) begin
+      done_latency = lat;
+      fetch_peak = 0;
+      post_sq(NUM_FUNC + 1, 200);
+      wait_idle(5000);
+      check_all_granted($sformatf("fetch limit burst, done latency %0d", lat));
+      if (fetch_peak < SQ_FETCH_LIMIT) begin
+        fail($sformatf("done latency %0d: %0d SQEs in fetch at most, the limit was not reached",
+                       lat, fetch_peak));
+      end
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "race";
     if ($value$plusargs("seed=%s", seed_text)) seed = seed_from_text(seed_text);
@@ -2065,6 +2086,7 @@ module tb_arb;
     topup_sq = '0;
     topup_level = 0;
     total_cmds = 0;
+    fetch_peak = 0;
     total_grants = 0;
     gen_change_cycle = 0;
     last_grant_cycle = 0;
@@ -2118,6 +2140,7 @@ module tb_arb;
       "fn_busy": test_fn_busy();
       "grant_rate": test_grant_rate();
       "fetch_limit": test_fetch_limit();
+      "fetch_limit_burst": test_fetch_limit_burst();
       "admin_slot": test_admin_slot();
       "admin_hold": test_admin_hold();
       "window_full": test_window_full();
