@@ -172,9 +172,7 @@ in, and the shares went flat above weight 4 in the link-bound test.
 
 Two rules keep the window from undoing isolation. A function with nothing in flight may pass a
 full window with one express command, charged to its deficit, and the tracker sends it to the
-back end ahead of queued commands, so a queue-depth-1 guest never waits for the window. The
-arbiter also keeps two fetch slots for express and admin grants, because behind a slow back end
-the window's commands wait in fetch slots, and an express grant must not queue for one. And no
+back end ahead of queued commands, so a queue-depth-1 guest never waits for the window. And no
 function may hold more than its weighted share of the window among the active functions plus one
 quantum, so a guest whose commands the back end holds for a long time cannot fill it. A
 function's places return at once when its reset, a Delete I/O SQ or CSTS.CFS begins, while its

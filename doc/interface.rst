@@ -865,9 +865,7 @@ slow back end. The express grant carries one command, is charged to the function
 when that is zero or negative, and is counted in the window like any other. The COMMAND of an
 express grant is sent to the back end ahead of commands already waiting for the back-end port.
 Because a function with a command in flight gets no express grant, the count exceeds W + 7 by at
-most one command per function. The arbiter makes a normal I/O grant only while the fetch engine
-has a free slot for it beyond two slots kept for express and admin grants, so an express grant
-never waits behind grants that wait for a fetch slot.
+most one command per function.
 
 For example, a queue-depth-1 function beside 63 backlogged functions takes every command by an
 express grant, so its wait does not depend on the window. Its deficit goes down by one for each
