@@ -250,6 +250,7 @@ has not been timed at its current RTL.
 | `bnv_pcie_rx` | +1,352 ps | 4,770 | 793 | 1,351 | 0 | Beat registers | `make synth-unit UNIT=bnv_pcie_rx` |
 | `bnv_prp` | +170 ps, before this release's last changes elsewhere (its RTL is unchanged) | | | | | | `make synth-unit UNIT=bnv_prp` |
 | `bnv_dma_queue` | +622 ps (RTL unchanged) | | | | | | `make synth-unit UNIT=bnv_dma_queue` |
+| `bnv_pcie_tx` | +507 ps | 12,518 | 1,548 | 1,279 | 0 | The six-way select of 512-bit client beats into the hold register and the header and beat registers | `make synth-unit UNIT=bnv_pcie_tx` |
 
 The units not in the table have not been timed at their current RTL, and are listed in the known
 issues. A word-level count (Yosys `read_slang`, `proc`, `memory -nomap`, `stat`, not a make
