@@ -253,9 +253,20 @@ has not been timed at its current RTL.
 | `bnv_pcie_tx` | +507 ps | 12,518 | 1,548 | 1,279 | 0 | The six-way select of 512-bit client beats into the hold register and the header and beat registers | `make synth-unit UNIT=bnv_pcie_tx` |
 
 The units not in the table have not been timed at their current RTL, and are listed in the known
-issues. A word-level count (Yosys `read_slang`, `proc`, `memory -nomap`, `stat`, not a make
-target) gives `bnv_fetch` 7,141 flop bits and 59 macros, and the translation cache 18
-macros.
+issues. A word-level count (Yosys `read_slang --keep-hierarchy`, `proc`, `opt`, `memory -nomap`,
+`stat`, not a make target) gives `bnv_fetch` 7,141 flop bits and 59 macros, and the figures
+below for three untimed units. Every macro is a 128 x 64 register file.
+
+| Unit | Flop bits | Macros | Largest parts |
+| --- | --- | --- | --- |
+| `bnv_atc` | 19,996 | 26 (8 way RAMs of 2, 8 fill tag copies, 2 for parked pages) | MSHR array (32 x 123 bits) and waiter table (256 x 15) of `bnv_atc_miss`, 9,426 bits in all. Invalidation table with its two 32 x 32 order matrices, 4,460. Epoch counters (256 of 13 bits, each with its own adder and release decode), 3,584 |
+| `bnv_cpl` (with `bnv_cpl_msix` and `bnv_cpl_hold`) | 17,133 | 99 | MSI-X per-vector flops (below). Macros for the CQ context (18), CQE ring entries (16), CQ tail and phase (9) and held-tag links (6). Per-function rings, translation windows and counters, 3,719 bits |
+| `bnv_cpl_msix` | 11,175 | 50 (table 32, coalescing stamps 16, counts 2) | Five 2,048-bit per-vector arrays (entry valid, vector mask, PBA, armed, due), each written at two to four indexes per cycle |
+
+A `make synth-unit UNIT=bnv_cpl_msix` run had spent 35 CPU-minutes in ABC's mapping of the
+module, on a shared and heavily loaded machine, when this was written. The coalescing stamps (17
+of 64 bits used per macro word) and the per-vector arrays are the first places to look for a
+smaller and faster mapping.
 
 Only the combinational crossings of the register target, queue context store, lifecycle, TLP
 transmit and completion engine have been traced (with a Yosys cone check per unit). Each unit's
