@@ -180,6 +180,8 @@ Weaknesses
   the pool, so a function's reset no longer waits on another function's slow read.
 * Arrays still in flops that scale with the design: the fetch engine's per-slot tables (64
   entries), the translation cache's MSHR array (32 x 123 bits), invalidation table (32 x 73),
-  waiter table (256 entries) and epoch counters (3,328 bits), and the queue context store's SQ and
+  waiter table (256 entries), epoch counters (3,328 bits) and replacement state (128 x 7 bits,
+  written by hits and by fills in the same cycle), the MSI-X unit's five per-vector arrays (2,048
+  bits each, whose per-function summaries are read every cycle), and the queue context store's SQ and
   CQ valid bits (1,088 each). The valid bits would need a clear pass of 1,088 cycles after reset
   to move into the context words.
