@@ -535,7 +535,8 @@ module bnv_atc
       f1_tag[w] = f1_set_init ? tag_ram_rd[w] : '0;
       if (wb_valid_q && wb_way_q[w] && (wb_set_q == f1_set_q)) begin
         f1_tag[w] = wb_target_q[w] ?
-            '{valid: wb_data_q.valid, func: wb_data_q.func, page: wb_data_q.page} : '0;
+        '{valid: wb_data_q.valid, func: wb_data_q.func, page: wb_data_q.page}
+        : '0;
       end
       f1_tag_match[w] = f1_tag[w].valid && (f1_tag[w].func == fill_func) &&
           (f1_tag[w].page == fill_page);
@@ -578,7 +579,7 @@ module bnv_atc
   // Way writes: cleared ways from p1 as free words, or the fill's way from f1. A first write of
   // a set writes its other ways as free words.
   always_comb begin
-    way_wr_set = p1_set_q;
+    way_wr_set  = p1_set_q;
     way_wr_data = fill_word;
     for (int w = 0; w < ATC_WAYS; w++) begin
       way_wr_target[w] = 1'b0;

@@ -1130,11 +1130,11 @@ module tb_atc;
       request(3, 2, page_b, 0, 0);
       wait_quiet(500);
       if (ats_requests[3] != sent_a)
-        fail($sformatf("page %0h missed after its fill met an invalidation at offset %0d", page_a,
-                       it % 12));
+        fail($sformatf(
+             "page %0h missed after its fill met an invalidation at offset %0d", page_a, it % 12));
       if (ats_requests[2] - sent_b != 1)
-        fail($sformatf("invalidated page %0h took %0d ATS requests", page_b,
-                       ats_requests[2] - sent_b));
+        fail($sformatf(
+             "invalidated page %0h took %0d ATS requests", page_b, ats_requests[2] - sent_b));
       sent_b = ats_requests[2];
       request(0, 2, page_b, 0, 0);
       wait_quiet(500);
@@ -1163,8 +1163,8 @@ module tb_atc;
       request(2, 3, page, 0, 0);
       wait_quiet(500);
       if (ats_requests[3] - sent_start != 1)
-        fail($sformatf("%0d ATS requests for a write to a read-only page",
-                       ats_requests[3] - sent_start));
+        fail($sformatf(
+             "%0d ATS requests for a write to a read-only page", ats_requests[3] - sent_start));
       sent_start = ats_requests[3];
       for (int k = 0; k < 8; k++) request(k % 4, 3, page, 0, 0);
       wait_quiet(500);
