@@ -90,8 +90,8 @@ Targets
   RAM changes, because unit runs took the machine, so there is no whole-chip cell count, area or
   slack. The per-unit figures are in the README. Not timed at the current RTL: ``bnv_arb_fn`` and
   ``bnv_arb`` (every full-size mapping of ``bnv_arb_fn`` so far ran past 80 minutes or was killed
-  by the kernel for memory), ``bnv_fetch``, ``bnv_atc``, ``bnv_cpl``, ``bnv_cpl_msix``,
-  ``bnv_dma_c2h``, ``bnv_fw_regs`` and ``bnv_life``. Only some of the
+  by the kernel for memory), ``bnv_fetch``, ``bnv_atc``, ``bnv_cpl``, ``bnv_dma_c2h``,
+  ``bnv_fw_regs`` and ``bnv_life``. Only some of the
   combinational crossings between units have been listed (README), so the unit figures do not yet
   compose into a chip figure.
 * Layout: ``make pnr-unit UNIT=bnv_pcie_tx`` is the only layout run of this design. Its first

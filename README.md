@@ -250,6 +250,7 @@ has not been timed at its current RTL.
 | `bnv_pcie_rx` | +1,352 ps | 4,770 | 793 | 1,351 | 0 | Beat registers | `make synth-unit UNIT=bnv_pcie_rx` |
 | `bnv_prp` | +170 ps, before this release's last changes elsewhere (its RTL is unchanged) | | | | | | `make synth-unit UNIT=bnv_prp` |
 | `bnv_dma_queue` | +622 ps (RTL unchanged) | | | | | | `make synth-unit UNIT=bnv_dma_queue` |
+| `bnv_cpl_msix` | +410 ps | 104,825 | 26,910 | 11,742 | 50 register files (409,600 bits) | Per-vector arrays and their decodes, 12,736 square microns, then the MSI-X table (32 macros) and the coalescing stamps (16 macros, 17 of 64 bits used) | `make synth-unit UNIT=bnv_cpl_msix` |
 | `bnv_pcie_tx` | +507 ps | 12,518 | 1,548 | 1,279 | 0 | The six-way select of 512-bit client beats into the hold register and the header and beat registers | `make synth-unit UNIT=bnv_pcie_tx` |
 
 The units not in the table have not been timed at their current RTL, and are listed in the known
@@ -263,10 +264,9 @@ below for three untimed units. Every macro is a 128 x 64 register file.
 | `bnv_cpl` (with `bnv_cpl_msix` and `bnv_cpl_hold`) | 17,133 | 99 | MSI-X per-vector flops (below). Macros for the CQ context (18), CQE ring entries (16), CQ tail and phase (9) and held-tag links (6). Per-function rings, translation windows and counters, 3,719 bits |
 | `bnv_cpl_msix` | 11,175 | 50 (table 32, coalescing stamps 16, counts 2) | Five 2,048-bit per-vector arrays (entry valid, vector mask, PBA, armed, due), each written at two to four indexes per cycle |
 
-A `make synth-unit UNIT=bnv_cpl_msix` run had spent 35 CPU-minutes in ABC's mapping of the
-module, on a shared and heavily loaded machine, when this was written. The coalescing stamps (17
-of 64 bits used per macro word) and the per-vector arrays are the first places to look for a
-smaller and faster mapping.
+The `bnv_cpl_msix` run spent about 35 CPU-minutes in ABC's mapping on a shared and heavily
+loaded machine. Its worst path runs from the `fn_msix_mask` input through the pending-bit service
+pick into the table read. Packing two coalescing stamps per macro word would save 8 macros.
 
 Only the combinational crossings of the register target, queue context store, lifecycle, TLP
 transmit and completion engine have been traced (with a Yosys cone check per unit). Each unit's
