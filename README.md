@@ -266,7 +266,7 @@ below for three untimed units. Every macro is a 128 x 64 register file.
 
 The `bnv_cpl_msix` run spent about 35 CPU-minutes in ABC's mapping on a shared and heavily
 loaded machine. Its worst path runs from the `fn_msix_mask` input through the pending-bit service
-pick into the table read. Packing two coalescing stamps per macro word would save 8 macros.
+pick into the entry-valid lookup of the table read. Packing two coalescing stamps per macro word would save 8 macros.
 
 Only the combinational crossings of the register target, queue context store, lifecycle, TLP
 transmit and completion engine have been traced (with a Yosys cone check per unit). Each unit's
