@@ -297,12 +297,13 @@ listed has not been timed at its current RTL.
 | `bnv_regs_db` | +567 ps | 8,140 | 5,905 | 843 | 18 | Two size-and-valid RAMs | `make synth-unit UNIT=bnv_regs_db` |
 | `bnv_qctx` | +727 ps | 29,896 | 13,349 | 2,757 | 36 | SQ and CQ RAMs | `make synth-unit UNIT=bnv_qctx` |
 | `bnv_pcie_rx` | +1,352 ps | 4,770 | 793 | 1,351 | 0 | Beat registers | `make synth-unit UNIT=bnv_pcie_rx` |
-
 | `bnv_prp` (with `bnv_prp_fetch`) | +170 ps | 149,434 | 48,743 | 14,542 | 112 register files (917,504 bits) | Per-tag cursor RAM, 96 macros and 27,200 square microns, and the list fetcher's per-context state, 82,784 cells | `make synth-unit UNIT=bnv_prp` |
 | `bnv_life` | +791 ps | 30,370 | 4,652 | 3,553 | 3 register files (24,576 bits) | Per-function sequencer state and its next-state logic | `make synth-unit UNIT=bnv_life` |
 | `bnv_fw_regs` | +585 ps | 109,909 | 14,383 | 16,958 | 1 register file (8,192 bits) | Per-function configuration flops, which every unit reads in parallel, and their APB read select | `make synth-unit UNIT=bnv_fw_regs` |
 | `bnv_dma_queue` | +622 ps, before its XFER and link tables were repacked | 66,529 | 61,227 | 7,801 | 192 register files (1,572,864 bits) | XFER RAM, 160 macros and 45,300 square microns, and the next links, 32 macros | `make synth-unit UNIT=bnv_dma_queue` |
 | `bnv_fetch` (with `bnv_fetch_rel`) | +495 ps (+513 ps before its tables were repacked) | 65,959 (was 111,616) | 21,834 (was 31,259) | 8,946 (was 17,206) | 48 register files (393,216 bits, was 59) | Slot table logic, 49,229 cells and 6,500 square microns, and the reassembly buffer, 32 macros and 9,160 square microns | `make synth-unit UNIT=bnv_fetch` |
+| `bnv_cpl_msix` | +410 ps | 104,825 | 26,910 | 11,742 | 50 register files (409,600 bits) | Per-vector arrays and their decodes, 12,736 square microns, then the MSI-X table (32 macros) and the coalescing stamps (16 macros, 17 of 64 bits used) | `make synth-unit UNIT=bnv_cpl_msix` |
+| `bnv_pcie_tx` | +507 ps | 12,518 | 1,548 | 1,279 | 0 | The six-way select of 512-bit client beats into the hold register and the header and beat registers | `make synth-unit UNIT=bnv_pcie_tx` |
 
 The units not in the table have not been timed at their current RTL, and are listed in the known
 issues. The fetch engine now packs SQ base and last slot into one word and four SQ heads to a
@@ -310,8 +311,19 @@ word, and its issue and slot information entries carry their own fields, so the 
 it into 48 macros instead of 59 and its two 64-entry tables leave flops. The DMA queue stores each
 XFER in four macro columns without its tag, with function and direction eight to a word and the
 next links four to a word, which tiles into 140 macros instead of 192. The repacked DMA queue has
-not been timed yet. A word-level count (Yosys `read_slang`, `proc`, `memory -nomap`, `stat`, not a
-make target) gives the translation cache 18 macros.
+not been timed yet. A word-level count (Yosys `read_slang --keep-hierarchy`, `proc`, `opt`, `memory -nomap`,
+`stat`, not a make target) gives the figures
+below for three untimed units. Every macro is a 128 x 64 register file.
+
+| Unit | Flop bits | Macros | Largest parts |
+| --- | --- | --- | --- |
+| `bnv_atc` | 19,996 | 26 (8 way RAMs of 2, 8 fill tag copies, 2 for parked pages) | MSHR array (32 x 123 bits) and waiter table (256 x 15) of `bnv_atc_miss`, 9,426 bits in all. Invalidation table with its two 32 x 32 order matrices, 4,460. Epoch counters (256 of 13 bits, each with its own adder and release decode), 3,584 |
+| `bnv_cpl` (with `bnv_cpl_msix` and `bnv_cpl_hold`) | 17,133 | 99 | MSI-X per-vector flops (below). Macros for the CQ context (18), CQE ring entries (16), CQ tail and phase (9) and held-tag links (6). Per-function rings, translation windows and counters, 3,719 bits |
+| `bnv_cpl_msix` | 11,175 | 50 (table 32, coalescing stamps 16, counts 2) | Five 2,048-bit per-vector arrays (entry valid, vector mask, PBA, armed, due), each written at two to four indexes per cycle |
+
+The `bnv_cpl_msix` run spent about 35 CPU-minutes in ABC's mapping on a shared and heavily
+loaded machine. Its worst path runs from the `fn_msix_mask` input through the pending-bit service
+pick into the entry-valid lookup of the table read. Packing two coalescing stamps per macro word would save 8 macros.
 
 ### Whole chip
 
