@@ -149,8 +149,13 @@ the late completion can never reach the function's new generation. A transfer co
 of a PRP list walk must still see its chunk closed, so the list prefetcher never reads a block for
 an old generation and ends the walk with an error segment instead. Then the function's queues are
 deleted one per init event, its translations are dropped by a cache generation bump, and for FLR
-its registers and MSI-X state are cleared. The budget is 20,000 cycles from ABORT_ACK. One tracker
-sweep of 4,096 cycles and about 1,100 queue deletions fit with room for a host round trip.
+its registers and MSI-X state are cleared. The budget is 20,000 cycles from ABORT_ACK. The reset
+waits for the rest of one tracker sweep lap and one more whole lap. A lap is 4,096 cycles when the
+sweep has the entry pipeline to itself and at most 8,192 under load, because a visit that loses a
+cycle to another source wins the next one. Two laps, about 1,100 queue deletions and a host round
+trip still fit. The DMA engine answers the queued XFERs of a function in reset ahead of the other
+functions' turns and without a transfer context, so the drain never waits for contexts that other
+functions hold with long transfers.
 
 Clearing bus master enable on a running function is treated as a fatal error of that function.
 Its CQEs and MSI-X messages wait in a per-function structure inside the completion engine, never

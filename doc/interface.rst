@@ -511,15 +511,18 @@ error, in which case the first such error replaces it.
 Aborts
 ~~~~~~
 
-An ABORT is sent for a function when it is reset and for an SQ when it is deleted. From that
-moment the commands of the scope are aborted. A transfer in progress for one of them stops at the
-next TLP boundary, waits for its outstanding reads and is answered with XFER_DONE and status
-Command Abort Requested. An XFER for an aborted command is answered at once in the same way, and
-a COMPLETE for it is discarded. The back end answers ABORT with ABORT_ACK after it has sent its
+An ABORT is sent for a function when it is reset and for an SQ when it is deleted. From that moment
+the commands of the scope are aborted. A transfer in progress for one of them stops at the next TLP
+boundary, waits for its outstanding reads and is answered with XFER_DONE and status Command Abort
+Requested. An XFER for an aborted command is answered at once in the same way, and a COMPLETE for
+it is discarded. An XFER that is still queued in the DMA engine when its command is aborted is
+answered without taking a transfer context. The queued XFERs of a function in reset are answered
+ahead of every other function's transfers, one every other cycle, so the reset never waits for
+contexts that other functions hold. The back end answers ABORT with ABORT_ACK after it has sent its
 last message for the commands of that scope. An aborted command's tag is freed only after the
 ABORT_ACK has arrived and the command has no XFER outstanding, so neither side can still send a
-message for it. Commands of a deleted SQ then complete with Command Aborted due to SQ Deletion,
-and commands of a reset function produce no CQE. An SQE of an SQ whose deletion has started is
+message for it. Commands of a deleted SQ then complete with Command Aborted due to SQ Deletion, and
+commands of a reset function produce no CQE. An SQE of an SQ whose deletion has started is
 completed at once with Command Aborted due to SQ Deletion and never reaches the back end. One SQ
 deletion is carried out at a time.
 
@@ -960,8 +963,17 @@ concerned, and no other function sees any effect.
 During a reset caused by CC.EN cleared, CSTS.RDY stays 1 until the reset finishes, and then CSTS
 reads zero. A write of CC.EN = 1 that arrives before the reset has finished takes effect when it
 finishes. An FLR or VF disable that arrives during another reset of the function joins it and
-finishes as an FLR, and it drops a held CC.EN = 1. An FLR finishes within 20,000 cycles of
-ABORT_ACK.
+finishes as an FLR, and it drops a held CC.EN = 1.
+
+Every function reset (FLR, VF disable, CC.EN cleared and abrupt shutdown) finishes within 20,000
+cycles of the ABORT_ACK that answers its ABORT. Most of that time is the tracker's sweep, which
+frees the aborted commands. The sweep visits the 4,096 tags in order and passes a tag to the
+tracker's entry pipeline when its function or SQ is being aborted, when its command may have timed
+out, and at the last tag of each lap. A visit that loses a cycle to another message wins the
+next cycle, so a lap takes at most 8,192 cycles, plus the cycles in which the completion engine
+frees a tag or the tracker's CQE or slot queue is full while a visit waits. A reset needs the rest
+of the lap in which its ABORT_ACK arrives and one more lap in which none of its commands still has
+a transfer outstanding.
 
 An abrupt shutdown (CC.SHN = 10b) runs the sequence and then sets CSTS.SHST to 10b, with CC.EN
 still set and CSTS.RDY left at 1. The host clears CC.EN afterwards, which runs the sequence
