@@ -644,6 +644,25 @@ module tb_dma;
     end
   end
 
+  // Function 0 starts a reset with XFERs queued while the other functions hold every context
+  localparam int unsigned FLUSH_CYCLE = 800;
+  localparam int unsigned FLUSH_LIMIT = 200;
+  bit flush_test = 0;
+  bit flush_queued = 0;
+  bit flush_others_busy = 0;
+  int flush_idle = -1;
+  always @(posedge clk) begin
+    if (flush_test && cycle_count == FLUSH_CYCLE) begin
+      flush_queued = dut.fn_queued[0];
+      life_fn_state[0] <= FN_RESET;
+      life_fn_gen[0] <= life_fn_gen[0] + 1'b1;
+    end
+    if (flush_test && cycle_count > FLUSH_CYCLE + 1 && flush_idle < 0 && !dma_fn_busy[0]) begin
+      flush_idle = cycle_count;
+      flush_others_busy = (dma_fn_busy[NUM_FUNC-1:1] != '0);
+    end
+  end
+
   // Function 2 turns fatal and function 3 starts a reset, both in mid-traffic
   always @(posedge clk) begin
     if (reset_test && cycle_count == 600) begin
@@ -1274,6 +1293,10 @@ module tb_dma;
             any_status_of_tag[i]  = 1;
             want_status_of_tag[i] = ST_DATA_XFER_ERROR;
           end
+          if (flush_test && cmds[i].func == 0) begin
+            any_status_of_tag[i]  = 1;
+            want_status_of_tag[i] = ST_ABORT_REQUESTED;
+          end
           if (reset_test && cmds[i].func >= 2) begin
             any_status_of_tag[i]  = 1;
             want_status_of_tag[i] = (cmds[i].func == 2) ? ST_DATA_XFER_ERROR : ST_ABORT_REQUESTED;
@@ -1576,6 +1599,11 @@ module tb_dma;
     end else if (test_name == "dma_reset") begin
       reset_test = 1;
       for (int i = 0; i < 12; i++) add_cmd(i % NUM_FUNC, i % 2, 65536, 4 * rnd(64), 'h80, 2);
+    end else if (test_name == "dma_reset_flush") begin
+      flush_test = 1;
+      fw_fn_cfg[0].xctx_limit = 5'd1;
+      for (int i = 0; i < 6; i++) add_cmd(0, 0, 16384, 0, 'h40, 1);
+      for (int i = 0; i < 24; i++) add_cmd(1 + i % 3, 1, 65536, 4 * rnd(64), 'h80, 1);
     end else if (test_name == "dma_block_reset") begin
       rst_test = 1;
       add_random(20, 2);
@@ -1825,6 +1853,14 @@ module tb_dma;
                test_name, n90, beat_cycle[n90-1] - beat_cycle[0] + 1, rate_beats,
                rate_last - rate_first + 1, util);
       if (util < 0.9) fail($sformatf("data rate %0.3f beats per cycle, below 0.9", util));
+    end
+    if (flush_test) begin
+      if (!flush_queued) fail("function 0 had no XFER queued when its reset began");
+      if (flush_idle < 0 || flush_idle > FLUSH_CYCLE + FLUSH_LIMIT)
+        fail($sformatf("function 0 busy until cycle %0d after its reset at %0d", flush_idle,
+                       FLUSH_CYCLE));
+      if (!flush_others_busy) fail("the other functions were idle before function 0");
+      if (fail_count_fn[0] == 0) fail("no transfer of the reset function was aborted");
     end
     if (reset_test) begin
       if (fail_count_fn[2] == 0) fail("no transfer of the fatal function ended with an error");
