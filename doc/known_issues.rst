@@ -54,24 +54,11 @@ Failing tests
   has not been run since that change. Its CI twin checks the pairwise share bound over 800,000
   cycles and passes (worst pair at 92% of the bound).
 
-* ``top:top:random_err``: all six seeds of the CI list pass, and 23 of 24 more seeds in
-  ``make test-long`` pass (see ``long:top:random_err``). One earlier run of
-  ``seed_gentle_rain`` ended with a CC.EN reset of function 43 still under way 60,000 cycles after
-  the write. A debug build that reports any function held in one reset step for 15,000 cycles
-  found no deadlock, but slow drains. In the slowest cases the lifecycle waits in its drain step
-  with the tracker and the DMA engine busy for the function, because the DMA engine returns the
-  XFER_DONE of an aborted transfer only after tens of thousands of cycles (at least 59,803 cycles
-  for function 12 of ``seed_faded_willow``, and at least 48,669 for function 43 of
-  ``seed_gentle_rain``). In six other cases nothing was busy, yet the tracker's abort sweep stayed
-  in its lap for over 15,000 cycles, because the sweep enters the entry pipeline only while the
-  tracker's queue toward the DMA engine is empty, so other functions' DMA traffic slows it. The
-  point inside the DMA engine that holds the aborted transfer has not been found, so the test stays
-  listed.
-* ``long:top:random_err``: ``seed_gentle_breeze`` shows the CC.EN reset that does not finish
-  (function 25, CSTS still 1h 60,000 cycles after the write), on the design before the last
-  arbiter and tracker changes. Before the admission window ``seed_sandy_cove`` failed in the
-  reference model ("function 9: PRP list read ... of 16 bytes is outside every list page of its
-  commands"), and it passed on the later design. Neither has been analysed further.
+* ``long:top:random_err``: not every seed has run on the design with the reset drain fixes. Of
+  the 24 seeds of ``make test-long``, 20 ran and passed, ``seed_gentle_breeze`` (whose CC.EN reset
+  of function 25 used to stay unfinished 60,000 cycles after the write), ``seed_faded_willow`` and
+  ``seed_sandy_cove`` included. ``seed_velvet_dusk``, ``seed_wild_clover``, ``seed_young_birch``
+  and ``seed_zesty_lime`` have not been run on it yet.
 
 Targets
 -------
@@ -97,7 +84,8 @@ Targets
   slack. The per-unit figures are in the README. Not timed at the current RTL: ``bnv_arb_fn`` and
   ``bnv_arb`` (every full-size mapping of ``bnv_arb_fn`` so far ran past 80 minutes or was killed
   by the kernel for memory), ``bnv_fetch``, ``bnv_atc``, ``bnv_cpl``, ``bnv_cpl_msix``,
-  ``bnv_pcie_tx``, ``bnv_dma_c2h``, ``bnv_fw_regs`` and ``bnv_life``. Only some of the
+  ``bnv_pcie_tx``, ``bnv_dma_c2h``, ``bnv_fw_regs``, ``bnv_life``, and ``bnv_track``,
+  ``bnv_dma_queue`` and ``bnv_dma`` since the reset drain changes. Only some of the
   combinational crossings between units have been listed (README), so the unit figures do not yet
   compose into a chip figure.
 * Layout: ``make pnr-unit UNIT=bnv_pcie_tx`` is the only layout run of this design. Its first
@@ -171,9 +159,15 @@ Weaknesses
 * A function with ATS enabled has one CQ page translation in flight at a time. CQEs on the same
   page share it, but a function whose consecutive CQEs go to different CQ pages gets at most one
   CQE per translation round trip.
-* The sweep is one of eight sources of the tracker's entry pipeline and waits while an XFER is
-  queued toward the DMA engine, so under heavy load a lap takes longer than 4,096 cycles and a
-  function's reset time depends on other functions' DMA traffic.
+* Under load a tracker sweep lap can take up to 8,192 cycles plus the cycles lost to frees and
+  full output queues, against 4,096 when the sweep has the entry pipeline to itself. A function
+  reset needs up to two laps, so in the worst case 3,616 cycles of the 20,000-cycle budget are
+  left for the queue clear, the host round trip and those lost cycles. The budget is asserted in
+  every top-level test (``bnv_top_reset_sva``), but no test drives the sweep to its worst case.
+* An XFER of a deleted SQ that is queued in the DMA engine still waits for its function's turn and
+  a free transfer context before it is answered, because only a function in reset is flushed ahead
+  of the turns. A deletion beside functions that hold every context with long transfers therefore
+  takes longer than one that is alone. It is not charged to the function's deficit.
 * Hardware admin commands wait while function resets or enables use the queue context store, so a
   stream of resets of other functions delays a Create or Delete by one queue clear per reset. The
   length of such a delay has not been measured.
