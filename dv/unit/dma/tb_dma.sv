@@ -1603,7 +1603,7 @@ module tb_dma;
       flush_test = 1;
       fw_fn_cfg[0].xctx_limit = 5'd1;
       for (int i = 0; i < 6; i++) add_cmd(0, 0, 16384, 0, 'h40, 1);
-      for (int i = 0; i < 24; i++) add_cmd(1 + i % 3, 1, 65536, 4 * rnd(64), 'h80, 1);
+      for (int i = 0; i < 24; i++) add_cmd(1 + i % 3, 1, 32768, 4 * rnd(64), 'h80, 1);
     end else if (test_name == "dma_block_reset") begin
       rst_test = 1;
       add_random(20, 2);
