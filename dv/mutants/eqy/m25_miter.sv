@@ -313,7 +313,8 @@ module m25_miter
   logic same_cut;
   always_comb begin
     same_cut = (gold.pop_valid == gate.pop_valid) && (gold.pop_xfer == gate.pop_xfer) &&
-        (gold.pop_aborted == gate.pop_aborted) && (gold.fn_queued == gate.fn_queued) &&
+        (gold.pop_aborted == gate.pop_aborted) && (gold.pop_flush == gate.pop_flush) &&
+        (gold.fn_queued == gate.fn_queued) &&
         (gold_track_dma_xfer_ready == gate_track_dma_xfer_ready);
     same_cut = same_cut && (gold.c2h_take_valid == gate.c2h_take_valid) &&
         (gold.c2h_take_ctx == gate.c2h_take_ctx) && (gold.c2h_take_len == gate.c2h_take_len) &&
@@ -360,6 +361,7 @@ module m25_miter
       (gold.ctx_pos == gate.ctx_pos) && (gold.seg_addr_q == gate.seg_addr_q) &&
       (gold.seg_rem_q == gate.seg_rem_q) && (gold.seg_at_q == gate.seg_at_q) &&
       (gold.seg_epoch_q == gate.seg_epoch_q) && (gold.fn_can_start == gate.fn_can_start) &&
+      (gold.fn_flush == gate.fn_flush) &&
       (gold.h2c_bytes_ready == gate.h2c_bytes_ready) &&
       (gold_dma_track_done_valid == gate_dma_track_done_valid) &&
       (gold_dma_track_done == gate_dma_track_done);
@@ -392,6 +394,8 @@ module m25_miter
         (gold.atc_rr_q == gate.atc_rr_q) && (gold.atc_hold_q == gate.atc_hold_q) &&
         (gold.atc_hold_ctx_q == gate.atc_hold_ctx_q) && (gold.wr_hdr_pend_q == gate.wr_hdr_pend_q) &&
         (gold.wr_hdr_ctx_q == gate.wr_hdr_ctx_q) && (gold.run_q == gate.run_q) &&
+        (gold.dead_valid_q == gate.dead_valid_q) && (gold.dead_done_q == gate.dead_done_q) &&
+        (gold.dead_func_q == gate.dead_func_q) &&
         (gold.u_done_fifo.wr_ptr_q == gate.u_done_fifo.wr_ptr_q) &&
         (gold.u_done_fifo.rd_ptr_q == gate.u_done_fifo.rd_ptr_q) &&
         (gold.u_done_fifo.count_q == gate.u_done_fifo.count_q) &&
