@@ -54,11 +54,6 @@ Failing tests
   has not been run since that change. Its CI twin checks the pairwise share bound over 800,000
   cycles and passes (worst pair at 92% of the bound).
 
-* ``long:top:random_err``: not every seed has run on the design with the reset drain fixes. Of
-  the 24 seeds of ``make test-long``, 20 ran and passed, ``seed_gentle_breeze`` (whose CC.EN reset
-  of function 25 used to stay unfinished 60,000 cycles after the write), ``seed_faded_willow`` and
-  ``seed_sandy_cove`` included. ``seed_velvet_dusk``, ``seed_wild_clover``, ``seed_young_birch``
-  and ``seed_zesty_lime`` have not been run on it yet.
 
 Targets
 -------
