@@ -54,7 +54,6 @@ Failing tests
   has not been run since that change. Its CI twin checks the pairwise share bound over 800,000
   cycles and passes (worst pair at 92% of the bound).
 
-
 Targets
 -------
 
