@@ -23,22 +23,33 @@ Failing tests
   saturated functions to 28 cycles against the bench's limit of 24.
 * ``top:top:latency_loaded_backend``: with the back end taking one COMMAND every 160 cycles
   beside 63 loaded functions, the queue-depth-1 function's doorbell-to-dispatch latency is far
-  above the 400-cycle p99 target. On the design before the last arbiter change the p99 was 8,543
-  cycles over 100 commands, and only 69.7 commands were in flight against the window of 512,
-  because backlogged functions held back by the cap kept taking express grants. After that change
-  (express grants only for a function whose SQs stopped waiting, and an idle function's grant
-  always express) two runs were stopped after about a million cycles with fewer than 100 commands
-  measured, so the function still waits thousands of cycles per command. Whether its express
-  COMMAND overtakes the commands waiting in the tracker at such a slow back end has not been
-  found. The same test is in ``make test-long`` (``long:top:latency_loaded_backend``). The CI
-  twin stops at its cycle watchdog of 1,000,000 cycles, inside its wall-clock limit.
+  above the 400-cycle p99 target. Its grants are express, but the command waits in three places.
+  A normal grant at the head of the grant FIFO that waits for a fetch slot holds the express grant
+  behind it, because behind a slow back end the window's commands sit in fetch slots. An express
+  SQE waits in the fetch release behind up to four SQEs that the tracker takes only as the back end
+  takes COMMANDs (1 per 160 cycles). At the back-end port the express COMMAND waits for the one
+  already offered, up to 320 cycles, which the port rule allows. Keeping two fetch slots for
+  express and admin grants brought the doorbell-to-SQE-read time to 32 cycles (p99 355) on a
+  branch, but the SQE-to-COMMAND wait stayed at 885 cycles (p99 993), and the whole p99 was 1,240
+  over 5 commands. That arbiter change has not landed, because ``bnv_arb`` cannot yet be timed.
+  The fetch release wait needs a second stream from the fetch engine into the tracker's express
+  lane, which has not been built. The testbench's back-end model also holds ``be_cmd_ready`` low
+  for 159 of every 160 cycles while a COMMAND is offered, where the interface specification has
+  the back end deassert it only briefly, so the test is harder than the specification requires.
+  The CI twin ends on its cycle watchdog of 1,000,000 cycles with a failure.
 * ``long:top:latency_loaded_backend``: the full-length run of the test above.
 * ``top:top:share_drain_guest``: every backlogged function stays within 2% of its share, but the
   guest (function 0, weight 1), which rings one command each time its in-flight count reaches
   zero, dispatched 191 commands against a share of 56.9. The interface specification gives such a
   guest an express grant every time and keeps its debt down to one quantum while it has nothing
-  waiting, because the queue-depth-1 latency target needs it, so the test's check that the guest
-  stays within its share contradicts the specification. The test has not been changed.
+  waiting. A rule that grants express only while the debt is below one quantum was built and
+  measured on a branch: the guest then took 56 commands against its share of 56.9, but function 5
+  (weight 6) was 5.46% over its share in window 0 on seed_gentle_rain, and ``latency_loaded`` went
+  from a p99 of 39 cycles to 6,375, because its queue-depth-1 function (weight 1) asks for about 8
+  times its share and then waits one deficit round per command. The requirement's fair share is
+  for backlogged functions and its latency target is for a queue-depth-1 function, so for a
+  weight-1 function at queue depth 1 the test's guest check and the requirement's latency target
+  cannot both hold. The rule was not kept, and the test has not been changed.
 * ``long:top:fairness_link``: the full-length link-bound fair share missed its target on the
   design before the last arbiter change, 61.72% off at worst (function 8, weight 1, window 0). It
   has not been run to the end since that change. A full-length run on the current design was
