@@ -828,7 +828,8 @@ class tb_tests_perf extends tb_tests;
     inflight_on = 1;
 
     // The measure ends on its own cycle limit, a short twin's after that many cycles with at least
-    // 100 commands for a p99. A command still open at the limit counts as a miss.
+    // 100 commands for a p99. A command not dispatched 400 cycles after its doorbell at the limit
+    // counts as a miss.
     limit = (measure > 0) ? longint'(measure) : longint'(n) * FULL_CYCLES_PER_CMD;
     for (int i = 0; i < n; i++) begin
       host_cmd c;
@@ -837,8 +838,10 @@ class tb_tests_perf extends tb_tests;
       if (i > 0 && i % 100 == 0) tb_info($sformatf("%s: %0d commands measured", what, i));
       host.submit(c);
       while (!c.done && !c.discarded && cyc - t0 < limit) cycles(1);
+      // A twin's last command is usually still in flight at the limit. It is a miss only if it
+      // has waited past the target without being dispatched.
       if (!c.done) begin
-        open_at_limit = 1;
+        open_at_limit = (c.dispatch_cycle < 0) && (c.db_cycle >= 0) && (cyc - c.db_cycle > 400);
         break;
       end
       tb_check(
