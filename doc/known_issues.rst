@@ -81,11 +81,11 @@ Targets
   runs, but the unit runs of ``bnv_arb``, ``bnv_atc``, ``bnv_cpl`` and ``bnv_dma`` have not
   finished on the shared development machine, where the synthesis slots were held by other unit
   runs (``bnv_arb_fn`` has never mapped in under 80 minutes at full size). ``make synth-link``
-  over the other nine units gives 754,052 cells, 211,201 square microns with 419 register-file
+  over the other nine units, on their RTL before the fetch engine, DMA queue and tracker sweep
+  changes of this release, gives 754,052 cells, 211,201 square microns with 419 register-file
   macros and a worst slack of +170 ps at the slow corner, with the four units as black boxes, so
   no path into or out of them is timed. The completion engine, the translation cache,
-  ``bnv_arb_fn``, ``bnv_dma_c2h``, ``bnv_dma_queue`` (since its tables were repacked and it gained
-  the flush of a function in reset, +622 ps before) and ``bnv_track`` (since the sweep's priority
+  ``bnv_arb_fn``, ``bnv_dma_c2h`` and ``bnv_track`` (since the sweep's priority
   change, +229 ps before) have still not been timed at their current RTL.
 * The chains of combinational crossings between units (README, crossings between units) have
   budgets but no check. A unit run gives every input 750 ps, so a chain through two or three
