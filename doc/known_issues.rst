@@ -133,10 +133,6 @@ Checks
 * The full-CQ rule and the phase check run as concurrent assertions only through
   ``bnv_top_ring_fv_sva`` (room in the CQ counted from accepted head doorbells). The host model of
   the testbench checks the phase it finds at every slot.
-* M20 (the fetch-limit test of the arbiter's OP_DONE step in ``bnv_arb_sq``) survives the arbiter
-  bench on the current design and is waived, the one waived row. It was killed before the
-  admission window and the admin lane changed the arbiter. No bench case or equivalence proof has
-  been written for it yet.
 * M33 is killed by the round-robin checker of the DMA bench, whose rule (contexts get their PRP
   chunks in turn) the specification does not state.
 * The tracker and fetch unit benches run the new RAM wrappers against the project's own macro

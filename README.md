@@ -109,7 +109,7 @@ took 52 CPU-seconds to build alone and 209 beside the other benches), so they ov
 | `make test` | Unit tests | 69 CPU-s | 81 CPU-s, same results |
 | `make formal` | Every task | 1,637 CPU-s | 1,229 CPU-s (see below) |
 | `make formal` | `arb_ring` cover | 397 CPU-s | 45 CPU-s |
-| `make mutants` | Every row | about 3,200 CPU-s | 1,734 CPU-s, every row killed, proved or waived |
+| `make mutants` | Every row | about 3,200 CPU-s | 1,734 CPU-s, every row killed, proved or waived (M20 was waived then) |
 
 Under that load three formal tasks that did not change reached their wall-clock limits
 (`bmc_full_cq2` after 224 CPU-seconds and the two listed share covers). Run again alone,
@@ -224,8 +224,8 @@ afterwards, resets included. It asserts equal outputs in every cycle and a relat
 two copies' state that closes the induction, so the changed flop is never cut. At most two rows
 may be waived, and a third waiver fails `make mutants`.
 
-The table holds 30 rows and one is waived (M20, see the known issues). M18 is proved equivalent by a combinational check,
-and M25 and M27 by miters. M25's miter cuts out the data movers and the XFER queue, with stub flops that give both copies
+The table holds 30 rows and none is waived. M20 is killed by the arbiter bench's `fetch_limit_burst`.
+M18 is proved equivalent by a combinational check, and M25 and M27 by miters. M25's miter cuts out the data movers and the XFER queue, with stub flops that give both copies
 the same outputs and assertions that the inputs each copy feeds them are equal. M33 changes only
 the order in which DMA contexts get their PRP chunks, which the specification leaves free, so it
 is killed by the round-robin checker of the DMA bench (`bnv_dma_fv_sva`), not by a rule of the
