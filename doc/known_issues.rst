@@ -106,17 +106,19 @@ Targets
 Checks
 ------
 
-* ``.ci/run``'s own two-core estimate is above its limit of 75 minutes. The clean-clone run of
-  the design on an idle 8-core machine estimated about 130 minutes: ``make lint`` 50
-  CPU-seconds, ``make elab`` 193, ``make test`` 10,592 (top-level build 944, top-level list 7,788
-  with 1,134 of them in ``latency_loaded_backend`` at its wall-clock limit, unit builds 1,764),
-  ``make formal`` 1,637 and ``make mutants`` about 3,200. The unit builds now take 1,049
-  CPU-seconds, ``make formal`` 1,229 and ``make mutants`` 1,734, all measured at a load average
-  near 30 on the shared machine, and ``latency_loaded_backend`` ends at its cycle watchdog
-  after 890 at that load. With the rest of the top-level build and list unchanged that gives an
-  estimate of about 109 minutes. The top-level list alone is about 63 minutes on two cores, and
-  75% to 90% of its time is the RTL's per-cycle evaluation at about 1,700 cycles per CPU-second,
-  so reaching 75 minutes needs a top-level simulation about twice as fast or a shorter CI list.
+* ``.ci/run``'s own two-core estimate is above its limit of 75 minutes, about 97 minutes for this
+  design. The clean-clone run of the design before this release estimated about 130 minutes on an
+  idle 8-core machine. In the clean-clone run of this release on the shared 8-core machine (load
+  average 12 to 30), ``make lint`` took 49 CPU-seconds, ``make elab`` 173, ``make test`` about
+  7,900 (top-level build 768, top-level list 6,373 with ``latency_loaded_backend`` ending on its
+  cycle watchdog, unit builds 689 and unit tests 76), ``make formal`` 1,326, and ``make mutants``
+  2,376 seconds of runs (1,734 CPU-seconds in an earlier measurement). The unit builds became
+  cheaper because unit benches now keep loops of more than four passes rolled, and the formal
+  covers write their traces by simulation. The top-level list alone is about 53 minutes on two
+  cores, and 75% to 90% of its time is the RTL's per-cycle evaluation at about 1,700 cycles per
+  CPU-second, so reaching 75 minutes needs a top-level simulation about twice as fast or a
+  shorter CI list. The per-cycle loops over all 1,088 SQs in ``bnv_arb_sq`` and ``bnv_arb_db``
+  and the 2,176 per-SQ assertions of ``bnv_arb_sva`` are the first candidates.
 * ``formal:arb_share/arb_share.sby:cover_two_1_3``: the share harness now holds the window, the
   express rule and the cap, and its reach cover (a difference of 13 with weights 1 and 3, taken
   from the harness before those rules) is not reached within depth 30. The served, window-full and
