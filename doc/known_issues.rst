@@ -37,7 +37,8 @@ Failing tests
   for 159 of every 160 cycles while a COMMAND is offered, where the interface specification has
   the back end deassert it only briefly, so the test is harder than the specification requires.
   The CI twin ends on its cycle watchdog of 1,000,000 cycles with a failure.
-* ``long:top:latency_loaded_backend``: the full-length run of the test above.
+* ``long:top:latency_loaded_backend``: the full-length run of the test above, p99 1,659
+  controller cycles over 58 commands (p50 1,291) before its cycle watchdog of 3,000,000 cycles.
 * ``top:top:share_drain_guest``: every backlogged function stays within 2% of its share, but the
   guest (function 0, weight 1), which rings one command each time its in-flight count reaches
   zero, dispatched 191 commands against a share of 56.9. The interface specification gives such a
@@ -50,12 +51,12 @@ Failing tests
   for backlogged functions and its latency target is for a queue-depth-1 function, so for a
   weight-1 function at queue depth 1 the test's guest check and the requirement's latency target
   cannot both hold. The rule was not kept, and the test has not been changed.
-* ``long:top:fairness_link``: the full-length link-bound fair share missed its target on the
-  design before the last arbiter change, 61.72% off at worst (function 8, weight 1, window 0). It
-  has not been run to the end since that change. A full-length run on the current design was
-  stopped unfinished at 3,586 of its 20,480 measured commands (cycle 327,324), so there is no
-  figure for the current design. Its CI twin checks the pairwise share bound over 800,000 cycles
-  and passes (worst pair at 92% of the bound).
+* ``long:top:fairness_link``: the full-length link-bound fair share misses its target, 19.14% off
+  at worst (function 15, weight 8, 368 commands in window 0, and every window between 17.38% and
+  19.14%), against 61.72% on the design before the last arbiter change. The functions of weight 8
+  get less than their share in every window. The cause has not been analysed. Its CI twin checks
+  the pairwise share bound over 800,000 cycles and passes (worst pair at 95% of the bound, f4
+  and f7).
 
 Targets
 -------

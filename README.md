@@ -248,8 +248,8 @@ says otherwise. Every test that fails is in the known issues.
 | Doorbell to back-end dispatch at queue depth 1 beside 63 functions running 4 KiB reads, link-bound with the window full (511.0 of 512 in flight), p99 of 438 commands, controller cycles | 400 | 39 (p50 37, worst 44) | `make test` (`latency_loaded`, twin) |
 | Same, raw | none | p99 441, p50 439 | `make test` (`latency_loaded`, twin) |
 | Same over 1,000 commands (511.0 of 512 in flight, 99.5% of the link payload rate), controller cycles | 400 | 39 (p50 37, worst 44), raw p99 441, on the current design | `make test-long` (`latency_loaded`) |
-| Same at queue depth 1 with the back end taking one COMMAND every 160 cycles | 400 | missed, thousands of cycles (see the known issues) | `make test` (`latency_loaded_backend`) |
-| FLR done after ABORT_ACK, 62 other VFs running 4 KiB reads at queue depth 64 | 20,000 cycles | 7,428 cycles | `make test` (`flr_containment_full`, twin) |
+| Same at queue depth 1 with the back end taking one COMMAND every 160 cycles | 400 | missed, p99 1,634 over 5 commands in the twin, 1,659 over 58 commands at full length (see the known issues) | `make test` and `make test-long` (`latency_loaded_backend`) |
+| FLR done after ABORT_ACK, 62 other VFs running 4 KiB reads at queue depth 64 | 20,000 cycles | 7,426 cycles | `make test` (`flr_containment_full`, twin) |
 | Other functions' completions together in a 60,000-cycle FLR window against one without | within 5% | within 0.17% | `make test` (`flr_containment_full`, twin) |
 | Each other function's completions in a 300,000-cycle FLR window against one without | within 5% | within 2.17% (function 1, 46 and 47 commands), 0.03% together, on the current design | `make test-long` (`flr_containment_full`) |
 | FLR done after ABORT_ACK in the same run | 20,000 cycles | 4,999 cycles, on the current design | `make test-long` (`flr_containment_full`) |
@@ -262,8 +262,8 @@ says otherwise. Every test that fails is in the known issues.
 | Delete I/O SQ of a function holding 64 commands in the back end | none | 5,558 cycles | `make test` (`delete_at_cap`) |
 | Shares of 64 functions, weights 1 to 8, no data, every 16,384-command window sliding by 1,024, at reset settings | within 5% | within 3.71%, on the current design | `make test` (`fairness`) |
 | Same, with the back end taking one COMMAND every 8 cycles | within 5% | within 1.95%, on the current design | `make test` (`fairness_backend`) |
-| Same, 4 KiB reads at the link's payload rate, one SQ per function, pairwise share bound of the specification over 800,000 cycles | the bound | worst pair at 92% of the bound | `make test` (`fairness_link`, twin) |
-| Same, every 16,384-command window | within 5% | 61.72% off at worst before the last arbiter change, no figure on the current design (a run was stopped unfinished) | `make test-long` (`fairness_link`) |
+| Same, 4 KiB reads at the link's payload rate, one SQ per function, pairwise share bound of the specification over 800,000 cycles | the bound | worst pair at 95% of the bound | `make test` (`fairness_link`, twin) |
+| Same, every 16,384-command window | within 5% | missed, 19.14% off at worst (function 15, weight 8) | `make test-long` (`fairness_link`) |
 | Throughput of 59 functions beside five guests whose commands the back end holds | within 5% of a run without them | 0.10% | `make test` (`share_slow_guests`) |
 | Delete I/O SQ of every function with admin commands and all Asynchronous Event Requests held and the pool and window full | completes | all 64 in 264,208 cycles per phase, on the current design | `make test` (`admin_lane_full`) |
 | Admission window count with 8 functions of weights 1 to 8 and QSCALE 8 behind a window of 40 that the back end holds, after the fill, after each of 16 single frees and after bursts of 4, 12 and 24 frees | W to W + 7 | 47 at most (overrun 7), on the current design | `make test` (`window_overrun`) |
