@@ -245,7 +245,7 @@ says otherwise. Every test that fails is in the known issues.
 | 128 KiB writes, 64 functions at queue depth 4, same window | none | 24.41 B/cycle, 62.0% of the link payload rate | `make test` (`throughput_write_128k`) |
 | Doorbell to back-end dispatch, idle, controller cycles | 80 | 34 | `make test` (`latency_idle`) |
 | Same, raw, with the host model's SQE read included | none | 435 to 467 | `make test` (`latency_idle`) |
-| Doorbell to back-end dispatch at queue depth 1 beside 63 functions running 4 KiB reads, link-bound with the window full (511.0 of 512 in flight), p99 of 438 commands, controller cycles | 400 | 39 (p50 37, worst 44) | `make test` (`latency_loaded`, twin) |
+| Doorbell to back-end dispatch at queue depth 1 beside 63 functions running 4 KiB reads, link-bound with the window full (511.0 of 512 in flight), p99 of 437 commands, controller cycles | 400 | 39 (p50 37, worst 44) | `make test` (`latency_loaded`, twin) |
 | Same, raw | none | p99 441, p50 439 | `make test` (`latency_loaded`, twin) |
 | Same over 1,000 commands (511.0 of 512 in flight, 99.5% of the link payload rate), controller cycles | 400 | 39 (p50 37, worst 44), raw p99 441, on the current design | `make test-long` (`latency_loaded`) |
 | Same at queue depth 1 with the back end taking one COMMAND every 160 cycles | 400 | missed, p99 1,634 over 5 commands in the twin, 1,659 over 58 commands at full length (see the known issues) | `make test` and `make test-long` (`latency_loaded_backend`) |
