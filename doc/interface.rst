@@ -641,10 +641,9 @@ Cache
 The cache holds 1,024 translations in 128 sets of 8 ways. Each function owns a range of sets
 given by firmware (``CACHE.BASE`` and ``CACHE.LOG2``, two sets per function at reset), and its
 translations are placed only in its own sets, so one function can never evict another's
-entries. Translations that miss share one outstanding request per page. A request that finds
-its page cached without the permission it needs asks for the page again, and the answer replaces
-the cached translation in the same way. Clearing ``fn_ats_en`` discards the function's cached
-translations.
+entries. Translations that miss share one outstanding request per page. A cached translation without the
+permission a request needs is dropped and requested again. Clearing ``fn_ats_en`` discards the
+function's cached translations.
 
 Rules settled by model checking
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -670,11 +669,10 @@ model finds a counterexample when it is removed.
   bypasses, one from the invalidation in the following stage and one from the write of the
   previous cycle, because the RAM returns the old word when it is read and written in the same
   cycle. Without either bypass a stale translation is delivered after the invalidation's epoch
-  has moved, and the invalidation completes without waiting for it. The design reads every
-  function's cache generation from flops in the compare stage and forwards the way write of the
-  previous cycle into the read data, which gives the same result. Fills do not pass through the
-  compare stage. They read their set from a copy of the tags and write in a cycle when no
-  invalidation, scrub or first write of a set holds the write port, with the same forward.
+  has moved, and the invalidation completes without waiting for it. The design keeps every
+  way's valid bit and every function's cache generation in flops that the compare stage reads
+  directly, which gives the same result, and forwards a fill of the previous cycle into the read
+  data.
 * A range invalidation changes the function's cache generation. A change must wait while the new
   value could equal the generation of an entry still in the cache, and while another change is
   ahead of it in the pipeline, otherwise a wrapped generation makes a stale entry valid again. The

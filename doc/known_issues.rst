@@ -21,6 +21,12 @@ Failing tests
   level (``latency_idle``, 34 cycles). The limit has not been changed.
 * ``unit:arb:qd1_load``: the same two cycles take the queue-depth-1 grant latency beside seven
   saturated functions to 28 cycles against the bench's limit of 24.
+* ``unit:atc:isolate``: while function 0 misses, function 1's hits take 2 to 3 cycles where the
+  test requires exactly the idle 2, and up to 5 after function 0's first response, above its limit
+  of 4. Since the cache arrays moved into RAM, a fill is an operation of the lookup pipeline and
+  takes a lookup slot, where it used a write port of its own and flop copies of the valid and
+  replacement state before. A second copy of the set state for fills would remove the cost, and
+  has not been built. This is a small breach of latency isolation between functions.
 * ``top:top:latency_loaded_backend``: with the back end taking one COMMAND every 160 cycles
   beside 63 loaded functions, the queue-depth-1 function's doorbell-to-dispatch latency is far
   above the 400-cycle p99 target. Its grants are express, but the command waits in three places.
@@ -159,10 +165,10 @@ Weaknesses
 * The tracker's express lane holds two COMMANDs, so a third express SQE stalls the tracker's input
   until the first leaves.
 * The translation cache's 32 MSHRs are shared with a cap of 8 per function, so four functions
-  missing at once make a fifth function's misses wait (its hits are unaffected). Fills have a
-  port of their own and a copy of the way tags in 8 more register-file macros, so they never
-  take a lookup slot. An invalidation or scrub waits while a fill is pending, and the first
-  lookup of a set after reset delays a pending fill by a cycle.
+  missing at once make a fifth function's misses wait (its hits are unaffected). Since the cache
+  arrays moved into RAM a fill takes a lookup slot of the pipeline, so another function's hit can
+  take one cycle longer while fills arrive (see ``unit:atc:isolate``), and a stream of fills can
+  delay an invalidation's apply, bounded by the 32 MSHRs.
 * A function with ATS enabled has one CQ page translation in flight at a time. CQEs on the same
   page share it, but a function whose consecutive CQEs go to different CQ pages gets at most one
   CQE per translation round trip.
@@ -191,8 +197,7 @@ Weaknesses
   slot index, the DMA queue's abort marks (4,096 bits, which an abort sets and an XFER_DONE clears
   in the same cycle, so one RAM write port is not enough), the controller-to-host mover's
   per-context burst queues (16 x 16 x 14 bits), the translation cache's MSHR array (32 x 123
-  bits), invalidation table (32 x 73), waiter table (256 entries), epoch counters (3,328 bits) and
-  replacement state (128 x 7 bits, written by hits and by fills in the same cycle), the MSI-X
+  bits), invalidation table (32 x 73), waiter table (256 entries), epoch counters (3,328 bits), the MSI-X
   unit's five per-vector arrays (2,048 bits each, whose per-function summaries are read every
   cycle), and the queue context store's SQ and CQ valid bits (1,088 each). The valid bits would need a
   clear pass of 1,088 cycles after reset to move into the context words.

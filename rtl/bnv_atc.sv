@@ -1,11 +1,11 @@
 // Address translation cache.
-// Four clients share one lookup per cycle. Stage p0 picks an operation (invalidation, scrub, a
-// replayed miss or a client lookup) and reads its set from the eight way RAMs, and stage p1
-// compares the ways, binds hits and pass-through pages to the current epoch, sends misses to the
-// MSHRs and clears ways. Fills have a port of their own: stage f0 reads the set from a copy of
-// the way tags, and f1 picks the way and writes it in a cycle when p1 writes no way, so a fill
-// never takes a lookup slot. Every request id has its own waiter entry, so a miss never holds up
-// a lookup of another function, and a hit is counted in its epoch a cycle after p1.
+// Four clients share one lookup per cycle. Stage p0 picks an operation (invalidation, fill,
+// scrub, a replayed miss or a client lookup) and reads its set from the eight way RAMs and the
+// replacement RAM, and stage p1 compares the ways, binds hits and pass-through pages to the
+// current epoch, sends misses to the MSHRs and writes the set back. Valid bits live in the way
+// words and fills pass through the pipeline, so p1 is the only writer of every cache array and
+// forwards its own last write. Every request id has its own waiter entry, so a miss never holds
+// up a lookup of another function, and a hit is counted in its epoch a cycle after p1.
 module bnv_atc
   import bnv_pkg::*;
 #(
@@ -80,7 +80,8 @@ module bnv_atc
     OP_LOOKUP = 3'd1,
     OP_INV_PAGE = 3'd2,
     OP_INV_RANGE = 3'd3,
-    OP_SCRUB = 3'd4
+    OP_SCRUB = 3'd4,
+    OP_FILL = 3'd5
   } op_e;
 
   typedef struct packed {
@@ -94,10 +95,10 @@ module bnv_atc
   } way_t;
 
   typedef struct packed {
-    logic valid;
-    logic [FUNC_W-1:0] func;
-    logic [PAGE_W-1:0] page;
-  } tag_t;
+    logic read_ok;
+    logic write_ok;
+    logic [PAGE_W-1:0] xpage;
+  } fill_t;
 
   // Client arbitration
   logic [NUM_CLIENT-1:0] client_valid;
@@ -120,7 +121,7 @@ module bnv_atc
   logic [SET_W-1:0] lookup_set;
   logic scrub_urgent;
   logic [SET_W-1:0] scrub_set_q;
-  logic fill_clear;
+  logic fill_yield_q;
 
   // Stage p1
   op_e p1_op_q;
@@ -132,9 +133,11 @@ module bnv_atc
   logic [CLIENT_W-1:0] p1_client_q;
   logic [SET_W-1:0] p1_set_q;
   way_t [ATC_WAYS-1:0] way_ram_rd;
+  logic [ATC_WAYS-2:0] plru_ram_rd;
   logic [CGEN_W-1:0] cgen_next;
   logic [CGEN_W-1:0] p1_cgen_q;
   logic p1_ats_en_q;
+  fill_t p1_fill_q;
   logic bind_valid_q;
   logic [FUNC_W-1:0] bind_func_q;
   way_t [ATC_WAYS-1:0] way_rd;
@@ -150,43 +153,31 @@ module bnv_atc
   logic [PAGE_W-1:0] p1_miss_xpage;
   logic p1_miss_ok;
   logic p1_lookup;
-  logic p1_way_write;
+  logic p1_fill;
   logic p1_deliver;
   atc_rsp_t p1_rsp;
   logic p1_inval;
   logic p1_bump;
 
-  // Fill stages f0 and f1
-  logic f1_valid_q;
-  logic [SET_W-1:0] f1_set_q;
-  tag_t [ATC_WAYS-1:0] tag_ram_rd;
-  tag_t [ATC_WAYS-1:0] f1_tag;
-  logic [ATC_WAYS-2:0] f1_plru;
-  logic [ATC_WAYS-1:0] f1_tag_match;
-  logic [ATC_WAYS-1:0] f1_free;
-  logic [WAY_W-1:0] fill_way;
-  logic f1_set_init;
-  way_t fill_word;
-
-  // Set writes from p1 or f1, and their copy for the next cycle's forward
+  // Set write-back from p1, and its copy for the next cycle's forward
   logic [ATC_SETS-1:0] set_init_q;
   logic p1_set_init_q;
   logic p1_set_init;
   logic p1_full_wb;
   logic [ATC_WAYS-1:0] way_wr_en;
   logic [ATC_WAYS-1:0] way_wr_target;
-  logic [SET_W-1:0] way_wr_set;
   way_t way_wr_data;
-  tag_t tag_wr_data;
-  logic [ATC_SETS-1:0][ATC_WAYS-2:0] plru_q;
-  logic p1_plru_wr;
-  logic [ATC_WAYS-2:0] p1_plru_data;
-  logic [ATC_WAYS-2:0] f1_plru_data;
+  logic plru_wr_en;
+  logic [ATC_WAYS-2:0] plru_wr_data;
+  logic [WAY_W-1:0] fill_way;
+  logic [ATC_WAYS-1:0] fill_free;
   logic wb_valid_q;
   logic [SET_W-1:0] wb_set_q;
   logic [ATC_WAYS-1:0] wb_way_q;
   logic [ATC_WAYS-1:0] wb_target_q;
   way_t wb_data_q;
+  logic wb_plru_valid_q;
+  logic [ATC_WAYS-2:0] wb_plru_q;
 
   // Per-function generations
   logic [NUM_FUNC-1:0][CGEN_W-1:0] cgen_q;
@@ -279,11 +270,11 @@ module bnv_atc
     return base + (page_low & span_mask);
   endfunction
 
-  // Stage p0: invalidations first, then an urgent scrub, then a replay that has waited, then
-  // client lookups and idle replays. Invalidations and scrubs wait while a fill is pending and
-  // not being written, because in p1 they would hold the write port that the fill needs.
+  // Stage p0: fills first, then invalidations, then an urgent scrub, then a replay that has
+  // waited, then client lookups and idle replays. A fill yields the cycle after another fill
+  // when lookups were waiting, so a burst of responses costs each lookup at most one cycle. The
+  // yield is decided from flops, which keeps the request inputs out of the response path.
   assign scrub_urgent = |(~gen_room & (flush_pend_q | inval_fn_range_wait));
-  assign fill_clear = !fill_valid || fill_grant;
   assign p0_replay = replay_valid && !wait_block_q[replay_client] &&
       (replay_urgent || !client_pick_valid);
   assign p0_req = p0_replay ? replay_req : pick_req;
@@ -301,7 +292,14 @@ module bnv_atc
     p0_page = p0_req.page;
     p0_set = lookup_set;
     inval_apply_grant = 1'b0;
-    if (inval_apply_valid && fill_clear) begin
+    fill_grant = 1'b0;
+    if (fill_valid && !fill_yield_q) begin
+      p0_op = OP_FILL;
+      p0_func = fill_func;
+      p0_page = fill_page;
+      p0_set = fill_set;
+      fill_grant = 1'b1;
+    end else if (inval_apply_valid) begin
       p0_op = inval_apply_range ? OP_INV_RANGE : OP_INV_PAGE;
       p0_func = inval_apply_func;
       p0_page = inval_apply_page;
@@ -311,10 +309,10 @@ module bnv_atc
         inval_apply_page[SET_W-1:0]
       );
       inval_apply_grant = 1'b1;
-    end else if ((scrub_urgent || !(client_pick_valid || p0_replay)) && fill_clear) begin
+    end else if (scrub_urgent || !(client_pick_valid || p0_replay)) begin
       p0_op  = OP_SCRUB;
       p0_set = scrub_set_q;
-    end else if (client_pick_valid || p0_replay) begin
+    end else begin
       p0_op = OP_LOOKUP;
     end
   end
@@ -341,6 +339,7 @@ module bnv_atc
     if (!rst_n) begin
       client_rr_q <= '0;
       scrub_set_q <= '0;
+      fill_yield_q <= 1'b0;
       p1_op_q <= OP_NONE;
       p1_replay_q <= 1'b0;
     end else begin
@@ -350,15 +349,19 @@ module bnv_atc
       if (p0_op == OP_SCRUB) begin
         scrub_set_q <= scrub_set_q + 1'b1;
       end
+      fill_yield_q <= (p0_op == OP_FILL) && ((|client_valid) || replay_valid);
       p1_op_q <= p0_op;
       p1_replay_q <= replay_take;
     end
   end
 
-  // The function's generation as p1 will see it, with this cycle's bump applied
+  // The function's generation as p1 will see it, with this cycle's bump applied. A fill takes
+  // the generation before the bump instead, because a bump in this cycle may come from a flush
+  // that its translation predates.
   always_comb begin
     cgen_next = cgen_q[p0_func];
-    if ((p1_bump && (p1_req_q.func == p0_func)) || flush_now[p0_func]) begin
+    if ((p0_op != OP_FILL) &&
+        ((p1_bump && (p1_req_q.func == p0_func)) || flush_now[p0_func])) begin
       cgen_next = cgen_q[p0_func] + 1'b1;
     end
   end
@@ -378,9 +381,12 @@ module bnv_atc
       p1_client_q <= p0_client;
       p1_set_q <= p0_set;
     end
+    if (fill_grant) begin
+      p1_fill_q <= '{read_ok: fill_read_ok, write_ok: fill_write_ok, xpage: fill_xpage};
+    end
   end
 
-  // Way RAMs, one word per set, and a copy of the tags that only fills read
+  // Way RAMs, one word per set, and the pseudo-LRU tree of each set
   for (genvar w = 0; w < ATC_WAYS; w++) begin : g_way
     bnv_ram_1r1w #(
         .DEPTH(ATC_SETS),
@@ -391,61 +397,72 @@ module bnv_atc
         .rd_addr(p0_set),
         .rd_data(way_ram_rd[w]),
         .wr_en(way_wr_en[w]),
-        .wr_addr(way_wr_set),
+        .wr_addr(p1_set_q),
         .wr_data(way_wr_target[w] ? way_wr_data : '0)
-    );
-
-    bnv_ram_1r1w #(
-        .DEPTH(ATC_SETS),
-        .WIDTH($bits(tag_t))
-    ) u_tag_ram (
-        .clk(clk),
-        .rd_en(fill_valid),
-        .rd_addr(fill_set),
-        .rd_data(tag_ram_rd[w]),
-        .wr_en(way_wr_en[w]),
-        .wr_addr(way_wr_set),
-        .wr_data(way_wr_target[w] ? tag_wr_data : '0)
     );
   end
 
-  // The RAMs power up with random words, so a set reads as empty until its first write, which
-  // then writes all of its ways. One flop per set tracks this, and no sweep is needed.
+  bnv_ram_1r1w #(
+      .DEPTH(ATC_SETS),
+      .WIDTH(ATC_WAYS - 1)
+  ) u_plru_ram (
+      .clk(clk),
+      .rd_en(p0_op != OP_NONE),
+      .rd_addr(p0_set),
+      .rd_data(plru_ram_rd),
+      .wr_en(plru_wr_en),
+      .wr_addr(p1_set_q),
+      .wr_data(plru_wr_data)
+  );
+
+  // The RAMs power up with random words, so a set reads as empty until its first write-back,
+  // which then writes all of its ways. One flop per set tracks this, and no sweep is needed.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       set_init_q <= '0;
-    end else if (|way_wr_en) begin
-      set_init_q[way_wr_set] <= 1'b1;
+    end else if (p1_full_wb) begin
+      set_init_q[p1_set_q] <= 1'b1;
     end
   end
 
-  // The write of the previous cycle is not in the read data, so forward it. A set written in
-  // the previous cycle is initialized, whatever its flop read in p0.
+  // The write-back of the previous cycle is not in the read data, so forward it. A set written
+  // in the previous cycle is initialized, whatever its flop read in p0.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wb_valid_q <= 1'b0;
+      wb_plru_valid_q <= 1'b0;
     end else begin
       wb_valid_q <= |way_wr_en;
+      wb_plru_valid_q <= plru_wr_en;
     end
   end
 
   always_ff @(posedge clk) begin
+    if ((|way_wr_en) || plru_wr_en) begin
+      wb_set_q <= p1_set_q;
+    end
     if (|way_wr_en) begin
-      wb_set_q <= way_wr_set;
       wb_way_q <= way_wr_en;
       wb_target_q <= way_wr_target;
       wb_data_q <= way_wr_data;
+    end
+    if (plru_wr_en) begin
+      wb_plru_q <= plru_wr_data;
     end
   end
 
   assign p1_set_init = p1_set_init_q || (wb_valid_q && (wb_set_q == p1_set_q));
 
   always_comb begin
-    way_rd = p1_set_init ? way_ram_rd : '0;
+    way_rd  = p1_set_init ? way_ram_rd : '0;
+    plru_rd = p1_set_init ? plru_ram_rd : '0;
     for (int w = 0; w < ATC_WAYS; w++) begin
       if (wb_valid_q && wb_way_q[w] && (wb_set_q == p1_set_q)) begin
         way_rd[w] = wb_target_q[w] ? wb_data_q : '0;
       end
+    end
+    if (wb_plru_valid_q && (wb_set_q == p1_set_q)) begin
+      plru_rd = wb_plru_q;
     end
   end
 
@@ -488,11 +505,11 @@ module bnv_atc
   assign p1_pass = p1_lookup && !p1_ats_en_q;
   assign p1_hit = p1_lookup && !p1_pass && (|p1_hit_way);
 
-  // An invalidation clears its page and a scrub clears ways of an old generation. A lookup
-  // leaves a way that lacks the permission in place, and its refill overwrites that way.
+  // A way that matches but lacks the permission is dropped, so the refill cannot duplicate it
   always_comb begin
     for (int w = 0; w < ATC_WAYS; w++) begin
       case (p1_op_q)
+        OP_LOOKUP: p1_clear_way[w] = !p1_pass && !p1_hit && p1_tag_match[w];
         OP_INV_PAGE: p1_clear_way[w] = p1_tag_match[w];
         OP_SCRUB:
         p1_clear_way[w] = way_rd[w].valid && (way_rd[w].cgen != cgen_q[way_rd[w].func]);
@@ -504,45 +521,7 @@ module bnv_atc
   assign p1_deliver = p1_pass || p1_hit || p1_miss_answer;
   assign p1_inval = (p1_op_q == OP_INV_PAGE) || (p1_op_q == OP_INV_RANGE);
   assign p1_bump = (p1_op_q == OP_INV_RANGE);
-
-  // The first write of a set writes every way. The fill port yields to every p1 operation that
-  // may write a way, which is known from the p1 flops, so the way compares stay off its grant.
-  assign p1_full_wb = (p1_op_q != OP_NONE) && !p1_set_init;
-  assign p1_way_write = p1_full_wb || (p1_op_q == OP_INV_PAGE) || (p1_op_q == OP_SCRUB);
-
-  // Stage f0 reads the tags of the fill's set, and f1 writes the fill unless p1 holds the port.
-  // The response stays at the head of its queue until the write, so f1 sees the same fill.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      f1_valid_q <= 1'b0;
-    end else begin
-      f1_valid_q <= fill_valid && !fill_grant;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fill_valid) begin
-      f1_set_q <= fill_set;
-    end
-  end
-
-  assign fill_grant = f1_valid_q && fill_valid && !p1_way_write;
-  assign f1_set_init = set_init_q[f1_set_q];
-  assign f1_plru = plru_q[f1_set_q];
-
-  always_comb begin
-    for (int w = 0; w < ATC_WAYS; w++) begin
-      f1_tag[w] = f1_set_init ? tag_ram_rd[w] : '0;
-      if (wb_valid_q && wb_way_q[w] && (wb_set_q == f1_set_q)) begin
-        f1_tag[w] = wb_target_q[w] ?
-        '{valid: wb_data_q.valid, func: wb_data_q.func, page: wb_data_q.page}
-        : '0;
-      end
-      f1_tag_match[w] = f1_tag[w].valid && (f1_tag[w].func == fill_func) &&
-          (f1_tag[w].page == fill_page);
-      f1_free[w] = !f1_tag[w].valid;
-    end
-  end
+  assign p1_fill = (p1_op_q == OP_FILL);
 
   // Fill: the way already holding the page, else the first free way, else the pseudo-LRU victim
   always_comb begin
@@ -550,70 +529,46 @@ module bnv_atc
     fill_way = '0;
     node = 0;
     for (int level = 0; level < WAY_W; level++) begin
-      fill_way = {fill_way[WAY_W-2:0], f1_plru[node]};
-      node = 2 * node + 1 + int'(f1_plru[node]);
+      fill_way = {fill_way[WAY_W-2:0], plru_rd[node]};
+      node = 2 * node + 1 + int'(plru_rd[node]);
     end
-    for (int w = ATC_WAYS - 1; w >= 0; w--) begin
-      if (f1_free[w]) begin
-        fill_way = WAY_W'(w);
-      end
-    end
-    for (int w = ATC_WAYS - 1; w >= 0; w--) begin
-      if (f1_tag_match[w]) begin
-        fill_way = WAY_W'(w);
-      end
-    end
-  end
-
-  // A fill takes the generation of this cycle, before any bump that it may predate
-  assign fill_word = '{
-          valid: 1'b1,
-          func: fill_func,
-          cgen: cgen_q[fill_func],
-          page: fill_page,
-          read_ok: fill_read_ok,
-          write_ok: fill_write_ok,
-          xpage: fill_xpage
-      };
-
-  // Way writes: cleared ways from p1 as free words, or the fill's way from f1. A first write of
-  // a set writes its other ways as free words.
-  always_comb begin
-    way_wr_set  = p1_set_q;
-    way_wr_data = fill_word;
     for (int w = 0; w < ATC_WAYS; w++) begin
-      way_wr_target[w] = 1'b0;
-      way_wr_en[w] = p1_full_wb || p1_clear_way[w];
+      fill_free[w] = !way_rd[w].valid;
     end
-    if (fill_grant) begin
-      way_wr_set = f1_set_q;
-      for (int w = 0; w < ATC_WAYS; w++) begin
-        way_wr_target[w] = (fill_way == WAY_W'(w));
-        way_wr_en[w] = !f1_set_init || way_wr_target[w];
+    for (int w = ATC_WAYS - 1; w >= 0; w--) begin
+      if (fill_free[w]) begin
+        fill_way = WAY_W'(w);
       end
     end
-    tag_wr_data = '{valid: way_wr_data.valid, func: way_wr_data.func, page: way_wr_data.page};
+    for (int w = ATC_WAYS - 1; w >= 0; w--) begin
+      if (p1_tag_match[w]) begin
+        fill_way = WAY_W'(w);
+      end
+    end
   end
 
-  // Replacement state in flops, written by p1 hits and by fills. A fill into the set of this
-  // cycle's hit is applied on top of the hit.
-  assign plru_rd = plru_q[p1_set_q];
-  assign p1_plru_wr = p1_hit;
-  assign p1_plru_data = plru_touch(plru_rd, p1_hit_index);
-  assign f1_plru_data = plru_touch(
-      (p1_plru_wr && (p1_set_q == f1_set_q)) ? p1_plru_data : f1_plru, fill_way
-  );
+  // Set write-back: cleared ways are written as free words and a fill writes its way. The first
+  // write-back of a set writes every way, the others as free words.
+  assign p1_full_wb = (p1_op_q != OP_NONE) && !p1_set_init;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      plru_q <= '0;
-    end else begin
-      if (p1_plru_wr) begin
-        plru_q[p1_set_q] <= p1_plru_data;
-      end
-      if (fill_grant) begin
-        plru_q[f1_set_q] <= f1_plru_data;
-      end
+  always_comb begin
+    for (int w = 0; w < ATC_WAYS; w++) begin
+      way_wr_target[w] = p1_fill && (fill_way == WAY_W'(w));
+      way_wr_en[w] = p1_full_wb || p1_clear_way[w] || way_wr_target[w];
+    end
+    way_wr_data = '{
+        valid: 1'b1,
+        func: p1_req_q.func,
+        cgen: p1_cgen_q,
+        page: p1_req_q.page,
+        read_ok: p1_fill_q.read_ok,
+        write_ok: p1_fill_q.write_ok,
+        xpage: p1_fill_q.xpage
+    };
+    plru_wr_en = p1_full_wb || p1_hit || p1_fill;
+    plru_wr_data = plru_rd;
+    if (p1_hit || p1_fill) begin
+      plru_wr_data = plru_touch(plru_rd, p1_fill ? fill_way : p1_hit_index);
     end
   end
 

@@ -3,9 +3,9 @@
 // for a shared entry. A miss joins the MSHR of its (function, page) or allocates one while its
 // function holds fewer than MSHR_FN_CAP MSHRs, and otherwise parks in its own waiter entry until
 // the function has room again, when it is replayed through the lookup pipeline. ATS responses are
-// taken in stream order, one per cycle, a filling one when the fill port writes it: each counts
-// its good translations in the current epoch and marks its waiters, which leave one per cycle on
-// their client's response port.
+// taken in stream order, one per cycle, a filling one when the pipeline grants it a slot: each
+// counts its good translations in the current epoch and marks its waiters, which leave one per
+// cycle on their client's response port.
 // A function in reset or with bus mastering off sends nothing. Its misses fail at once, its
 // parked misses replay to fail, and its unsent MSHRs are answered as failed in a free cycle.
 module bnv_atc_miss
@@ -57,7 +57,7 @@ module bnv_atc_miss
     input logic [NUM_FUNC-1:0] fn_blocked,
     input logic [NUM_FUNC-1:0][EPOCH_W-1:0] epoch_cur,
 
-    // Fill and epoch count from a response; a response that fills waits for its write
+    // Fill and epoch count from a response; a response that fills waits for its pipeline slot
     output logic fill_valid,
     input logic fill_grant,
     output logic [FUNC_W-1:0] fill_func,

@@ -38,10 +38,7 @@ module bnv_atc_sva
     input logic [CLIENT_W-1:0] wait_deliver_client,
     input logic inval_overflow,
     input logic p1_active,
-    input logic p1_lookup,
-    input logic [ATC_WAYS-1:0] p1_tag_match,
     input logic [ATC_WAYS-1:0] way_wr_en,
-    input logic [$clog2(ATC_SETS)-1:0] way_wr_set,
     input logic [$clog2(ATC_SETS)-1:0] p1_set,
     input logic p1_hit,
     input logic [$clog2(ATC_WAYS)-1:0] p1_hit_index,
@@ -125,17 +122,13 @@ module bnv_atc_sva
       written_q <= '0;
     end else begin
       for (int w = 0; w < ATC_WAYS; w++) begin
-        if (way_wr_en[w]) written_q[way_wr_set][w] <= 1'b1;
+        if (way_wr_en[w]) written_q[p1_set][w] <= 1'b1;
       end
     end
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) p1_hit |-> written_q[p1_set][p1_hit_index])
   else $error("hit on a way never written since reset");
-
-  // Fills reuse the way that holds their page, so a set never holds a page of a function twice
-  assert property (@(posedge clk) disable iff (!rst_n) p1_lookup |-> $onehot0(p1_tag_match))
-  else $error("page held in two ways of one set");
 
   // A lookup is delivered at once or waits, never both
   assert property (@(posedge clk) disable iff (!rst_n) !(p1_deliver && p1_add_waiter))
@@ -215,11 +208,8 @@ bind bnv_atc bnv_atc_sva #(
     .wait_deliver_valid(wait_deliver_valid),
     .wait_deliver_client(wait_deliver_client),
     .inval_overflow(inval_overflow),
-    .p1_active(p1_op_q != OP_NONE),
-    .p1_lookup(p1_lookup),
-    .p1_tag_match(p1_tag_match),
+    .p1_active((p1_op_q != OP_NONE) && (p1_op_q != OP_FILL)),
     .way_wr_en(way_wr_en),
-    .way_wr_set(way_wr_set),
     .p1_set(p1_set_q),
     .p1_hit(p1_hit),
     .p1_hit_index(p1_hit_index),

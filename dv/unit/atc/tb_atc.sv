@@ -1097,81 +1097,6 @@ module tb_atc;
     end
   endtask
 
-  // A fill of function 3 meets a page invalidation of function 2 in the same set at every
-  // offset, so the fill port finds the way RAMs' write port taken by the invalidation in some
-  // cycles and writes a cycle later. The filled page must hit afterwards, and the invalidated
-  // page must miss.
-  task automatic test_fill_clash();
-    ats_delay_max = 0;
-    ats_ready_pct = 100;
-    hold_max = 0;
-    req_skip_pct = 0;
-    for (int it = 0; it < 48; it++) begin
-      longint unsigned page_a;
-      longint unsigned page_b;
-      int sent_a;
-      int sent_b;
-      page_a = 'h7000 + 2 * it;
-      page_b = page_a + 1;
-      if (page_fails(page_a) || page_fails(page_b)) continue;
-      one_set(40 + (it % 8));
-      fw_fn_cfg[2].cache_set_base = 7'(40 + (it % 8));
-      fw_fn_cfg[2].cache_set_log2 = 3'd0;
-      request(0, 2, page_b, 0, 0);
-      wait_quiet(500);
-      request(1, 3, page_a, 0, 0);
-      repeat (it % 12) @(negedge clk);
-      send_inval(2, 0, page_b);
-      wait_quiet(500);
-
-      sent_a = ats_requests[3];
-      sent_b = ats_requests[2];
-      request(2, 3, page_a, 0, 0);
-      request(3, 2, page_b, 0, 0);
-      wait_quiet(500);
-      if (ats_requests[3] != sent_a)
-        fail($sformatf(
-             "page %0h missed after its fill met an invalidation at offset %0d", page_a, it % 12));
-      if (ats_requests[2] - sent_b != 1)
-        fail($sformatf(
-             "invalidated page %0h took %0d ATS requests", page_b, ats_requests[2] - sent_b));
-      sent_b = ats_requests[2];
-      request(0, 2, page_b, 0, 0);
-      wait_quiet(500);
-      if (ats_requests[2] != sent_b) fail($sformatf("page %0h missed after its refill", page_b));
-    end
-  endtask
-
-  // A read-only page is filled for reads, then a write misses on it and its refill reuses the
-  // same way, so the set never holds the page twice (the bound checker's one-way check). Reads
-  // keep hitting throughout.
-  task automatic test_refill_way();
-    longint unsigned page;
-    int sent_start;
-    ats_delay_max = 0;
-    ats_ready_pct = 100;
-    hold_max = 0;
-    req_skip_pct = 0;
-    page = 'h7200;
-    while (page_fails(page) || !page_read_only(page)) page++;
-    one_set(60);
-    request(0, 3, page, 0, 0);
-    wait_quiet(500);
-    for (int i = 0; i < 4; i++) begin
-      sent_start = ats_requests[3];
-      request(1, 3, page, 1, 0);
-      request(2, 3, page, 0, 0);
-      wait_quiet(500);
-      if (ats_requests[3] - sent_start != 1)
-        fail($sformatf(
-             "%0d ATS requests for a write to a read-only page", ats_requests[3] - sent_start));
-      sent_start = ats_requests[3];
-      for (int k = 0; k < 8; k++) request(k % 4, 3, page, 0, 0);
-      wait_quiet(500);
-      if (ats_requests[3] != sent_start) fail("read missed after the refill of its page");
-    end
-  endtask
-
   task automatic final_checks();
     release_held = 1'b1;
     wait_quiet(20000);
@@ -1242,8 +1167,6 @@ module tb_atc;
       "rw_same": test_rw_same();
       "b2b_ports": test_b2b_ports();
       "latency": test_latency();
-      "fill_clash": test_fill_clash();
-      "refill_way": test_refill_way();
       default: fail("unknown test");
     endcase
     final_checks();

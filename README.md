@@ -316,7 +316,7 @@ below for three untimed units. Every macro is a 128 x 64 register file.
 
 | Unit | Flop bits | Macros | Largest parts |
 | --- | --- | --- | --- |
-| `bnv_atc` | 19,996 | 26 (8 way RAMs of 2, 8 fill tag copies, 2 for parked pages) | MSHR array (32 x 123 bits) and waiter table (256 x 15) of `bnv_atc_miss`, 9,426 bits in all. Invalidation table with its two 32 x 32 order matrices, 4,460. Epoch counters (256 of 13 bits, each with its own adder and release decode), 3,584 |
+| `bnv_atc` | 19,155 | 18 | MSHR array (32 x 123 bits) and waiter table (256 x 15) of `bnv_atc_miss`, 9,426 bits in all. Invalidation table with its two 32 x 32 order matrices, 4,460. Epoch counters (256 of 13 bits, each with its own adder and release decode), 3,584 |
 | `bnv_cpl` (with `bnv_cpl_msix` and `bnv_cpl_hold`) | 17,133 | 99 | MSI-X per-vector flops (below). Macros for the CQ context (18), CQE ring entries (16), CQ tail and phase (9) and held-tag links (6). Per-function rings, translation windows and counters, 3,719 bits |
 | `bnv_cpl_msix` | 11,175 | 50 (table 32, coalescing stamps 16, counts 2) | Five 2,048-bit per-vector arrays (entry valid, vector mask, PBA, armed, due), each written at two to four indexes per cycle |
 
