@@ -102,12 +102,15 @@ Targets
 * The route list of the chip timing, which names the units on the worst paths between units,
   took more than 25 minutes over nine linked units and was stopped. It searches through every
   input pin of every unit, and needs a cheaper form before it can run over the whole chip.
-* Layout: ``make pnr-unit UNIT=bnv_pcie_tx`` is the only layout run of this design. Its first
-  run stopped at pin placement, because 5,573 pins need a perimeter of 535 microns and the die
-  sized by the flow's utilization had 254, so the unit layout now sizes its die by ``UNIT_UTIL``.
-  The second run, at a reduced priority beside the other work, took 2 hours 17 minutes in global
-  placement and had finished clock tree synthesis, but not routing, when this was written. There
-  is no routing, DRC or slack figure. The reduced-size ``make pnr`` of the whole block is far past the flow's
+* Layout: there is no routed layout of this design, so no routing, DRC or slack figure. The
+  layouts run so far are of single units with ``make pnr-unit``. ``bnv_pcie_tx`` stopped at pin
+  placement first (5,573 pins need a perimeter of 535 microns, and the die sized by the flow's
+  utilization had 254), so the unit layout now sizes its die by ``UNIT_UTIL``. Its second run
+  reached clock tree synthesis. ``bnv_qctx`` (29,896 cells, 36 macros, 17,333 pins) stopped at
+  pin placement at the default ``UNIT_UTIL`` of 8 (a perimeter of 1,654 microns for 1,664
+  needed). At ``UNIT_UTIL=7``, on two cores beside other work, it spent 4,768 seconds in global
+  placement and 1,597 seconds in the resizer's design repair, and had not reached routing when
+  this was written. The reduced-size ``make pnr`` of the whole block is far past the flow's
   40,000-cell guide and has not been run on this design.
 
 Checks
