@@ -164,6 +164,7 @@ module bnv_arb_sq
   logic valid_eff;
   logic linked_eff;
   logic [FCOUNT_W-1:0] fcount_eff;
+  logic [FCOUNT_W-1:0] done_fcount;
 
   logic d_ptr_we;
   sq_ptr_t d_ptr;
@@ -285,13 +286,12 @@ module bnv_arb_sq
   // A done that brings the SQ down from the fetch limit sends it back for a relist check, because
   // the pipeline left it off every list while it was at the limit.
   always_comb begin
-    logic [FCOUNT_W-1:0] count_now;
-    count_now = sq_fcount_q[done_sqid];
+    done_fcount = sq_fcount_q[done_sqid];
     if (c_grant_valid_q && (c_op_q.sqid == done_sqid)) begin
-      count_now = count_now + FCOUNT_W'(c_grant_q.count);
+      done_fcount = done_fcount + FCOUNT_W'(c_grant_q.count);
     end
-    relist_valid = done_valid && (count_now >= FCOUNT_W'(SQ_FETCH_LIMIT)) &&
-        ((count_now - FCOUNT_W'(done_count)) < FCOUNT_W'(SQ_FETCH_LIMIT));
+    relist_valid = done_valid && (done_fcount >= FCOUNT_W'(SQ_FETCH_LIMIT)) &&
+        ((done_fcount - FCOUNT_W'(done_count)) < FCOUNT_W'(SQ_FETCH_LIMIT));
   end
 
   // Stage B decisions
@@ -674,32 +674,32 @@ module bnv_arb_sq
     end
   end
 
-  // Per-SQ flops: popped in stage A, listed and counted in stage C, fetch done at any cycle
+  // Per-SQ flops: popped in stage A, listed and counted in stage C, fetch done at any cycle. Only
+  // the SQs named on those ports are written, and stage C writes last, so its value wins.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sq_valid_q  <= '0;
       sq_linked_q <= '0;
-      for (int unsigned q = 0; q < NUM_QUEUE; q++) begin
-        sq_fcount_q[q] <= '0;
-      end
+      sq_fcount_q <= '0;
     end else begin
-      for (int unsigned q = 0; q < NUM_QUEUE; q++) begin
-        if (c_linked_set_q && (c_op_q.sqid == QID_W'(q))) begin
-          sq_linked_q[q] <= 1'b1;
-        end else if (op_valid && ((op.kind == OP_GRANT) || (op.kind == OP_RELIST)) &&
-                     (op.sqid == QID_W'(q))) begin
-          sq_linked_q[q] <= 1'b0;
-        end
-        if (c_fcount_clr_q && (c_op_q.sqid == QID_W'(q))) begin
-          sq_fcount_q[q] <= '0;
-        end else begin
-          sq_fcount_q[q] <= sq_fcount_q[q] +
-              ((c_grant_valid_q && (c_op_q.sqid == QID_W'(q))) ? FCOUNT_W'(c_grant_q.count) : '0) -
-              ((done_valid && (done_sqid == QID_W'(q))) ? FCOUNT_W'(done_count) : '0);
-        end
-        if (c_valid_we_q && (c_op_q.sqid == QID_W'(q))) begin
-          sq_valid_q[q] <= c_valid_bit_q;
-        end
+      if (op_valid && ((op.kind == OP_GRANT) || (op.kind == OP_RELIST))) begin
+        sq_linked_q[op.sqid] <= 1'b0;
+      end
+      if (c_linked_set_q) begin
+        sq_linked_q[c_op_q.sqid] <= 1'b1;
+      end
+
+      if (done_valid) begin
+        sq_fcount_q[done_sqid] <= done_fcount - FCOUNT_W'(done_count);
+      end
+      if (c_fcount_clr_q) begin
+        sq_fcount_q[c_op_q.sqid] <= '0;
+      end else if (c_grant_valid_q) begin
+        sq_fcount_q[c_op_q.sqid] <= sq_fcount_q[c_op_q.sqid] + FCOUNT_W'(c_grant_q.count) -
+            ((done_valid && (done_sqid == c_op_q.sqid)) ? FCOUNT_W'(done_count) : '0);
+      end
+      if (c_valid_we_q) begin
+        sq_valid_q[c_op_q.sqid] <= c_valid_bit_q;
       end
     end
   end
@@ -729,40 +729,30 @@ module bnv_arb_sq
       aer_retry_q <= '0;
       aer_stale_q <= '0;
     end else begin
-      for (int unsigned f = 0; f < NUM_FUNC; f++) begin
-        aer_stale_q[f] <= fn_reset[f] ||
-            (aer_stale_q[f] && (aer_wait_q[f] || (c_aer_push_q && (c_aer_func_q == FUNC_W'(f)))));
-        if (c_aer_func_q == FUNC_W'(f)) begin
-          if (c_aer_push_q) begin
-            aer_wait_q[f] <= 1'b1;
-          end else if (c_aer_pop_q) begin
-            aer_wait_q[f] <= 1'b0;
-          end
-          if (c_aer_retry_set_q) begin
-            aer_retry_q[f] <= 1'b1;
-          end else if (c_aer_retry_clr_q) begin
-            aer_retry_q[f] <= 1'b0;
-          end
-        end
+      aer_stale_q <= fn_reset |
+          (aer_stale_q & (aer_wait_q | (NUM_FUNC'(c_aer_push_q) << c_aer_func_q)));
+      if (c_aer_push_q) begin
+        aer_wait_q[c_aer_func_q] <= 1'b1;
+      end else if (c_aer_pop_q) begin
+        aer_wait_q[c_aer_func_q] <= 1'b0;
+      end
+      if (c_aer_retry_set_q) begin
+        aer_retry_q[c_aer_func_q] <= 1'b1;
+      end else if (c_aer_retry_clr_q) begin
+        aer_retry_q[c_aer_func_q] <= 1'b0;
       end
     end
   end
 
   // Waiting tags, guarded by the wait flags
   always_ff @(posedge clk) begin
-    for (int unsigned f = 0; f < NUM_FUNC; f++) begin
-      if (c_aer_push_q && (c_aer_func_q == FUNC_W'(f))) begin
-        aer_tag_q[f] <= c_op_q.tag;
-      end
+    if (c_aer_push_q) begin
+      aer_tag_q[c_aer_func_q] <= c_op_q.tag;
     end
   end
 
-  always_comb begin
-    for (int unsigned f = 0; f < NUM_FUNC; f++) begin
-      aer_gone[f]  = fn_gone[f] || aer_stale_q[f];
-      aer_retry[f] = aer_wait_q[f] && (aer_retry_q[f] || aer_gone[f]);
-    end
-  end
+  assign aer_gone = fn_gone | aer_stale_q;
+  assign aer_retry = aer_wait_q & (aer_retry_q | aer_gone);
 
   // Outputs from stage C
   assign b_valid = b_valid_q;
