@@ -53,9 +53,6 @@ module bnv_arb_db
   logic [NUM_QUEUE-1:0] cq_queued_q;
   logic [NUM_QUEUE-1:0] sq_live_q;
   logic [NUM_QUEUE-1:0] cq_live_q;
-  logic [NUM_QUEUE-1:0] in_hit;
-  logic [NUM_QUEUE-1:0] s1_hit;
-  logic [NUM_QUEUE-1:0] kill_hit;
 
   // FIFOs of queue numbers, SQ tails in 0 and CQ heads in 1
   logic [1:0][FIFO_W-1:0] fifo_wr_q;
@@ -254,15 +251,8 @@ module bnv_arb_db
     end
   end
 
-  // Per-queue flags. A new event sets them after stage 1 clears them in the same cycle.
-  always_comb begin
-    for (int unsigned q = 0; q < NUM_QUEUE; q++) begin
-      in_hit[q]   = in_store && (in_slot.qaddr == QADDR_W'(q));
-      s1_hit[q]   = s1_valid_q && (s1_slot.qaddr == QADDR_W'(q));
-      kill_hit[q] = kill_q && (kill_slot_q.qaddr == QADDR_W'(q));
-    end
-  end
-
+  // Per-queue flags, written only at the queues named by the intake, stage 1 and the kill. The
+  // intake writes last, so a new event sets them after stage 1 clears them in the same cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sq_queued_q <= '0;
@@ -270,31 +260,29 @@ module bnv_arb_db
       sq_live_q   <= '0;
       cq_live_q   <= '0;
     end else begin
-      for (int unsigned q = 0; q < NUM_QUEUE; q++) begin
-        if (in_hit[q] && !in_slot.is_cq) begin
-          sq_queued_q[q] <= 1'b1;
-          sq_live_q[q]   <= 1'b1;
-        end else begin
-          if (s1_hit[q] && !s1_slot.is_cq) begin
-            sq_queued_q[q] <= 1'b0;
-            sq_live_q[q]   <= 1'b0;
-          end
-          if (kill_hit[q] && !kill_slot_q.is_cq) begin
-            sq_live_q[q] <= 1'b0;
-          end
-        end
-        if (in_hit[q] && in_slot.is_cq) begin
-          cq_queued_q[q] <= 1'b1;
-          cq_live_q[q]   <= 1'b1;
-        end else begin
-          if (s1_hit[q] && s1_slot.is_cq) begin
-            cq_queued_q[q] <= 1'b0;
-            cq_live_q[q]   <= 1'b0;
-          end
-          if (kill_hit[q] && kill_slot_q.is_cq) begin
-            cq_live_q[q] <= 1'b0;
-          end
-        end
+      if (s1_valid_q && !s1_slot.is_cq) begin
+        sq_queued_q[s1_slot.qaddr] <= 1'b0;
+        sq_live_q[s1_slot.qaddr]   <= 1'b0;
+      end
+      if (s1_valid_q && s1_slot.is_cq) begin
+        cq_queued_q[s1_slot.qaddr] <= 1'b0;
+        cq_live_q[s1_slot.qaddr]   <= 1'b0;
+      end
+
+      if (kill_q && !kill_slot_q.is_cq) begin
+        sq_live_q[kill_slot_q.qaddr] <= 1'b0;
+      end
+      if (kill_q && kill_slot_q.is_cq) begin
+        cq_live_q[kill_slot_q.qaddr] <= 1'b0;
+      end
+
+      if (in_store && !in_slot.is_cq) begin
+        sq_queued_q[in_slot.qaddr] <= 1'b1;
+        sq_live_q[in_slot.qaddr]   <= 1'b1;
+      end
+      if (in_store && in_slot.is_cq) begin
+        cq_queued_q[in_slot.qaddr] <= 1'b1;
+        cq_live_q[in_slot.qaddr]   <= 1'b1;
       end
     end
   end
