@@ -179,16 +179,35 @@ module bnv_arb_sva
   a_aer_one_per_function :
   assert property (@(posedge clk) disable iff (!rst_n) c_aer_push |-> !aer_wait[c_aer_func]);
 
-  for (genvar f = 0; f < NUM_FUNC; f++) begin : g_fn
-    a_busy_count :
-    assert property (@(posedge clk) disable iff (!rst_n) fn_busy_flat[f*3+:3] <= 3'd6);
-    a_reserved_credits :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      rsv_used_flat[f*6+:6] <= 6'(TAG_RSV_PER_FUNC));
-    a_shared_credits :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      shr_used_flat[f*(TAG_W+2)+:(TAG_W+2)] <= (TAG_W + 2)'(fw_fn_cfg[f].shared_cap));
+  // Per-function credit bounds, one bit per function
+  logic [NUM_FUNC-1:0] busy_over;
+  logic [NUM_FUNC-1:0] reserved_over;
+  logic [NUM_FUNC-1:0] shared_over;
+  logic [NUM_FUNC-1:0] places_differ;
+  logic [NUM_FUNC-1:0] admin_over;
+
+  always_comb begin
+    for (int unsigned f = 0; f < NUM_FUNC; f++) begin
+      busy_over[f] = fn_busy_flat[f*3+:3] > 3'd6;
+      reserved_over[f] = rsv_used_flat[f*6+:6] > 6'(TAG_RSV_PER_FUNC);
+      shared_over[f] = shr_used_flat[f*(TAG_W+2)+:(TAG_W+2)] >
+          (TAG_W + 2)'(fw_fn_cfg[f].shared_cap);
+      places_differ[f] =
+          (TAG_W + 2)'(rsv_used_flat[f*6+:6]) + shr_used_flat[f*(TAG_W+2)+:(TAG_W+2)] !=
+          win_used_flat[f*(TAG_W+2)+:(TAG_W+2)] + orphan_flat[f*(TAG_W+2)+:(TAG_W+2)];
+      admin_over[f] = adm_used_flat[f*ADM_W+:ADM_W] > ADM_W'(TAG_ADMIN_PER_FUNC);
+    end
   end
+
+  a_busy_count :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_over == '0)
+  else $error("fetch busy count over 6, functions %h", busy_over);
+  a_reserved_credits :
+  assert property (@(posedge clk) disable iff (!rst_n) reserved_over == '0)
+  else $error("reserved credits over the limit, functions %h", reserved_over);
+  a_shared_credits :
+  assert property (@(posedge clk) disable iff (!rst_n) shared_over == '0)
+  else $error("shared credits over the cap, functions %h", shared_over);
 
   // Window: the count is the sum of every function's places, a grant other than an express or
   // admin grant starts only below W, and a function's places and early returns add up to its slots
@@ -208,22 +227,17 @@ module bnv_arb_sva
     pop_req && pop_take && !pop_express && (pop_class != CLASS_ADMIN) && (admit_window != '0) |->
     win_total < (TAG_W + 2)'(admit_window));
 
-  for (genvar f = 0; f < NUM_FUNC; f++) begin : g_win
-    a_places_match :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      (TAG_W + 2)'(rsv_used_flat[f*6+:6]) + shr_used_flat[f*(TAG_W+2)+:(TAG_W+2)] ==
-      win_used_flat[f*(TAG_W+2)+:(TAG_W+2)] + orphan_flat[f*(TAG_W+2)+:(TAG_W+2)]);
-    a_admin_slots :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      adm_used_flat[f*ADM_W+:ADM_W] <= ADM_W'(TAG_ADMIN_PER_FUNC));
-  end
+  a_places_match :
+  assert property (@(posedge clk) disable iff (!rst_n) places_differ == '0)
+  else $error("window places and credits differ, functions %h", places_differ);
+  a_admin_slots :
+  assert property (@(posedge clk) disable iff (!rst_n) admin_over == '0)
+  else $error("admin slots over the limit, functions %h", admin_over);
 
   a_shared_pool :
   assert property (@(posedge clk) disable iff (!rst_n) shr_total <= (TAG_W + 2)'(SHARED_TAGS));
 
-  // Every live SQ with entries is listed, parked, fetching, in the pipeline or waiting for a
-  // relist check. The relist FIFO is marked into one vector, which simulates far faster than
-  // comparing its eight entries in every SQ.
+  // SQs waiting in the relist FIFO
   logic [NUM_QUEUE-1:0] relist_member;
 
   always_comb begin
@@ -235,21 +249,53 @@ module bnv_arb_sva
     end
   end
 
-  for (genvar q = 0; q < NUM_QUEUE; q++) begin : g_sq
-    logic [FCOUNT_W-1:0] fcount;
-    logic live;
-    logic busy;
-    assign fcount = sq_fcount_flat[q*FCOUNT_W+:FCOUNT_W];
-    assign live = sq_valid[q] && (shadow_gen[q] == life_fn_gen[shadow_func[q]]);
-    assign busy = (b_valid && (b_op.sqid == QID_W'(q))) ||
-        (c_valid && (c_op.sqid == QID_W'(q))) || relist_member[q];
-    a_fetch_limit :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      fcount < FCOUNT_W'(SQ_FETCH_LIMIT + MAX_GRANT));
-    a_no_lost_wakeup :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      live && (shadow_tail[q] != shadow_head[q]) |-> sq_linked[q] || (fcount != '0) || busy);
+  // Per-SQ rules, one bit per SQ. The vector test keeps the loop from reading the shadow arrays
+  // of SQs that are absent, listed or in the pipeline, because only the rest can lose a wake-up.
+  logic [NUM_QUEUE-1:0] sq_busy;
+  logic [NUM_QUEUE-1:0] sq_idle;
+  logic [NUM_QUEUE-1:0] fetch_over;
+  logic [NUM_QUEUE-1:0] lost_wakeup;
+  logic [QID_W-1:0] fetch_over_sqid;
+  logic [QID_W-1:0] lost_wakeup_sqid;
+
+  always_comb begin
+    sq_busy = relist_member;
+    if (b_valid && (32'(b_op.sqid) < NUM_QUEUE)) begin
+      sq_busy[b_op.sqid] = 1'b1;
+    end
+    if (c_valid && (32'(c_op.sqid) < NUM_QUEUE)) begin
+      sq_busy[c_op.sqid] = 1'b1;
+    end
+    sq_idle = sq_valid & ~sq_linked & ~sq_busy;
+
+    fetch_over = '0;
+    lost_wakeup = '0;
+    fetch_over_sqid = '0;
+    lost_wakeup_sqid = '0;
+    for (int unsigned q = 0; q < NUM_QUEUE; q++) begin
+      logic [FCOUNT_W-1:0] fcount;
+      fcount = sq_fcount_flat[q*FCOUNT_W+:FCOUNT_W];
+      if (fcount >= FCOUNT_W'(SQ_FETCH_LIMIT + MAX_GRANT)) begin
+        fetch_over[q]   = 1'b1;
+        fetch_over_sqid = QID_W'(q);
+      end
+      if (sq_idle[q] && (fcount == '0) && (shadow_tail[q] != shadow_head[q]) &&
+          (shadow_gen[q] == life_fn_gen[shadow_func[q]])) begin
+        lost_wakeup[q]   = 1'b1;
+        lost_wakeup_sqid = QID_W'(q);
+      end
+    end
   end
+
+  a_fetch_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_over == '0)
+  else $error("SQ %0d has too many SQEs in fetch", fetch_over_sqid);
+
+  // Every live SQ with entries is listed, parked, fetching, in the pipeline or waiting for a
+  // relist check
+  a_no_lost_wakeup :
+  assert property (@(posedge clk) disable iff (!rst_n) lost_wakeup == '0)
+  else $error("SQ %0d has entries but no wake-up", lost_wakeup_sqid);
 
 endmodule
 
