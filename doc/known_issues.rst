@@ -97,6 +97,14 @@ Targets
   ``make synth-unit UNIT=bnv_atc`` at -722 ps (TNS -699 ns), 218,680 cells, 35,236 square microns
   and 26 macros, worst from the miss response FIFO to the response registers, and is not in this
   release.
+* ``make synth-unit UNIT=bnv_arb_sq`` fails by 272 ps at the slow corner (116,691 cells, 23,576
+  square microns, 36 macros). The failing path runs from the fetch-done SQ number
+  (``done_sqid``) through the 1,088-way read of that SQ's count of SQEs in fetch to the
+  ``relist_valid`` output, and a unit run gives an input-to-output path 950 ps. Its logic is the
+  same as before the per-SQ flags were written by index. Every flop-to-flop path meets timing
+  with +98 ps. The planned fix registers the fetch done in ``bnv_arb_sq`` before the count is
+  read, which needs the relist FIFO in ``bnv_arb`` to keep room for one more entry. It has not
+  been built or timed.
 * The chains of combinational crossings between units (README, crossings between units) have
   budgets but no check. A unit run gives every input 750 ps, so a chain through two or three
   units can fail in the chip while each unit passes its own run. The longest, from
@@ -132,7 +140,10 @@ Checks
   cores, and 75% to 90% of its time is the RTL's per-cycle evaluation at about 1,700 cycles per
   CPU-second, so reaching 75 minutes needs a top-level simulation about twice as fast or a
   shorter CI list. The per-cycle loops over all 1,088 SQs in ``bnv_arb_sq`` and ``bnv_arb_db``
-  and the 2,176 per-SQ assertions of ``bnv_arb_sva`` are the first candidates.
+  and the per-SQ assertions of ``bnv_arb_sva`` are gone, which took ``fairness`` from 1,678 to
+  1,906 cycles per CPU-second and ``throughput_read_4k`` from 1,493 to 1,870, with both binaries
+  run side by side. The largest costs left are
+  in ``bnv_arb_fn``, ``bnv_regs``, ``bnv_dma_h2c`` and the translation cache (README, Running).
 * ``formal:arb_share/arb_share.sby:cover_two_1_3``: the share harness now holds the window, the
   express rule and the cap, and its reach cover (a difference of 13 with weights 1 and 3, taken
   from the harness before those rules) is not reached within depth 30. The served, window-full and

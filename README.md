@@ -125,6 +125,28 @@ CPU-seconds, against 1,134 at the wall-clock limit (about 600 at 1,700 cycles pe
 an idle machine). Put together, `.ci/run`'s estimate becomes about 109 minutes on two cores, of
 which the top-level list alone is about 63.
 
+The arbiter's SQ pipeline (`bnv_arb_sq`) and doorbell store (`bnv_arb_db`) keep their per-SQ
+flags and fetch counts in flop vectors. They used to update them in a loop over all 1,088 SQs
+every cycle, and now write only the SQs that the cycle names. The arbiter checker tests its per-SQ
+and per-function rules as seven vector checks instead of 2,496 assertions, and each check fails
+in exactly the cases its old assertions failed in. The table gives the old and new top-level
+binaries on the same tests, run side by side on the shared machine (load average about 16). The
+logs of the new binary match the old ones line for line.
+
+| Test | Cycles | Before | After |
+| --- | --- | --- | --- |
+| `fairness` | 108,737 | 64.8 CPU-s, 1,678 cycles per CPU-second | 57.1 CPU-s, 1,906 cycles per CPU-second |
+| `throughput_read_4k` | 338,655 | 226.8 CPU-s, 1,493 cycles per CPU-second | 181.1 CPU-s, 1,870 cycles per CPU-second |
+
+A profile of `fairness` on the new binary (perf, with each function of the generated model
+charged to the RTL instance whose signals it reads most, and a loop counted by its passes) puts
+the largest shares in the function scheduler `bnv_arb_fn` (14%, its 64 per-function bucket and
+deficit blocks run every cycle), `bnv_regs` (6%, per-function registers such as ASQ read by a
+function index, which Verilator expands into 64-way selects), `bnv_dma_h2c` (4.5%),
+`bnv_atc_miss` (4%), `bnv_fw_regs` (3.5%) and `bnv_atc_epoch` (3%). The arbiter checker's
+remaining loop over the SQs takes under 3%, and the SQ pipeline and doorbell store under 1% each,
+against about 5.3%, 7.5% and 4.4% before.
+
 `fairness_link`, `flr_containment_full`, `latency_loaded` and `latency_loaded_backend` run at
 full length in `make test-long`. Each has a twin of the same name in the top-level list of CI that
 runs the same mechanism at full size over a shorter run (`+measure_cycles` or `+flr_window` on its
@@ -304,6 +326,7 @@ listed has not been timed at its current RTL.
 | `bnv_fetch` (with `bnv_fetch_rel`) | +495 ps (+513 ps before its tables were repacked) | 65,959 (was 111,616) | 21,834 (was 31,259) | 8,946 (was 17,206) | 48 register files (393,216 bits, was 59) | Slot table logic, 49,229 cells and 6,500 square microns, and the reassembly buffer, 32 macros and 9,160 square microns | `make synth-unit UNIT=bnv_fetch` |
 | `bnv_cpl_msix` | +410 ps | 104,825 | 26,910 | 11,742 | 50 register files (409,600 bits) | Per-vector arrays and their decodes, 12,736 square microns, then the MSI-X table (32 macros) and the coalescing stamps (16 macros, 17 of 64 bits used) | `make synth-unit UNIT=bnv_cpl_msix` |
 | `bnv_pcie_tx` | +507 ps | 12,518 | 1,548 | 1,279 | 0 | The six-way select of 512-bit client beats into the hold register and the header and beat registers | `make synth-unit UNIT=bnv_pcie_tx` |
+| `bnv_arb_sq` | -272 ps, from the `done_sqid` input through the read of its SQE count to the `relist_valid` output (+98 ps flop to flop) | 116,691 | 23,576 | 10,431 | 36 register files | Per-SQ flags and fetch counts (8,704 flop bits) with their 1,088-way selects and index decodes, 113,691 cells and 13,393 square microns, then the CQ RAM (18 macros) | `make synth-unit UNIT=bnv_arb_sq` |
 
 The units not in the table have not been timed at their current RTL, and are listed in the known
 issues. The fetch engine now packs SQ base and last slot into one word and four SQ heads to a
