@@ -327,6 +327,7 @@ listed has not been timed at its current RTL.
 | `bnv_cpl_msix` | +410 ps | 104,825 | 26,910 | 11,742 | 50 register files (409,600 bits) | Per-vector arrays and their decodes, 12,736 square microns, then the MSI-X table (32 macros) and the coalescing stamps (16 macros, 17 of 64 bits used) | `make synth-unit UNIT=bnv_cpl_msix` |
 | `bnv_pcie_tx` | +507 ps | 12,518 | 1,548 | 1,279 | 0 | The six-way select of 512-bit client beats into the hold register and the header and beat registers | `make synth-unit UNIT=bnv_pcie_tx` |
 | `bnv_arb_sq` | -272 ps, from the `done_sqid` input through the read of its SQE count to the `relist_valid` output (+98 ps flop to flop) | 116,691 | 23,576 | 10,431 | 36 register files | Per-SQ flags and fetch counts (8,704 flop bits) with their 1,088-way selects and index decodes, 113,691 cells and 13,393 square microns, then the CQ RAM (18 macros) | `make synth-unit UNIT=bnv_arb_sq` |
+| `bnv_arb_db` | +618 ps, from `push_data` through the bypass to `pop_data` | 27,029 | 13,855 | 4,609 | 36 register files | The two FIFO RAMs and the two value RAMs of 1,088 entries (9 macros each), then the four per-queue flag vectors (4,352 flop bits) with their index decodes, 25,751 cells and 3,828 square microns | `make synth-unit UNIT=bnv_arb_db` |
 
 The units not in the table have not been timed at their current RTL, and are listed in the known
 issues. The fetch engine now packs SQ base and last slot into one word and four SQ heads to a
