@@ -138,14 +138,15 @@ logs of the new binary match the old ones line for line.
 | `fairness` | 108,737 | 64.8 CPU-s, 1,678 cycles per CPU-second | 57.1 CPU-s, 1,906 cycles per CPU-second |
 | `throughput_read_4k` | 338,655 | 226.8 CPU-s, 1,493 cycles per CPU-second | 181.1 CPU-s, 1,870 cycles per CPU-second |
 
-A profile of `fairness` on the new binary (perf, with each function of the generated model
-charged to the RTL instance whose signals it reads most, and a loop counted by its passes) puts
-the largest shares in the function scheduler `bnv_arb_fn` (14%, its 64 per-function bucket and
-deficit blocks run every cycle), `bnv_regs` (6%, per-function registers such as ASQ read by a
-function index, which Verilator expands into 64-way selects), `bnv_dma_h2c` (4.5%),
-`bnv_atc_miss` (4%), `bnv_fw_regs` (3.5%) and `bnv_atc_epoch` (3%). The arbiter checker's
-remaining loop over the SQs takes under 3%, and the SQ pipeline and doorbell store under 1% each,
-against about 5.3%, 7.5% and 4.4% before.
+Profiles of `fairness` and `throughput_read_4k` on the new binary (perf, with each function of
+the generated model charged to the RTL instance whose signals it reads most, and a loop counted
+by its passes) put the largest shares in the function scheduler `bnv_arb_fn` (14% in both, its 64
+per-function bucket and deficit blocks run every cycle), `bnv_regs` (6%, per-function registers
+such as ASQ read by a function index, which Verilator expands into 64-way selects),
+`bnv_dma_h2c` (4.5% to 4.7%), `bnv_atc_miss` (4% to 4.7%), `bnv_atc_epoch` (3% to 4.4%) and
+`bnv_fw_regs` (3.5% to 3.8%). The arbiter checker's remaining loop over the SQs takes under 3%,
+and the SQ pipeline and doorbell store under 1% each, against about 5.3%, 7.5% and 4.4% in the
+profile of `fairness` on the old binary.
 
 `fairness_link`, `flr_containment_full`, `latency_loaded` and `latency_loaded_backend` run at
 full length in `make test-long`. Each has a twin of the same name in the top-level list of CI that
