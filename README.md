@@ -137,6 +137,7 @@ logs of the new binary match the old ones line for line.
 | --- | --- | --- | --- |
 | `fairness` | 108,737 | 64.8 CPU-s, 1,678 cycles per CPU-second | 57.1 CPU-s, 1,906 cycles per CPU-second |
 | `throughput_read_4k` | 338,655 | 226.8 CPU-s, 1,493 cycles per CPU-second | 181.1 CPU-s, 1,870 cycles per CPU-second |
+| `wrap_65536` | 274,615 | 188.6 CPU-s, 1,456 cycles per CPU-second | 140.0 CPU-s, 1,961 cycles per CPU-second |
 
 Profiles of `fairness` and `throughput_read_4k` on the new binary (perf, with each function of
 the generated model charged to the RTL instance whose signals it reads most, and a loop counted
