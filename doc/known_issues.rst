@@ -142,8 +142,8 @@ Checks
   shorter CI list. The per-cycle loops over all 1,088 SQs in ``bnv_arb_sq`` and ``bnv_arb_db``
   and the per-SQ assertions of ``bnv_arb_sva`` are gone, which took ``fairness`` from 1,678 to
   1,906 cycles per CPU-second and ``throughput_read_4k`` from 1,493 to 1,870, with both binaries
-  run side by side. The largest costs left are
-  in ``bnv_arb_fn``, ``bnv_regs``, ``bnv_dma_h2c`` and the translation cache (README, Running).
+  run side by side. The largest costs left are in ``bnv_arb_fn``, ``bnv_regs``, ``bnv_dma_h2c``
+  and the translation cache (README, Running).
 * ``formal:arb_share/arb_share.sby:cover_two_1_3``: the share harness now holds the window, the
   express rule and the cap, and its reach cover (a difference of 13 with weights 1 and 3, taken
   from the harness before those rules) is not reached within depth 30. The served, window-full and
