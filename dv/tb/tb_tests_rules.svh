@@ -40,6 +40,9 @@ class tb_tests_rules extends tb_tests_window;
       "bar0_fields": t_bar0_fields();
       "window_off_pool": t_window_off_pool();
       "admin_no_timeout": t_admin_no_timeout();
+      "sq_tail_backwards": t_sq_tail_backwards();
+      "shutdown_shn11": t_shutdown_shn11();
+      "arb_burst": t_arb_burst();
       default: found = 0;
     endcase
   endtask
@@ -783,5 +786,145 @@ class tb_tests_rules extends tb_tests_window;
     void'(env.be.complete_events(f, 1));
     host.wait_done(aer, 20000);
     env.drain(100000, "admin_no_timeout");
+  endtask
+
+  // An SQ tail that moves back past entries not yet fetched is dropped and recorded, and the
+  // SQ goes on from the tail it had
+  task t_sq_tail_backwards();
+    int f = 14;
+    host_cq cq;
+    host_sq sq;
+    host_cmd cmds[$];
+    tlp_t t;
+    bit [31:0] info;
+    bit [31:0] v;
+
+    env.fw_setup();
+    host.enable(f);
+    host.create_cq(f, 1, 4, 1, 0);
+    host.create_sq(f, 1, 16, 1);
+    cq = host.fns[f].cqs[1];
+    sq = host.fns[f].sqs[1];
+
+    // Three CQEs fill the CQ, so the next five entries stay behind the fetch head at 3
+    cq.paused = 1;
+    for (int i = 0; i < 8; i++) begin
+      host_cmd c = host.flush_cmd(f, 1);
+      host.submit(c, i == 2 || i == 7);
+      cmds.push_back(c);
+      if (i == 2) while (cq.cqes < 3) cycles(16);
+    end
+    cycles(2000);
+    tb_check(cq.cqes == 3, $sformatf("CQ of 4 entries holds %0d CQEs, expected 3", cq.cqes));
+    for (int i = 3; i < 8; i++)
+    tb_check(cmds[i].fetch_mrd_cycle < 0, $sformatf("entry %0d fetched with the CQ full", i));
+
+    // Tail 5 lies before the current tail 8 counted from the fetch head. The model cannot know
+    // the fetch head, so it is not told of this write, which the block must drop.
+    t = env.pcie.mmio_write(f, 'h1000 + 8, 64'd5, 1);
+    t.is_mmio_write = 0;
+    take_one(f, EV_BAD_DOORBELL, 3000, info);
+    tb_check(info == 32'(BADDB_PASSES_HEAD), $sformatf(
+             "SQ tail behind the fetch head: event info 0x%0h, expected %0d", info,
+             BADDB_PASSES_HEAD));
+    apb_is(fn_reg(f, 'h28), {16'd1, 16'd5}, "BADDB_VALUE of the backward tail");
+    apb_is(fn_reg(f, 'h2c), {28'h0, 2'(BADDB_PASSES_HEAD), 1'b0, 1'b1},
+           "BADDB_STATUS of the backward tail");
+    env.be.apb_write(fn_reg(f, 'h2c), 32'h1);
+
+    host.unpause(cq);
+    foreach (cmds[i]) host.wait_done(cmds[i], 40000);
+    foreach (cmds[i])
+    tb_check(cmds[i].status == SUCCESS, $sformatf("cid %0d status 0x%04h", cmds[i].cid,
+                                                   cmds[i].status));
+    tb_check(sq.fetch_ptr == 8, $sformatf("fetch head %0d after the backward tail, expected 8",
+                                          sq.fetch_ptr));
+    fork_stream(f, 1, 12, 2, 2, 1, 8);
+    wait_streams(1, 200000);
+    host.reg_read32(f, 32'h1c, v);
+    tb_check(v == 32'h1, $sformatf("f%0d CSTS 0x%08h", f, v));
+    env.drain(100000, "sq_tail_backwards");
+  endtask
+
+  // CC.SHN = 11b is a normal shutdown: fetched commands finish, nothing more is fetched, SHST
+  // goes 01b and then 10b once firmware acknowledges EV_SHUTDOWN
+  task t_shutdown_shn11();
+    int f = 15;
+    bit [31:0] cc = 32'h0046_0001;
+    bit [31:0] v;
+    bit [31:0] info;
+    host_cmd running[$];
+    host_cmd late;
+
+    env.fw_setup();
+    setup_fn(f, 1);
+    for (int i = 0; i < 4; i++) begin
+      host_cmd c = host.io_cmd(f, 1, 1, rng.range(0, 1 << 20), 8);
+      c.be_hold = 4000;
+      host.submit(c);
+      running.push_back(c);
+    end
+    for (int n = 0; !running[3].dispatched; n++) begin
+      tb_check(n < 2000, "shutdown_shn11: commands not dispatched");
+      cycles(16);
+    end
+    host.reg_write32(f, 32'h14, cc | 32'h0000_c000);
+    host.reg_read32(f, 32'h1c, v);
+    tb_check(v == 32'h5, $sformatf("CSTS 0x%08h with commands running after CC.SHN 11b, expected 0x5",
+                                   v));
+    late = host.flush_cmd(f, 1);
+    host.submit(late);
+    wait_csts_is(f, 32'h9, 200000, "CC.SHN 11b");
+    take_one(f, EV_SHUTDOWN, 4000, info);
+    foreach (running[i])
+    tb_check(running[i].done && running[i].status == SUCCESS, $sformatf(
+             "cid %0d done %0b status 0x%04h at SHST 10b", running[i].cid, running[i].done,
+             running[i].status));
+    tb_check(late.fetch_mrd_cycle < 0 && !late.dispatched,
+             "command rung after CC.SHN 11b was fetched");
+    bar_is(f, 32'h14, cc | 32'h0000_c000, "CC during the shutdown");
+    cc_clear(f, cc);
+    setup_fn(f, 1);
+    fork_stream(f, 1, 8, 2, 2, 1, 8);
+    wait_streams(1, 200000);
+    env.drain(100000, "shutdown_shn11");
+  endtask
+
+  // I/O SQE reads of f since mark: largest read and whether any exceeds the limit
+  function int largest_read(int f, int mark);
+    int most = 0;
+    for (int i = mark; i < host.fetch_func_log.size(); i++)
+    if (host.fetch_func_log[i] == f && host.fetch_count_log[i] > most)
+      most = host.fetch_count_log[i];
+    return most;
+  endfunction
+
+  // ARB.BURST caps every grant at 2^BURST commands, and a zero QSCALE or WEIGHT is read as 1
+  task t_arb_burst();
+    int f = 16;
+    int bursts[4] = '{0, 1, 2, 7};
+    int scale[4] = '{1, 1, 0, 8};
+    int weight[4] = '{8, 8, 8, 0};
+
+    env.fw_setup();
+    setup_fn(f, 1, 64, 64);
+    foreach (bursts[i]) begin
+      int mark = host.fetch_func_log.size();
+      int want = (bursts[i] == 7) ? 8 : (1 << bursts[i]);
+      int most;
+      env.be.apb_write(16'h0004, 32'(scale[i]));
+      env.be.apb_write(fn_reg(f, 'h04), {13'h0, 3'(bursts[i]), 12'h0, 4'(weight[i])});
+      submit_flushes(f, 1, 48);
+      env.drain(200000, "arb_burst");
+      most = largest_read(f, mark);
+      tb_info($sformatf("arb_burst: BURST %0d, QSCALE %0d, WEIGHT %0d: largest SQE read %0d",
+                        bursts[i], scale[i], weight[i], most));
+      tb_check(most == want, $sformatf(
+               "BURST %0d, QSCALE %0d, WEIGHT %0d: largest SQE read of %0d entries, expected %0d",
+               bursts[i], scale[i], weight[i], most, want));
+      cycles(500);
+    end
+    env.be.apb_write(16'h0004, 32'd1);
+    env.be.apb_write(fn_reg(f, 'h04), 32'h0007_0001);
   endtask
 endclass
