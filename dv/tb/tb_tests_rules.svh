@@ -9,6 +9,7 @@ class tb_tests_rules extends tb_tests_window;
   localparam bit [STATUS_W-1:0] INVALID_QID = 15'h4101;
   localparam bit [STATUS_W-1:0] INVALID_QSIZE = 15'h4102;
   localparam bit [STATUS_W-1:0] INVALID_VECTOR = 15'h4108;
+  localparam bit [STATUS_W-1:0] INVALID_PRP_OFFSET = 15'h4013;
 
   localparam int IDLE_LATENCY = 80;
   localparam bit [31:0] CAUSE_CC_EN = 32'h1;
@@ -22,6 +23,7 @@ class tb_tests_rules extends tb_tests_window;
   int flood_writes;
   bit probing;
   bit probe_running;
+  bit feed_running;
   host_cmd probe_log[$];
 
   function new(tb_env env);
@@ -33,6 +35,7 @@ class tb_tests_rules extends tb_tests_window;
     case (name)
       "iso_doorbell_flood": t_iso_doorbell_flood();
       "iso_reset_latency": t_iso_reset_latency();
+      "iso_bad_prp": t_iso_bad_prp();
       "enable_checks": t_enable_checks();
       "create_entry_size": t_create_entry_size();
       "doorbell_forms": t_doorbell_forms();
@@ -295,6 +298,91 @@ class tb_tests_rules extends tb_tests_window;
     host.reg_read32(victim, 32'h1c, v);
     tb_check(v == 32'h1, $sformatf("victim CSTS 0x%08h", v));
     env.drain(100000, "iso_doorbell_flood");
+  endtask
+
+  // Commands of f whose PRPs break the alignment rules, kept 8 deep, taking turns over PRP1,
+  // PRP2 as a data pointer and a list entry
+  task bad_prp_feed(int f);
+    host_cmd inflight[$];
+    int k = 0;
+    feed_running = 1;
+    while (flooding) begin
+      for (int j = inflight.size() - 1; j >= 0; j--)
+      if (inflight[j].done) begin
+        tb_check(inflight[j].status == INVALID_PRP_OFFSET, $sformatf(
+                 "f%0d cid %0d with a misaligned PRP: status 0x%04h, expected 0x%04h", f,
+                 inflight[j].cid, inflight[j].status, INVALID_PRP_OFFSET));
+        inflight.delete(j);
+      end
+      if (inflight.size() < 8) begin
+        host_cmd c;
+        case (k % 3)
+          0: c = host.io_cmd(f, 1, k % 2, rng.range(0, 1 << 20), 8, 2);
+          1: begin
+            c = host.io_cmd(f, 1, k % 2, rng.range(0, 1 << 20), 16);
+            c.sqe[8*32+:64] = c.sqe[8*32+:64] + 64'h100;
+          end
+          default: begin
+            c = host.io_cmd(f, 1, k % 2, rng.range(0, 1 << 20), 24);
+            host.wr32(f, c.sqe[8*32+:64] + 8, c.pages[2][31:0] + 32'h200);
+          end
+        endcase
+        c.exp_status = INVALID_PRP_OFFSET;
+        c.alt_status = INVALID_PRP_OFFSET;
+        c.fixed_status = 1;
+        host.submit(c);
+        inflight.push_back(c);
+        k++;
+        flood_writes++;
+      end
+      cycles(4);
+    end
+    foreach (inflight[j]) host.wait_done(inflight[j], 40000);
+    foreach (inflight[j])
+    tb_check(inflight[j].status == INVALID_PRP_OFFSET, $sformatf(
+             "f%0d cid %0d with a misaligned PRP: status 0x%04h", f, inflight[j].cid,
+             inflight[j].status));
+    feed_running = 0;
+  endtask
+
+  // One guest keeps misprogrammed PRPs in flight while another at queue depth 1 keeps its idle
+  // latency and its data
+  task t_iso_bad_prp();
+    int victim = 2;
+    int guest = 1;
+    int count;
+    longint worst;
+    longint start;
+    bit [31:0] v;
+
+    env.fw_setup();
+    setup_fn(victim, 1);
+    setup_fn(guest, 1);
+    rm.allow_errors(guest, 1);
+    flooding = 1;
+    fork
+      bad_prp_feed(guest);
+    join_none
+    cycles(2000);
+    start = longint'(cyc);
+    probe_for(victim, 16);
+    flooding = 0;
+    worst = worst_since(start, cyc, count);
+    tb_info($sformatf(
+            "iso_bad_prp: f%0d beside %0d misaligned commands of f%0d, worst %0d cycles over %0d commands",
+            victim, flood_writes, guest, worst, count));
+    tb_check(flood_writes >= 48, $sformatf("only %0d misaligned commands were sent", flood_writes));
+    tb_check(worst <= IDLE_LATENCY, $sformatf(
+             "f%0d beside misaligned PRPs of f%0d: doorbell to COMMAND %0d cycles, target %0d",
+             victim, guest, worst, IDLE_LATENCY));
+    while (feed_running) cycles(16);
+    host.reg_read32(guest, 32'h1c, v);
+    tb_check(v == 32'h1, $sformatf("f%0d CSTS 0x%08h after misaligned PRPs", guest, v));
+    tb_check(events_count(guest, EV_FATAL) == 0, "misaligned PRPs raised EV_FATAL");
+    rm.allow_errors(guest, 0);
+    fork_stream(guest, 1, 8, 2, 2, 1, 16);
+    wait_streams(1, 200000);
+    env.drain(100000, "iso_bad_prp");
   endtask
 
   // FLR and CC.EN cleared of one function with 64 commands held in the back end, while another
