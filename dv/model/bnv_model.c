@@ -1801,6 +1801,7 @@ static int mmio_write_dword(model_fn *fn, int func, unsigned offset, uint32_t va
   if (offset >= 0x1000 && offset < 0x4000) {
     unsigned qid = (offset - 0x1000) / 8;
     uint32_t doorbell = merge_bytes(0, value, enables) & 0xffffu;
+    if (enables != 0xfu) return 0;
     if (fn->state == FN_ENABLING)
       return fail("function %d: doorbell written before CSTS.RDY was read as 1 (stimulus)", func);
     if (fn->state != FN_RUN && fn->state != FN_DRAIN) return 0;
@@ -1813,6 +1814,7 @@ static int mmio_write_dword(model_fn *fn, int func, unsigned offset, uint32_t va
     unsigned word = (offset % 16) / 4;
     uint32_t before = fn->msix[vector][3] & 1u;
     fn->msix[vector][word] = merge_bytes(fn->msix[vector][word], value, enables);
+    if (word == 0) fn->msix[vector][0] &= ~3u;
     if (word == 3) {
       fn->msix[vector][3] &= 1u;
       if (!before && (fn->msix[vector][3] & 1u)) msix_soften(fn, vector);

@@ -13,6 +13,7 @@ class tb_tests_rules extends tb_tests_window;
 
   localparam int IDLE_LATENCY = 80;
   localparam bit [31:0] CAUSE_CC_EN = 32'h1;
+  localparam bit [31:0] CAUSE_FLR = 32'h2;
   localparam bit [31:0] CAUSE_ENABLE_CHECK = 32'h10;
   localparam bit [31:0] CAP_MISC_RESET = 32'h0428;
   localparam int RESERVED_SLOTS = 32;
@@ -422,7 +423,10 @@ class tb_tests_rules extends tb_tests_window;
       cycles(3000);
       reset_start = longint'(cyc);
       if (kind == 0) begin
+        bit [31:0] info;
         flr_wait(resetter, 100000);
+        take_one(resetter, EV_RESET_DONE, 4000, info);
+        tb_check(info == CAUSE_FLR, $sformatf("EV_RESET_DONE info 0x%0h, expected 0x2", info));
       end else begin
         bit [31:0] info;
         host.reg_write32(resetter, 32'h14, cc & ~32'h1);
@@ -939,7 +943,6 @@ class tb_tests_rules extends tb_tests_window;
   task t_shutdown_shn11();
     int f = 15;
     bit [31:0] cc = 32'h0046_0001;
-    bit [31:0] v;
     bit [31:0] info;
     host_cmd running[$];
     host_cmd late;
@@ -957,9 +960,8 @@ class tb_tests_rules extends tb_tests_window;
       cycles(16);
     end
     host.reg_write32(f, 32'h14, cc | 32'h0000_c000);
-    host.reg_read32(f, 32'h1c, v);
-    tb_check(v == 32'h5, $sformatf("CSTS 0x%08h with commands running after CC.SHN 11b, expected 0x5",
-                                   v));
+    wait_csts_is(f, 32'h5, 2000, "CC.SHN 11b with commands held for 4,000 cycles");
+    tb_check(!running[0].done, "held command done before SHST 01b was read");
     late = host.flush_cmd(f, 1);
     host.submit(late);
     wait_csts_is(f, 32'h9, 200000, "CC.SHN 11b");
