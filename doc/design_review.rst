@@ -111,7 +111,8 @@ First review
      - serious
      - The register target keeps no tail or head array. Doorbells travel as events to the one
        owner of each copy, and arrays that need a read and a write per cycle are 1R1W.
-     - Register unit test ``db_flood``, arbiter unit test ``db_flood``
+     - Register unit test ``db_flood``, arbiter unit test ``db_flood``, top-level test
+       ``iso_doorbell_flood`` (another function's latency under a doorbell flood)
    * - R13
      - With a 1.0 us host round trip the SQE fetch alone takes 400 cycles, so doorbell to
        dispatch cannot fit in 80 cycles.

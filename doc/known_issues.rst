@@ -63,6 +63,14 @@ Failing tests
   get less than their share in every window. The cause has not been analysed. Its CI twin checks
   the pairwise share bound over 800,000 cycles and passes (worst pair at 95% of the bound, f4
   and f7).
+* ``top:top:window_off_pool``: with ``ADMIT_WINDOW`` 0 and function 9's ``SHARED_CAP`` at
+  FFFh, function 9 fills four SQs of 512 entries with 1,768 flush commands that the back end
+  holds. The specification says it then holds exactly 1,568 commands (its 32 reserved slots and
+  the shared pool of NUM_TAG - 40 x NUM_FUNC). The fetch engine's bound assertion
+  ``a_busy_count_range`` for index 9 fails at cycle 17,897 (17,945 on the second seed) while the
+  function fills, so the count is never reached. The window at its reset value would hold the
+  function to at most 519, so this is the first test that takes one function past that. The cause
+  has not been analysed.
 
 Targets
 -------

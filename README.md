@@ -270,6 +270,10 @@ says otherwise. Every test that fails is in the known issues.
 | Others' dispatch after an FLR of the function that holds a window of 40, with its ABORT_ACK held for 12,000 cycles | window refilled within 1,500 cycles, and W to W + 7 after the sweep | refilled in 512 cycles, 40 after the FLR ended, on the current design | `make test` (`window_flr_return`) |
 | I/O commands of a function with 16 backlogged SQs beside 7 functions with one command each in flight, window of 48, weights 1 | granted while at most 7, so at most 15 | 8, and 48 once it is alone, on the current design | `make test` (`window_cap`) |
 | Event CQE of one function after its COMPLETE, while another function's event completions wait for room in its full admin CQ | 64 cycles | 14 cycles, on the current design | `make test` (`aer_isolation`) |
+| Doorbell to back-end dispatch at queue depth 1 beside another function's doorbell flood (about 6,330 doorbells over 12,700 cycles), controller cycles | 80 | 34, as alone, on the current design | `make test` (`iso_doorbell_flood`) |
+| Same, while another function with 64 commands held in the back end goes through an FLR and a CC.EN reset | 80 | 34 during the FLR, 35 during the CC.EN reset, on the current design | `make test` (`iso_reset_latency`) |
+| Same, beside another function that keeps 8 commands with misaligned PRPs in flight | 80 | 40, on the current design | `make test` (`iso_bad_prp`) |
+| I/O commands one function holds with `ADMIT_WINDOW` 0 and `SHARED_CAP` FFFh | 1,568 | missed, a fetch engine assertion fails during the fill (see the known issues) | `make test` (`window_off_pool`) |
 | Round robin over 4 backlogged SQs of one function, shares over 2,400 commands | within 5% | within 1.33% | `make test` (`rr_sqs`) |
 | Weighted round robin, classes of weight 32, 16 and 8 kept backlogged, shares over 3,000 commands | within 5% | within 1.09% | `make test` (`wrr_classes`) |
 | Bandwidth bucket of 16 bytes per cycle | 16 B/cycle | 15.67 B/cycle | `make test` (`rate_limit`) |
