@@ -1,4 +1,4 @@
-// Isolation, enable and create checks, doorbell forms, register fields and tracker limits
+// Interface rules without another test: isolation, checks at enable and create, registers, limits
 
 class tb_tests_rules extends tb_tests_window;
   // Status values as the specification's table gives them, kept apart from the package so that
@@ -980,7 +980,7 @@ class tb_tests_rules extends tb_tests_window;
     env.drain(100000, "shutdown_shn11");
   endtask
 
-  // I/O SQE reads of f since mark: largest read and whether any exceeds the limit
+  // Largest I/O SQE read of f since mark, in entries
   function int largest_read(int f, int mark);
     int most = 0;
     for (int i = mark; i < host.fetch_func_log.size(); i++)
