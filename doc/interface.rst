@@ -529,6 +529,23 @@ deletion is carried out at a time.
 Data transfers
 --------------
 
+Transfer order
+~~~~~~~~~~~~~~
+
+The block has 16 transfer contexts, and a function may hold at most ``XCTX_LIMIT`` of them. Queued
+XFERs start by deficit round robin across functions, counted in 64-byte lines, with a quantum of
+``ARB.WEIGHT`` x 4 KiB. The turn stays with a function while it can take a context and has deficit
+left, and each XFER it starts is charged its length. A function at its context limit is skipped
+and keeps its deficit, so it is served again in the same round once one of its own transfers ends.
+A round ends when no function that can take a context has deficit left. Every function with
+queued XFERs then adds its quantum, up to two quanta, and keeps a debt, while a function with
+none loses a positive deficit. Inside a function, XFERs start in the order they arrived.
+
+This order matters for the shares. The arbiter's per-function cap holds each function to about
+its weighted share of the admission window, so over time a function is granted no faster than its
+transfers start. For example, with 64 backlogged functions of weights 1 to 8 and 4 KiB reads,
+a weight-8 function must start 8 transfers per round while it may hold only 4 contexts.
+
 PRP walk
 ~~~~~~~~
 

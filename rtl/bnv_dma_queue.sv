@@ -1,8 +1,10 @@
 // Transfer queue of the DMA engine.
 // An XFER is stored by its tracker tag, which has at most one XFER outstanding, so the intake never
-// stalls, and is linked onto its function's list. Functions take turns by deficit round robin in
-// 64-byte lines: a turn adds weight x 4 KiB to the function's deficit, and it pops while the deficit
-// is positive, each pop charging the XFER's lines, so shares follow bytes and not XFER counts.
+// stalls, and is linked onto its function's list. Functions share the contexts by deficit round
+// robin in 64-byte lines: the turn stays with a function while it can start a transfer and has
+// deficit left, each pop charging the XFER's lines, so shares follow bytes and not XFER counts. A
+// round ends when no function that can start has deficit left, and each function with queued XFERs
+// then gets weight x 4 KiB.
 // A function in reset is flushed ahead of the turns, one XFER every other cycle, because its
 // XFERs are all dead and must not wait for contexts that other functions hold.
 module bnv_dma_queue
@@ -82,11 +84,14 @@ module bnv_dma_queue
   logic [FUNC_IDX_W-1:0] turn_q;
   deficit_t [NUM_FUNC-1:0] deficit_q;
   logic [NUM_FUNC-1:0] eligible;
+  logic [NUM_FUNC-1:0] owed;
+  logic hold_owed;
   logic [NUM_FUNC-1:0] after;
   logic pick_found;
   logic [FUNC_IDX_W-1:0] pick_func;
-  logic turn_move;
-  deficit_t turn_deficit;
+  logic refill;
+  logic refill_q;
+  deficit_t [NUM_FUNC-1:0] refill_deficit;
   deficit_t charge;
   logic next_found;
   logic [FUNC_IDX_W-1:0] next_func;
@@ -111,7 +116,6 @@ module bnv_dma_queue
   xfer_body_t body_rd_data;
   xfer_side_t side_wr_data;
   xfer_side_t side_rd_data;
-  logic [3:0] weight;
   // Only whole lines are charged
   /* verilator lint_off UNUSEDSIGNAL */
   logic [XFER_LEN_W-1:0] pop_lines;
@@ -208,39 +212,53 @@ module bnv_dma_queue
       .wr_data(in_tag)
   );
 
-  // The turn holder pops while its deficit is positive. Otherwise the turn moves to the next
-  // eligible function, whose deficit gets its quantum in that cycle and is used from the next. A pop
-  // is charged one cycle later, when its length comes out of the RAM, so no pick is made while a pop
-  // is in stage 1; a context is held for hundreds of cycles, so one pop every two cycles is plenty.
-  // The next function is searched a cycle ahead and registered, so the 64-entry deficit and weight
-  // arrays are indexed from a flop. A move uses it only if it is still eligible and no move came
-  // between, because the search started from the old turn.
-  // The flush candidate is also searched a cycle ahead, and its list is checked again when used.
-  // Turns stand still while a flush pops or a dead pop would find no room, so a holder with a
-  // positive deficit keeps it.
+  // The turn holder pops while it can start a transfer and has deficit. Otherwise the turn goes to
+  // the next function that can and has deficit, wrapping round. A function at its context limit is
+  // skipped and keeps its deficit, because ending its turn there would hold every weight above
+  // XCTX_LIMIT to the limit per round. A pop is charged one cycle later, when its length comes out
+  // of the RAM, so no pick is made while a pop is in stage 1; a context is held for hundreds of
+  // cycles, so one pop every two cycles is plenty. The next function and the flush candidate are
+  // searched a cycle ahead, registered and checked again when used. Turns stand still while a
+  // flush pops or a dead pop would find no room.
   always_comb begin
     for (int unsigned f = 0; f < NUM_FUNC; f++) begin
       eligible[f]   = (count_q[f] != '0) && fn_can_start[f] && !fn_flush[f];
+      owed[f]       = eligible[f] && (deficit_q[f] > 0);
       flush_want[f] = (count_q[f] != '0) && fn_flush[f];
     end
-    // Next eligible function after the turn holder, wrapping round to the holder itself
     for (int unsigned f = 0; f < NUM_FUNC; f++) begin
-      after[f] = eligible[f] && (FUNC_IDX_W'(f) > turn_q);
+      after[f] = owed[f] && (FUNC_IDX_W'(f) >= turn_q);
     end
-    next_found = (eligible != '0);
-    next_func = (after != '0) ? first_func(after) : first_func(eligible);
+    next_found = (owed != '0);
+    next_func = (after != '0) ? first_func(after) : first_func(owed);
     flush_found = (flush_want != '0);
     flush_go = !pop_s1_q && pop_room && flush_valid_q && flush_want[flush_q];
-    turn_hold = pop_s1_q || !pop_room || flush_go;
-    turn_deficit = deficit_q[turn_q];
-    pick_found = !turn_hold && eligible[turn_q] && (turn_deficit > 0);
-    pick_func = flush_go ? flush_q : turn_q;
-    pop_head = flush_go ? head_q[flush_q] : head_q[turn_q];
-    turn_move = !turn_hold && !pick_found && next_valid_q && eligible[next_q];
+    turn_hold = pop_s1_q || refill_q || !pop_room || flush_go;
+    hold_owed = eligible[turn_q] && (deficit_q[turn_q] > 0);
+    pick_found = !turn_hold && (hold_owed || (next_valid_q && owed[next_q]));
+    pick_func = flush_go ? flush_q : (hold_owed ? turn_q : next_q);
+    pop_head = flush_go ? head_q[flush_q] : (hold_owed ? head_q[turn_q] : head_q[next_q]);
+    refill = !turn_hold && (eligible != '0) && (owed == '0);
+  end
+
+  // New round, applied a cycle after it is seen. A function with queued XFERs keeps its debt and
+  // is capped at two quanta, one without loses a positive deficit.
+  always_comb begin
+    for (int unsigned f = 0; f < NUM_FUNC; f++) begin
+      deficit_t quantum;
+      deficit_t sum;
+      quantum = DEF_W'((fw_fn_cfg[f].weight == '0) ? 4'd1 : fw_fn_cfg[f].weight) <<
+          $clog2(QUANTUM_LINES);
+      sum = deficit_q[f] + quantum;
+      if ((count_q[f] == '0) || fn_flush[f]) begin
+        refill_deficit[f] = (deficit_q[f] > 0) ? '0 : deficit_q[f];
+      end else begin
+        refill_deficit[f] = (sum > (quantum <<< 1)) ? (quantum <<< 1) : sum;
+      end
+    end
   end
 
   assign pop_s0 = pick_found || flush_go;
-  assign weight = (fw_fn_cfg[next_q].weight == '0) ? 4'd1 : fw_fn_cfg[next_q].weight;
   assign pop_lines = xfer_rd_data.length + XFER_LEN_W'(63);
   assign charge = DEF_W'(pop_lines[XFER_LEN_W-1:6]);
 
@@ -248,6 +266,7 @@ module bnv_dma_queue
     if (!rst_n) begin
       turn_q <= '0;
       deficit_q <= '0;
+      refill_q <= 1'b0;
       next_valid_q <= 1'b0;
       next_q <= '0;
       pop_s1_q <= 1'b0;
@@ -260,13 +279,17 @@ module bnv_dma_queue
     end else begin
       pop_s1_q <= pop_s0;
       pop_s1_flush_q <= flush_go;
-      next_valid_q <= next_found && !turn_move;
+      refill_q <= refill;
+      next_valid_q <= next_found;
       if (next_found) begin
         next_q <= next_func;
       end
       flush_valid_q <= flush_found;
       if (flush_found) begin
         flush_q <= first_func(flush_want);
+      end
+      if (pick_found) begin
+        turn_q <= pick_func;
       end
       if (pop_s0) begin
         pop_s1_func_q <= pick_func;
@@ -277,13 +300,8 @@ module bnv_dma_queue
       if (pop_s1_q && !pop_s1_flush_q && !pop_aborted) begin
         deficit_q[pop_s1_func_q] <= deficit_q[pop_s1_func_q] - charge;
       end
-      // A deficit left over from an earlier turn is dropped, a debt is kept
-      if (turn_move) begin
-        turn_q <= next_q;
-        deficit_q[next_q] <= ((deficit_q[next_q] > 0) ? '0 : deficit_q[next_q]) +
-            (DEF_W'(weight) << $clog2(
-            QUANTUM_LINES
-        ));
+      if (refill_q) begin
+        deficit_q <= refill_deficit;
       end
     end
   end
