@@ -7,5 +7,4 @@ dv/tb/tb_cfg_pkg.sv
 dv/tb/tb_if.sv
 dv/tb/tb_pkg.sv
 dv/tb/tb_port_check.sv
-dv/tb/tb_share_probe.sv
 dv/tb/tb_top.sv

@@ -104,8 +104,6 @@ module tb_top;
 
   tb_port_check port_check (.tb(tb));
 
-  tb_share_probe #(.NUM_FUNC(TB_NUM_FUNC)) share_probe (.clk(clk));
-
   // Test selection, seed and the cycle watchdog
   initial begin
     string name;
