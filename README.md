@@ -253,8 +253,8 @@ says otherwise. Every test that fails is in the known issues.
 | Other functions' completions together in a 60,000-cycle FLR window against one without | within 5% | within 0.17% | `make test` (`flr_containment_full`, twin) |
 | Each other function's completions in a 300,000-cycle FLR window against one without | within 5% | within 2.17% (function 1, 46 and 47 commands), 0.03% together, on the current design | `make test-long` (`flr_containment_full`) |
 | FLR done after ABORT_ACK in the same run | 20,000 cycles | 4,999 cycles, on the current design | `make test-long` (`flr_containment_full`) |
-| FLR done after ABORT_ACK, 8 functions running 4 KiB reads | 20,000 cycles | 5,910 cycles | `make test` (`flr_containment`) |
-| Other functions' completions in a 100,000-cycle FLR window against one without | within 5% | within 1.68% | `make test` (`flr_containment`) |
+| FLR done after ABORT_ACK, 8 functions running 4 KiB reads | 20,000 cycles | 5,906 cycles | `make test` (`flr_containment`) |
+| Other functions' completions in a 100,000-cycle FLR window against one without | within 5% | within 2.54% | `make test` (`flr_containment`) |
 | FLR done after ABORT_ACK with read completions still arriving | 20,000 cycles | 6,665 cycles | `make test` (`flr_reads`) |
 | FLR done after ABORT_ACK of one of several FLRs, a VF disable and a CC.EN reset at once | 20,000 cycles | 8,611 cycles | `make test` (`flr_crowd`) |
 | FLR done after ABORT_ACK with an SQE fetch read timed out and quarantined | 20,000 cycles | 6,888 cycles | `make test` (`flr_fetch_timeout`) |
@@ -262,9 +262,9 @@ says otherwise. Every test that fails is in the known issues.
 | Delete I/O SQ of a function holding 64 commands in the back end | none | 5,558 cycles | `make test` (`delete_at_cap`) |
 | Shares of 64 functions, weights 1 to 8, no data, every 16,384-command window sliding by 1,024, at reset settings | within 5% | within 3.71%, on the current design | `make test` (`fairness`) |
 | Same, with the back end taking one COMMAND every 8 cycles | within 5% | within 1.95%, on the current design | `make test` (`fairness_backend`) |
-| Same, 4 KiB reads at the link's payload rate, one SQ per function, pairwise share bound of the specification over 800,000 cycles | the bound | worst pair at 95% of the bound | `make test` (`fairness_link`, twin) |
+| Same, 4 KiB reads at the link's payload rate, one SQ per function, pairwise share bound of the specification over 800,000 cycles | the bound | worst pair at 32% of the bound (f4 and f15) | `make test` (`fairness_link`, twin) |
 | Same, every 16,384-command window | within 5% | missed, 19.14% off at worst (function 15, weight 8) | `make test-long` (`fairness_link`) |
-| Throughput of 59 functions beside five guests whose commands the back end holds | within 5% of a run without them | 0.10% | `make test` (`share_slow_guests`) |
+| Throughput of 59 functions beside five guests whose commands the back end holds | within 5% of a run without them | 0.00% | `make test` (`share_slow_guests`) |
 | Delete I/O SQ of every function with admin commands and all Asynchronous Event Requests held and the pool and window full | completes | all 64 in 264,208 cycles per phase, on the current design | `make test` (`admin_lane_full`) |
 | Admission window count with 8 functions of weights 1 to 8 and QSCALE 8 behind a window of 40 that the back end holds, after the fill, after each of 16 single frees and after bursts of 4, 12 and 24 frees | W to W + 7 | 47 at most (overrun 7), on the current design | `make test` (`window_overrun`) |
 | Others' dispatch after an FLR of the function that holds a window of 40, with its ABORT_ACK held for 12,000 cycles | window refilled within 1,500 cycles, and W to W + 7 after the sweep | refilled in 512 cycles, 40 after the FLR ended, on the current design | `make test` (`window_flr_return`) |
@@ -300,7 +300,7 @@ listed has not been timed at its current RTL.
 | `bnv_prp` (with `bnv_prp_fetch`) | +170 ps | 149,434 | 48,743 | 14,542 | 112 register files (917,504 bits) | Per-tag cursor RAM, 96 macros and 27,200 square microns, and the list fetcher's per-context state, 82,784 cells | `make synth-unit UNIT=bnv_prp` |
 | `bnv_life` | +791 ps | 30,370 | 4,652 | 3,553 | 3 register files (24,576 bits) | Per-function sequencer state and its next-state logic | `make synth-unit UNIT=bnv_life` |
 | `bnv_fw_regs` | +585 ps | 109,909 | 14,383 | 16,958 | 1 register file (8,192 bits) | Per-function configuration flops, which every unit reads in parallel, and their APB read select | `make synth-unit UNIT=bnv_fw_regs` |
-| `bnv_dma_queue` | +553 ps, from `track_dma_abort_tag` to `pop_aborted` (+622 ps before its tables were repacked and it gained the flush of a function in reset) | 67,680 (was 66,529) | 47,013 (was 61,227) | 7,812 | 140 register files (1,146,880 bits, was 192) | XFER RAM in four macro columns, 128 macros | `make synth-unit UNIT=bnv_dma_queue` |
+| `bnv_dma_queue` | +553 ps before the change to its order of transfer starts, not timed since, from `track_dma_abort_tag` to `pop_aborted` (+622 ps before its tables were repacked and it gained the flush of a function in reset) | 67,680 (was 66,529) | 47,013 (was 61,227) | 7,812 | 140 register files (1,146,880 bits, was 192) | XFER RAM in four macro columns, 128 macros | `make synth-unit UNIT=bnv_dma_queue` |
 | `bnv_fetch` (with `bnv_fetch_rel`) | +495 ps (+513 ps before its tables were repacked) | 65,959 (was 111,616) | 21,834 (was 31,259) | 8,946 (was 17,206) | 48 register files (393,216 bits, was 59) | Slot table logic, 49,229 cells and 6,500 square microns, and the reassembly buffer, 32 macros and 9,160 square microns | `make synth-unit UNIT=bnv_fetch` |
 | `bnv_cpl_msix` | +410 ps | 104,825 | 26,910 | 11,742 | 50 register files (409,600 bits) | Per-vector arrays and their decodes, 12,736 square microns, then the MSI-X table (32 macros) and the coalescing stamps (16 macros, 17 of 64 bits used) | `make synth-unit UNIT=bnv_cpl_msix` |
 | `bnv_pcie_tx` | +507 ps | 12,518 | 1,548 | 1,279 | 0 | The six-way select of 512-bit client beats into the hold register and the header and beat registers | `make synth-unit UNIT=bnv_pcie_tx` |
