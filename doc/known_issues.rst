@@ -57,20 +57,15 @@ Failing tests
   for backlogged functions and its latency target is for a queue-depth-1 function, so for a
   weight-1 function at queue depth 1 the test's guest check and the requirement's latency target
   cannot both hold. The rule was not kept, and the test has not been changed.
-* ``long:top:fairness_link``: the full-length link-bound fair share misses its target, 19.14% off
-  at worst (function 15, weight 8, 368 commands in window 0, and every window between 17.38% and
-  19.14%), against 61.72% on the design before the last arbiter change. The functions of weight 8
-  get less than their share in every window. The cause has not been analysed. Its CI twin checks
-  the pairwise share bound over 800,000 cycles and passes (worst pair at 95% of the bound, f4
-  and f7).
 
 Targets
 -------
 
-* Fair share within 5% over every 16,384-command window: met in the arbiter-bound regime
-  (``fairness``) and the back-end-bound regime (``fairness_backend``), see the README. In the
-  link-bound regime only the CI twin's pairwise bound has been checked on the current design
-  (see ``long:top:fairness_link``).
+* Fair share within 5% over every 16,384-command window is met in all three regimes (see the
+  README), in the link-bound regime only by ``make test-long``. The CI twin of ``fairness_link``
+  checks the pairwise share bound over 800,000 cycles and is weak: with the DMA queue's old
+  order of transfer starts the full-length test was 19.14% off while the twin stayed within its
+  bound (95% of it).
 * Latency within 400 cycles at p99 while 63 functions are saturated is met in the link-bound
   regime with the window full (``latency_loaded``) and missed in the back-end-bound regime (see
   ``top:top:latency_loaded_backend``).
