@@ -87,8 +87,7 @@ Targets
   changes of this release, gives 754,052 cells, 211,201 square microns with 419 register-file
   macros and a worst slack of +170 ps at the slow corner, with the four units as black boxes, so
   no path into or out of them is timed. The completion engine, the translation cache,
-  ``bnv_arb_fn``, ``bnv_dma_c2h`` and ``bnv_dma_queue`` (since its change to the order of transfer
-  starts) have still not been timed at their current RTL. A version of the
+  ``bnv_arb_fn`` and ``bnv_dma_c2h`` have still not been timed at their current RTL. A version of the
   translation cache with a fill port of its own (which removes ``unit:atc:isolate``) was timed by
   ``make synth-unit UNIT=bnv_atc`` at -722 ps (TNS -699 ns), 218,680 cells, 35,236 square microns
   and 26 macros, worst from the miss response FIFO to the response registers, and is not in this
