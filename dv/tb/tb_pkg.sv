@@ -28,5 +28,6 @@ package tb_pkg;
   `include "tb_tests_cov.svh"
   `include "tb_tests_state.svh"
   `include "tb_tests_window.svh"
+  `include "tb_tests_atc.svh"
   `include "tb_suite.svh"
 endpackage

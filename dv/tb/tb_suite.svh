@@ -11,10 +11,11 @@ task automatic run_test(tb_env env, string name);
   tb_tests_cov cov_tests = new(env);
   tb_tests_state state_tests = new(env);
   tb_tests_window window_tests = new(env);
+  tb_tests_atc atc_tests = new(env);
   tb_tests main_tests = new(env);
   bit found = 0;
   classes = '{main_tests, err_tests, reset_tests, perf_tests, share_tests, iso_tests, path_tests,
-               cov_tests, state_tests, window_tests};
+               cov_tests, state_tests, window_tests, atc_tests};
   foreach (classes[i]) begin
     classes[i].run_named(name, found);
     if (found) return;

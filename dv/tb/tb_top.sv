@@ -129,9 +129,10 @@ module tb_top;
       end
       begin
         while (tb_pkg::cyc < longint'(limit)) @(posedge clk);
-        tb_fail($sformatf("watchdog: test did not finish in %0d cycles", limit));
+        tb_fail($sformatf("watchdog: test did not finish in %0d cycles (+max_cycles)", limit));
       end
     join_any
+    tb_info($sformatf("cycles used %0d of %0d", tb_pkg::cyc, limit));
     repeat (20) @(posedge clk);
     if (!tb_pkg::test_failed) rm.final_check();
     if (!tb_pkg::test_failed) begin
