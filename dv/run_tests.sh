@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Build and run the unit, top-level or long top-level test lists in parallel
 # usage: dv/run_tests.sh unit|top|long BUILD_DIR [JOBS] [BENCH[:TEST]]
-# A test list line is: name seed seconds [plusargs...]
+# A test list line is: name seed seconds [plusargs...], and a top-level line needs +max_cycles
 set -u
 mode=${1:-}
 build=${2:-}
@@ -186,6 +186,12 @@ run_one() {
   fi
   if [ -n "${RUN_TESTS_STOP_ON_FAIL:-}" ] && [ -e "$out/stop" ]; then
     echo "SKIP $name:$t $s 0 0 (an earlier test failed)"
+    return
+  fi
+  # Every top-level line carries its own cycle watchdog, so a hang ends on the testbench's limit
+  if [ "$name" = top ] && [[ " $extra " != *" +max_cycles="* ]]; then
+    echo "FAIL $name:$t $s 0 0 (no +max_cycles in the test list)"
+    listed "$mode:$name:$t" || touch "$out/stop"
     return
   fi
   covarg=()
