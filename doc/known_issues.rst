@@ -42,7 +42,7 @@ Failing tests
   lane, which has not been built. The testbench's back-end model also holds ``be_cmd_ready`` low
   for 159 of every 160 cycles while a COMMAND is offered, where the interface specification has
   the back end deassert it only briefly, so the test is harder than the specification requires.
-  The CI twin ends on its cycle watchdog of 1,000,000 cycles with a failure.
+  The CI twin fails on its p99 check after 451,356 cycles (p99 1,634 over 5 commands).
 * ``long:top:latency_loaded_backend``: the full-length run of the test above, p99 1,659
   controller cycles over 58 commands (p50 1,291) before its cycle watchdog of 3,000,000 cycles.
 * ``top:top:share_drain_guest``: every backlogged function stays within 2% of its share, but the
@@ -132,7 +132,13 @@ Checks
   cores, and 75% to 90% of its time is the RTL's per-cycle evaluation at about 1,700 cycles per
   CPU-second, so reaching 75 minutes needs a top-level simulation about twice as fast or a
   shorter CI list. The per-cycle loops over all 1,088 SQs in ``bnv_arb_sq`` and ``bnv_arb_db``
-  and the 2,176 per-SQ assertions of ``bnv_arb_sva`` are the first candidates.
+  and the 2,176 per-SQ assertions of ``bnv_arb_sva`` are the first candidates. A later
+  measurement of the top-level list on one build (106 tests, 6,382 CPU-seconds) found no test
+  above ten CPU-minutes, the size at which a test may move to ``make test-long`` with a shorter
+  twin left in CI. The largest is the ``fairness_link`` twin at 533 CPU-seconds, so moves under
+  that rule cannot bring the list down. Shorter twins of tests already under ten minutes would
+  need a plusarg in the tests that do not have one (``throughput_write_4k``, ``admin_lane_full``,
+  ``share_slow_guests``, ``bme_cutoff``).
 * ``formal:arb_share/arb_share.sby:cover_two_1_3``: the share harness now holds the window, the
   express rule and the cap, and its reach cover (a difference of 13 with weights 1 and 3, taken
   from the harness before those rules) is not reached within depth 30. The served, window-full and
@@ -176,6 +182,12 @@ Weaknesses
   arrays moved into RAM a fill takes a lookup slot of the pipeline, so another function's hit can
   take one cycle longer while fills arrive (see ``unit:atc:isolate``), and a stream of fills can
   delay an invalidation's apply, bounded by the 32 MSHRs.
+* Beside a function whose reads always miss in the translation cache (64 in flight, answers
+  after 2,000 cycles), a queue-depth-1 function whose translations are all cached keeps its
+  doorbell-to-dispatch p99 within 4 cycles of its run alone (34 and 38), but its COMMAND-to-CQE
+  p99 grows from 169 to 224 cycles (``ats_miss_flood``). The test allows 80 cycles, the time of
+  one more 4 KiB transfer on TX, and passes. Whether the 55 cycles come from sharing TX with the
+  missing function's data or from fills taking lookup slots has not been separated.
 * A function with ATS enabled has one CQ page translation in flight at a time. CQEs on the same
   page share it, but a function whose consecutive CQEs go to different CQ pages gets at most one
   CQE per translation round trip.

@@ -117,13 +117,34 @@ Under that load three formal tasks that did not change reached their wall-clock 
 share covers at their clean-clone CPU time. The other 20 tasks took 349 CPU-seconds against 765.
 The M25 equivalence proof took 1,494 seconds of wall time against its limit of 1,500.
 
-The top-level build and list were not run again, because their code did not change, except that
-`latency_loaded_backend` now stops at its cycle watchdog of 1,000,000 cycles (`+max_cycles` on
-its line) instead of at its 1,200-second wall-clock limit. Run alone on the clean-clone binary
-with the line's plusargs and under the same load, it failed on that watchdog after 890
-CPU-seconds, against 1,134 at the wall-clock limit (about 600 at 1,700 cycles per CPU-second on
-an idle machine). Put together, `.ci/run`'s estimate becomes about 109 minutes on two cores, of
-which the top-level list alone is about 63.
+The top-level list was measured again on one build of this design, three tests at a time on the
+shared machine (load average 15 to 24). Its 106 tests took 6,382 CPU-seconds (`ats_miss_flood`
+on a second build), and the build 963. No test took more than ten CPU-minutes, the size at which a
+test may move to `make test-long` with a shorter twin left in CI, so none moved. The largest are
+these.
+
+| Test | Cycles | CPU-s |
+| --- | --- | --- |
+| `fairness_link` (twin) | 924,365 | 533 |
+| `throughput_write_4k` | 531,115 | 364 |
+| `admin_lane_full` | 592,663 | 305 |
+| `latency_loaded_backend` (twin, a listed failure) | 451,356 | 269 |
+| `share_slow_guests` | 440,837 | 244 |
+| `latency_loaded` (twin) | 326,333 | 213 |
+| `throughput_read_4k` | 338,635 | 199 |
+| `bme_cutoff`, each of three seeds | 360,195 to 363,167 | 187 to 198 |
+| `flr_containment` | 320,286 | 186 |
+| `flr_containment_full` (twin) | 239,295 | 164 |
+
+Every line of both top-level lists ends with its own cycle watchdog (`+max_cycles`), and the
+runner fails a top-level line without one. In the CI list each limit is a quarter above the
+cycles the test used in that run, and at least 20,000 cycles above, rounded up to two figures.
+A test prints the cycles it used against its limit when it ends, and a hung test fails with the
+testbench's message `watchdog: test did not finish in N cycles`. Every wall-clock limit of the CI
+list is at least three times the CPU time its test would need to reach the watchdog, so the wall
+clock is only a backstop for a simulator that stops advancing. The long list's watchdogs come
+from the CPU time of its last run at about 1,600 cycles per CPU-second and carry half again as
+margin.
 
 `fairness_link`, `flr_containment_full`, `latency_loaded` and `latency_loaded_backend` run at
 full length in `make test-long`. Each has a twin of the same name in the top-level list of CI that
@@ -249,6 +270,7 @@ says otherwise. Every test that fails is in the known issues.
 | Same, raw | none | p99 441, p50 439 | `make test` (`latency_loaded`, twin) |
 | Same over 1,000 commands (511.0 of 512 in flight, 99.5% of the link payload rate), controller cycles | 400 | 39 (p50 37, worst 44), raw p99 441, on the current design | `make test-long` (`latency_loaded`) |
 | Same at queue depth 1 with the back end taking one COMMAND every 160 cycles | 400 | missed, p99 1,634 over 5 commands in the twin, 1,659 over 58 commands at full length (see the known issues) | `make test` and `make test-long` (`latency_loaded_backend`) |
+| Queue-depth-1 function on cached translations beside a function whose 4 KiB reads always miss (64 in flight, translations answered after 2,000 cycles), p99 against a run without it, doorbell to back-end dispatch (controller cycles) and COMMAND to CQE | no move (the test allows 16 and 80 cycles) | 34 alone and 38 beside it, 169 alone and 224 beside it, no translation request of its own, on the current design | `make test` (`ats_miss_flood`) |
 | FLR done after ABORT_ACK, 62 other VFs running 4 KiB reads at queue depth 64 | 20,000 cycles | 7,426 cycles | `make test` (`flr_containment_full`, twin) |
 | Other functions' completions together in a 60,000-cycle FLR window against one without | within 5% | within 0.17% | `make test` (`flr_containment_full`, twin) |
 | Each other function's completions in a 300,000-cycle FLR window against one without | within 5% | within 2.17% (function 1, 46 and 47 commands), 0.03% together, on the current design | `make test-long` (`flr_containment_full`) |
