@@ -29,5 +29,6 @@ package tb_pkg;
   `include "tb_tests_state.svh"
   `include "tb_tests_window.svh"
   `include "tb_tests_rules.svh"
+  `include "tb_tests_atc.svh"
   `include "tb_suite.svh"
 endpackage
