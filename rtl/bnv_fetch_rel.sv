@@ -3,7 +3,9 @@
 // tracker one per cycle or discards them (error, stale generation, function
 // not running, read cut by bus master off) with the credits returned. Every slot ends with one fetch-done
 // to the arbiter, and a slot that delivered its SQEs moves the SQ head.
-// A finished slot of an express grant is released before the others, and its SQE carries the flag.
+// A finished slot of an express grant is released before the others, and its SQE goes to the
+// tracker on a stream of its own. A normal slot that the tracker holds up is parked while an
+// express slot passes, and resumes where it stopped.
 // The slot's fields are registered when it is picked, with its function also one-hot, so the
 // discard decision compares against every function's state at once instead of selecting it.
 module bnv_fetch_rel
@@ -53,6 +55,9 @@ module bnv_fetch_rel
     output logic fetch_track_sqe_valid,
     input logic fetch_track_sqe_ready,
     output sqe_msg_t fetch_track_sqe,
+    output logic fetch_track_express_valid,
+    input logic fetch_track_express_ready,
+    output sqe_msg_t fetch_track_express,
     output logic fetch_arb_done_valid,
     input logic fetch_arb_done_ready,
     output fetch_done_t fetch_arb_done,
@@ -70,8 +75,13 @@ module bnv_fetch_rel
   // Three SQEs are the fewest that keep one per cycle, because the read credit also counts the
   // buffer read in flight
   localparam int unsigned SQE_FIFO_DEPTH = 3;
-  localparam int unsigned DONE_FIFO_DEPTH = 4;
+  // An express slot holds one SQE
+  localparam int unsigned EXPRESS_FIFO_DEPTH = 2;
+  // The last place of the done FIFO is kept for an express slot, so that normal slots whose SQEs
+  // wait for the tracker never hold an express release back
+  localparam int unsigned DONE_FIFO_DEPTH = 5;
   localparam int unsigned SQE_CNT_W = $clog2(SQE_FIFO_DEPTH + 1);
+  localparam int unsigned EXPRESS_CNT_W = $clog2(EXPRESS_FIFO_DEPTH + 1);
   localparam int unsigned DONE_CNT_W = $clog2(DONE_FIFO_DEPTH + 1);
 
   typedef enum logic [1:0] {
@@ -105,6 +115,17 @@ module bnv_fetch_rel
     sqe_msg_t msg;
   } sqe_entry_t;
 
+  // Stream state of a parked normal slot
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic [LINE_W-1:0] line;
+    logic [FUNC_W-1:0] func;
+    sqe_meta_t meta;
+    logic [GRANT_W-1:0] count;
+    logic [QPTR_W-1:0] head;
+    logic [QPTR_W-1:0] head_next;
+  } park_t;
+
   rel_phase_e phase_q;
   logic [SLOT_W-1:0] slot_q;
   logic [FUNC_W-1:0] rel_slot_func;
@@ -131,6 +152,18 @@ module bnv_fetch_rel
   sqe_entry_t sqe_pop_entry;
   logic sqe_pop_valid;
   logic sqe_pop_fire;
+  logic normal_pop_fire;
+  logic express_pop_fire;
+  logic express_pop_valid;
+  sqe_entry_t normal_pop_entry;
+  sqe_entry_t express_pop_entry;
+  logic park_valid_q;
+  park_t park_q;
+  logic park_now;
+  logic resume;
+  logic express_waiting;
+  logic lane_express;
+  logic lane_room;
   logic [QPTR_W-1:0] head_q;
   logic [QPTR_W-1:0] head_next_q;
   logic [QPTR_W-1:0] line_head;
@@ -158,14 +191,19 @@ module bnv_fetch_rel
   /* verilator lint_off UNUSEDSIGNAL */
   logic done_push_ready;
   logic sqe_push_ready;
+  logic express_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [DONE_CNT_W-1:0] done_count;
   logic [SQE_CNT_W-1:0] sqe_count;
+  logic [EXPRESS_CNT_W-1:0] express_count;
   sqe_msg_t sqe_push_data;
 
-  // Round-robin pick among finished slots, express slots first
+  // Round-robin pick among finished slots, express slots first. While a slot is parked only
+  // express slots are picked, and the parked slot itself stays a candidate until it is released.
   assign pick_express = |rel_express;
-  assign pick_cand = pick_express ? rel_express : rel_cand;
+  assign pick_cand = pick_express ? rel_express : (park_valid_q ? '0 : rel_cand);
+  assign express_waiting = pick_express && !rel_hold &&
+      ((32'(done_count) + 32'(done_owed_q)) < DONE_FIFO_DEPTH);
 
   always_comb begin
     logic found_high;
@@ -188,8 +226,15 @@ module bnv_fetch_rel
     end
     pick_slot = found_high ? first_high : first_any;
     pick_en = (phase_q == REL_IDLE) && found_any && !rel_hold &&
-        ((32'(done_count) + 32'(done_owed_q)) < DONE_FIFO_DEPTH);
+        ((32'(done_count) + 32'(done_owed_q)) < (pick_express ? DONE_FIFO_DEPTH :
+        (DONE_FIFO_DEPTH - 1)));
   end
+
+  // A normal slot whose lane is full and has no read in flight is parked when an express slot
+  // waits, and it resumes once no express slot is left to pick
+  assign park_now = (phase_q == REL_STREAM) && !meta_q.express && !stream_rd_en &&
+      !rd_pending_q && !park_valid_q && express_waiting;
+  assign resume = (phase_q == REL_IDLE) && park_valid_q && !pick_en;
 
   assign rel_pick_slot = pick_slot;
 
@@ -206,6 +251,8 @@ module bnv_fetch_rel
       for (int f = 0; f < NUM_FUNC; f++) begin
         rel_slot_func_sel[f] <= (rel_pick_func == FUNC_W'(f));
       end
+    end else if (resume) begin
+      rel_slot_func <= park_q.func;
     end
   end
 
@@ -226,10 +273,15 @@ module bnv_fetch_rel
   assign fn_running = |(rel_slot_func_sel & fn_active);
   assign discard = rel_slot_err || rel_slot_cut || stale || !fn_running;
 
-  // Stream the SQEs of one slot
-  // The first line is read in the information cycle already
-  assign stream_rd_en = ((phase_q == REL_STREAM) || ((phase_q == REL_INFO) && !discard)) &&
+  // Stream the SQEs of one slot into the FIFO of its lane
+  // The first line is read in the information cycle already. A read in flight always belongs to
+  // the slot being streamed, because a phase change to another slot passes through REL_IDLE.
+  assign lane_express = (phase_q == REL_INFO) ? rel_slot_express : meta_q.express;
+  assign lane_room = lane_express ?
+      ((32'(express_count) + 32'(rd_pending_q)) < EXPRESS_FIFO_DEPTH) :
       ((32'(sqe_count) + 32'(rd_pending_q)) < SQE_FIFO_DEPTH);
+  assign stream_rd_en = ((phase_q == REL_STREAM) || ((phase_q == REL_INFO) && !discard)) &&
+      lane_room;
   assign stream_last = (32'(line_q) + 1) == 32'(rel_slot_count);
 
   // A discarded slot waits until every streamed slot has sent its done, so
@@ -243,8 +295,12 @@ module bnv_fetch_rel
   assign rel_finish_func = rel_slot_func;
   assign rel_finish_discard = done_direct;
 
-  // Streamed slots send their done when the last SQE reaches the tracker
-  assign sqe_pop_fire = sqe_pop_valid && fetch_track_sqe_ready;
+  // Streamed slots send their done when the last SQE reaches the tracker. The tracker takes at
+  // most one SQE per cycle from the two lanes.
+  assign normal_pop_fire = sqe_pop_valid && fetch_track_sqe_ready;
+  assign express_pop_fire = express_pop_valid && fetch_track_express_ready;
+  assign sqe_pop_fire = normal_pop_fire || express_pop_fire;
+  assign sqe_pop_entry = express_pop_fire ? express_pop_entry : normal_pop_entry;
   assign done_push = done_direct || (sqe_pop_fire && sqe_pop_entry.last);
   assign done_push_data.sqid = done_direct ? rel_slot_sqid : sqe_pop_entry.msg.sqid;
   assign done_push_data.count = done_direct ? rel_slot_count : sqe_pop_entry.count;
@@ -266,9 +322,13 @@ module bnv_fetch_rel
       line_q <= '0;
       rd_pending_q <= 1'b0;
       rd_last_q <= 1'b0;
+      park_valid_q <= 1'b0;
     end else begin
       rd_pending_q <= stream_rd_en;
       rd_last_q <= stream_rd_en && stream_last;
+      if (park_now != resume) begin
+        park_valid_q <= park_now;
+      end
       unique case (phase_q)
         REL_IDLE: begin
           if (pick_en) begin
@@ -276,6 +336,10 @@ module bnv_fetch_rel
             slot_q <= pick_slot;
             last_pick_q <= pick_slot;
             line_q <= '0;
+          end else if (resume) begin
+            phase_q <= REL_STREAM;
+            slot_q <= park_q.slot;
+            line_q <= park_q.line;
           end
         end
         REL_INFO: begin
@@ -296,6 +360,8 @@ module bnv_fetch_rel
             if (stream_last) begin
               phase_q <= REL_IDLE;
             end
+          end else if (park_now) begin
+            phase_q <= REL_IDLE;
           end
         end
         default: phase_q <= REL_IDLE;
@@ -315,6 +381,24 @@ module bnv_fetch_rel
       head_q <= info_rd.head;
       head_next_q <= info_rd.head_next;
       meta_count_q <= rel_slot_count;
+    end else if (resume) begin
+      meta_q <= park_q.meta;
+      head_q <= park_q.head;
+      head_next_q <= park_q.head_next;
+      meta_count_q <= park_q.count;
+    end
+  end
+
+  // Parked slot
+  always_ff @(posedge clk) begin
+    if (park_now) begin
+      park_q.slot <= slot_q;
+      park_q.line <= line_q;
+      park_q.func <= rel_slot_func;
+      park_q.meta <= meta_q;
+      park_q.count <= meta_count_q;
+      park_q.head <= head_q;
+      park_q.head_next <= head_next_q;
     end
   end
 
@@ -425,17 +509,36 @@ module bnv_fetch_rel
   ) u_sqe_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .push_valid(rd_pending_q),
+      .push_valid(rd_pending_q && !meta_q.express),
       .push_ready(sqe_push_ready),
       .push_data(sqe_push_entry),
       .pop_valid(sqe_pop_valid),
       .pop_ready(fetch_track_sqe_ready),
-      .pop_data(sqe_pop_entry),
+      .pop_data(normal_pop_entry),
       .count(sqe_count)
   );
 
   assign fetch_track_sqe_valid = sqe_pop_valid;
-  assign fetch_track_sqe = sqe_pop_entry.msg;
+  assign fetch_track_sqe = normal_pop_entry.msg;
+
+  // Express lane
+  bnv_fifo #(
+      .DEPTH(EXPRESS_FIFO_DEPTH),
+      .WIDTH($bits(sqe_entry_t))
+  ) u_express_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(rd_pending_q && meta_q.express),
+      .push_ready(express_push_ready),
+      .push_data(sqe_push_entry),
+      .pop_valid(express_pop_valid),
+      .pop_ready(fetch_track_express_ready),
+      .pop_data(express_pop_entry),
+      .count(express_count)
+  );
+
+  assign fetch_track_express_valid = express_pop_valid;
+  assign fetch_track_express = express_pop_entry.msg;
 
   bnv_fifo #(
       .DEPTH(DONE_FIFO_DEPTH),

@@ -231,6 +231,9 @@ module bnv_top
   logic fetch_track_sqe_valid;
   logic fetch_track_sqe_ready;
   sqe_msg_t fetch_track_sqe;
+  logic fetch_track_express_valid;
+  logic fetch_track_express_ready;
+  sqe_msg_t fetch_track_express;
   logic cpl_fetch_sqhd_valid;
   logic [QID_W-1:0] cpl_fetch_sqhd_qid;
   logic [QPTR_W-1:0] fetch_cpl_sqhd;
@@ -550,6 +553,9 @@ module bnv_top
       .fetch_track_sqe_valid(fetch_track_sqe_valid),
       .fetch_track_sqe_ready(fetch_track_sqe_ready),
       .fetch_track_sqe(fetch_track_sqe),
+      .fetch_track_express_valid(fetch_track_express_valid),
+      .fetch_track_express_ready(fetch_track_express_ready),
+      .fetch_track_express(fetch_track_express),
       .qctx_init_valid(qctx_init_valid),
       .qctx_init(qctx_init),
       .fetch_qctx_init_done(fetch_qctx_init_done),
@@ -575,6 +581,9 @@ module bnv_top
       .fetch_track_sqe_valid(fetch_track_sqe_valid),
       .fetch_track_sqe_ready(fetch_track_sqe_ready),
       .fetch_track_sqe(fetch_track_sqe),
+      .fetch_track_express_valid(fetch_track_express_valid),
+      .fetch_track_express_ready(fetch_track_express_ready),
+      .fetch_track_express(fetch_track_express),
       .be_cmd_valid(be_cmd_valid),
       .be_cmd_ready(be_cmd_ready),
       .be_cmd(be_cmd),

@@ -5,7 +5,8 @@
 // the second stage never stalls. COMMAND, XFER_DONE and ABORT share one FIFO
 // in pipeline order, so a reused tag's COMMAND never passes the old XFER_DONE
 // and an ABORT never passes a COMMAND of its scope. Only the COMMAND of an
-// express grant goes ahead of that FIFO, in a lane of its own.
+// express grant goes ahead of that FIFO, in a lane of its own, and its SQE
+// arrives on a fetch stream of its own, so it never waits behind queued SQEs.
 module bnv_track
   import bnv_pkg::*;
 #(
@@ -17,6 +18,9 @@ module bnv_track
     input logic fetch_track_sqe_valid,
     output logic fetch_track_sqe_ready,
     input sqe_msg_t fetch_track_sqe,
+    input logic fetch_track_express_valid,
+    output logic fetch_track_express_ready,
+    input sqe_msg_t fetch_track_express,
     output logic be_cmd_valid,
     input logic be_cmd_ready,
     output be_cmd_t be_cmd,
@@ -181,7 +185,10 @@ module bnv_track
   logic [QUEUE_CNT_W-1:0] slotq_count;
   logic be_ok;
   logic express_ok;
-  logic alloc_lane_ok;
+  logic alloc_from_express;
+  logic alloc_valid;
+  logic alloc_take;
+  sqe_msg_t alloc_sqe;
   logic dma_ok;
   logic cqe_ok;
   logic qc_ok;
@@ -381,8 +388,12 @@ module bnv_track
     endcase
   end
 
-  assign alloc_stale   = fetch_track_sqe.gen != life_fn_gen[fetch_track_sqe.func];
-  assign alloc_lane_ok = fetch_track_sqe.express ? express_ok : be_ok;
+  // The express stream goes first whenever its lane has room
+  assign alloc_from_express = fetch_track_express_valid && express_ok;
+  assign alloc_sqe = alloc_from_express ? fetch_track_express : fetch_track_sqe;
+  assign alloc_valid = alloc_from_express ||
+      (fetch_track_sqe_valid && (fetch_track_sqe.express ? express_ok : be_ok));
+  assign alloc_stale = alloc_sqe.gen != life_fn_gen[alloc_sqe.func];
 
   // Source requests
   always_comb begin
@@ -393,8 +404,7 @@ module bnv_track
     src_req[3'(SRC_QRSP)] = qctx_track_rsp_valid && cqe_ok;
     // A stale SQE also waits for a free tag, which its reserved credit guarantees. Leaving the
     // generation compare out of the request keeps it off the path to the ready outputs.
-    src_req[3'(SRC_ALLOC)] = fetch_track_sqe_valid && free_head_valid &&
-        alloc_lane_ok && qc_ok && slot_ok && cqe_ok;
+    src_req[3'(SRC_ALLOC)] = alloc_valid && free_head_valid && qc_ok && slot_ok && cqe_ok;
     src_req[3'(SRC_SWEEP)] = sweep_valid && cqe_ok && slot_ok;
     src_req[3'(SRC_ABORT)] = abort_msg_valid && be_ok;
     src_req[3'(SRC_LIST)] = list_valid && cqe_ok && slot_ok;
@@ -442,8 +452,10 @@ module bnv_track
   assign dma_track_done_ready = !free_now && src_any && (src_pick == SRC_DONE);
   assign be_rsp_ready = !free_now && src_any && (src_pick == SRC_RSP);
   assign qctx_track_rsp_ready = !free_now && src_any && (src_pick == SRC_QRSP);
-  assign fetch_track_sqe_ready = !free_now && src_any && (src_pick == SRC_ALLOC);
-  assign free_pop = fetch_track_sqe_ready && !alloc_stale;
+  assign alloc_take = !free_now && src_any && (src_pick == SRC_ALLOC);
+  assign fetch_track_sqe_ready = alloc_take && !alloc_from_express;
+  assign fetch_track_express_ready = alloc_take && alloc_from_express;
+  assign free_pop = alloc_take && !alloc_stale;
   assign abort_msg_ready = !free_now && src_any && (src_pick == SRC_ABORT);
 
   always_comb begin
@@ -507,7 +519,7 @@ module bnv_track
       e1_rsp_q <= be_rsp;
       e1_done_q <= dma_track_done;
       e1_qrsp_q <= qctx_track_rsp;
-      e1_sqe_q <= fetch_track_sqe;
+      e1_sqe_q <= alloc_sqe;
       e1_abort_q <= abort_msg;
       e1_alloc_stale_q <= alloc_stale;
       e1_lap_end_q <= sweep_lap_end;

@@ -26,6 +26,9 @@ module bnv_fetch_sva
     input logic fetch_track_sqe_valid,
     input logic fetch_track_sqe_ready,
     input sqe_msg_t fetch_track_sqe,
+    input logic fetch_track_express_valid,
+    input logic fetch_track_express_ready,
+    input sqe_msg_t fetch_track_express,
     input logic cpl_fetch_sqhd_valid,
     input logic [QID_W-1:0] cpl_fetch_sqhd_qid,
     input logic [QPTR_W-1:0] fetch_cpl_sqhd,
@@ -46,6 +49,8 @@ module bnv_fetch_sva
     input logic [NUM_FUNC-1:0][SLOT_W:0] fn_busy_count,
     input logic sqe_push,
     input logic sqe_push_ready,
+    input logic express_push,
+    input logic express_push_ready,
     input logic done_push,
     input logic done_push_ready,
     input logic sqhd_wr_en,
@@ -83,6 +88,24 @@ module bnv_fetch_sva
       $stable(
       fetch_track_sqe
   ));
+  a_express_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_track_express_valid && !fetch_track_express_ready |=> fetch_track_express_valid &&
+      $stable(
+      fetch_track_express
+  ));
+
+  // Express SQEs take their own stream, and the tracker takes one SQE per cycle
+  a_express_lane :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_track_express_valid |-> fetch_track_express.express);
+  a_normal_lane :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_track_sqe_valid |-> !fetch_track_sqe.express);
+  a_one_sqe_per_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(fetch_track_sqe_valid && fetch_track_sqe_ready && fetch_track_express_valid &&
+      fetch_track_express_ready));
 
   // Slots and tags
   a_alloc_free_slot :
@@ -98,6 +121,8 @@ module bnv_fetch_sva
   // FIFOs
   a_sqe_fifo_room :
   assert property (@(posedge clk) disable iff (!rst_n) sqe_push |-> sqe_push_ready);
+  a_express_fifo_room :
+  assert property (@(posedge clk) disable iff (!rst_n) express_push |-> express_push_ready);
   a_done_fifo_room :
   assert property (@(posedge clk) disable iff (!rst_n) done_push |-> done_push_ready);
 
@@ -195,6 +220,9 @@ bind bnv_fetch bnv_fetch_sva #(
     .fetch_track_sqe_valid(fetch_track_sqe_valid),
     .fetch_track_sqe_ready(fetch_track_sqe_ready),
     .fetch_track_sqe(fetch_track_sqe),
+    .fetch_track_express_valid(fetch_track_express_valid),
+    .fetch_track_express_ready(fetch_track_express_ready),
+    .fetch_track_express(fetch_track_express),
     .cpl_fetch_sqhd_valid(cpl_fetch_sqhd_valid),
     .cpl_fetch_sqhd_qid(cpl_fetch_sqhd_qid),
     .fetch_cpl_sqhd(fetch_cpl_sqhd),
@@ -213,8 +241,10 @@ bind bnv_fetch bnv_fetch_sva #(
     .rel_finish_func(rel_finish_func),
     .rel_finish_slot_func(slot_func_q[rel_finish_slot]),
     .fn_busy_count(fn_busy_count_q),
-    .sqe_push(u_rel.rd_pending_q),
+    .sqe_push(u_rel.rd_pending_q && !u_rel.meta_q.express),
     .sqe_push_ready(u_rel.sqe_push_ready),
+    .express_push(u_rel.rd_pending_q && u_rel.meta_q.express),
+    .express_push_ready(u_rel.express_push_ready),
     .done_push(u_rel.done_push),
     .done_push_ready(u_rel.done_push_ready),
     .sqhd_wr_en(sqhd_wr_en),

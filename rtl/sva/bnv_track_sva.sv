@@ -10,6 +10,9 @@ module bnv_track_sva
     input logic fetch_track_sqe_valid,
     input logic fetch_track_sqe_ready,
     input sqe_msg_t fetch_track_sqe,
+    input logic fetch_track_express_valid,
+    input logic fetch_track_express_ready,
+    input sqe_msg_t fetch_track_express,
     input logic be_cmd_valid,
     input logic be_cmd_ready,
     input be_cmd_t be_cmd,
@@ -39,6 +42,7 @@ module bnv_track_sva
     input fw_event_t track_fw_event,
     input logic arb_track_slot_grant_valid,
     input logic init_done,
+    input logic express_ok,
     input logic free_push,
     input logic info_wr_en,
     input logic dyn_wr_en,
@@ -126,6 +130,12 @@ module bnv_track_sva
       $stable(
       fetch_track_sqe
   ));
+  a_express_in_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_track_express_valid && !fetch_track_express_ready |=> fetch_track_express_valid &&
+      $stable(
+      fetch_track_express
+  ));
   a_be_rsp_in_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     be_rsp_valid && !be_rsp_ready |=> be_rsp_valid && $stable(
@@ -146,7 +156,17 @@ module bnv_track_sva
 
   // No SQE is taken before the free list is filled
   a_no_sqe_before_init :
-  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !fetch_track_sqe_ready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !init_done |-> !fetch_track_sqe_ready && !fetch_track_express_ready);
+
+  // One SQE per cycle over both streams, and a waiting express SQE goes first while its lane has
+  // room
+  a_one_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(fetch_track_sqe_ready && fetch_track_express_ready));
+  a_express_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_track_sqe_ready |-> !(fetch_track_express_valid && express_ok));
 
   // Output FIFOs are pushed only against the room checked at entry
   a_beq_room :
@@ -280,6 +300,9 @@ bind bnv_track bnv_track_sva #(
     .fetch_track_sqe_valid(fetch_track_sqe_valid),
     .fetch_track_sqe_ready(fetch_track_sqe_ready),
     .fetch_track_sqe(fetch_track_sqe),
+    .fetch_track_express_valid(fetch_track_express_valid),
+    .fetch_track_express_ready(fetch_track_express_ready),
+    .fetch_track_express(fetch_track_express),
     .be_cmd_valid(be_cmd_valid),
     .be_cmd_ready(be_cmd_ready),
     .be_cmd(be_cmd),
@@ -309,6 +332,7 @@ bind bnv_track bnv_track_sva #(
     .track_fw_event(track_fw_event),
     .arb_track_slot_grant_valid(arb_track_slot_grant_valid),
     .init_done(init_done),
+    .express_ok(express_ok),
     .free_push(free_push),
     .info_wr_en(info_wr_en),
     .dyn_wr_en(dyn_wr_en),

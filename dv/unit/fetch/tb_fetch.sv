@@ -39,6 +39,9 @@ module tb_fetch;
   logic fetch_track_sqe_valid;
   logic fetch_track_sqe_ready;
   sqe_msg_t fetch_track_sqe;
+  logic fetch_track_express_valid;
+  logic fetch_track_express_ready;
+  sqe_msg_t fetch_track_express;
   logic qctx_init_valid;
   q_init_t qctx_init;
   logic fetch_qctx_init_done;
@@ -87,6 +90,9 @@ module tb_fetch;
       .fetch_track_sqe_valid(fetch_track_sqe_valid),
       .fetch_track_sqe_ready(fetch_track_sqe_ready),
       .fetch_track_sqe(fetch_track_sqe),
+      .fetch_track_express_valid(fetch_track_express_valid),
+      .fetch_track_express_ready(fetch_track_express_ready),
+      .fetch_track_express(fetch_track_express),
       .qctx_init_valid(qctx_init_valid),
       .qctx_init(qctx_init),
       .fetch_qctx_init_done(fetch_qctx_init_done),
@@ -484,7 +490,7 @@ module tb_fetch;
   // Last completion beat to first SQE, counted in cycles on the two ports
   always @(posedge clk) begin
     if (rst_n && lat_test) begin
-      if (fetch_track_sqe_valid && lat_armed) begin
+      if ((fetch_track_sqe_valid || fetch_track_express_valid) && lat_armed) begin
         int unsigned lat;
         lat = int'(($time - last_beat_time) / CLK_PERIOD) - 1;
         if (lat > rx_lat_max) rx_lat_max = lat;
@@ -504,28 +510,42 @@ module tb_fetch;
       if (fetch_track_sqe_valid && !fetch_fn_busy[fetch_track_sqe.func])
         fail($sformatf("function %0d idle with an SQE waiting for the tracker", fetch_track_sqe.func
              ));
+      if (fetch_track_express_valid && !fetch_fn_busy[fetch_track_express.func])
+        fail($sformatf("function %0d idle with an express SQE waiting for the tracker",
+                       fetch_track_express.func));
       if (took_prev && !fetch_fn_busy[took_prev_func])
         fail($sformatf("function %0d idle the cycle after the tracker took an SQE", took_prev_func
              ));
-      took_prev <= fetch_track_sqe_valid && fetch_track_sqe_ready;
-      took_prev_func <= 32'(fetch_track_sqe.func);
+      took_prev <= (fetch_track_sqe_valid && fetch_track_sqe_ready) ||
+          (fetch_track_express_valid && fetch_track_express_ready);
+      took_prev_func <= (fetch_track_express_valid && fetch_track_express_ready) ?
+          32'(fetch_track_express.func) : 32'(fetch_track_sqe.func);
     end
   end
 
-  // Tracker sink
+  // Tracker sink. As the tracker does, it takes one SQE per cycle over the two streams, and a
+  // stall holds only the normal one, whose COMMANDs queue for the back end.
   always @(posedge clk) begin
     if (rst_n) begin
-      fetch_track_sqe_ready <= !track_stall && ($urandom_range(99) < ready_pct);
-      if (fetch_track_sqe_valid && fetch_track_sqe_ready) begin
+      bit take_express;
+      take_express = fetch_track_express_valid && ($urandom_range(99) < ready_pct);
+      fetch_track_express_ready <= take_express;
+      fetch_track_sqe_ready <= !take_express && !track_stall && ($urandom_range(99) < ready_pct);
+      if ((fetch_track_sqe_valid && fetch_track_sqe_ready) ||
+          (fetch_track_express_valid && fetch_track_express_ready)) begin
         int unsigned sq;
         int unsigned id;
         bit matched;
-        sq = fetch_track_sqe.sqid;
+        bit on_express;
+        sqe_msg_t m;
+        on_express = fetch_track_express_valid && fetch_track_express_ready;
+        m = on_express ? fetch_track_express : fetch_track_sqe;
+        sq = m.sqid;
         matched = 0;
         while (!matched && order_q[sq].size() != 0) begin
           id = order_q[sq][0];
           if (recs[id].delivered < recs[id].count &&
-              fetch_track_sqe.sqe == recs[id].sqe[recs[id].delivered]) begin
+              m.sqe == recs[id].sqe[recs[id].delivered]) begin
             matched = 1;
           end else if (recs[id].delivered == 0 && !recs[id].must_deliver) begin
             void'(order_q[sq].pop_front());
@@ -537,12 +557,13 @@ module tb_fetch;
           fail($sformatf("SQE on SQ %0d out of order or corrupt", sq));
         end else begin
           if (recs[id].must_discard) fail("SQE of a discarded fetch was delivered");
-          if (fetch_track_sqe.func != FUNC_W'(recs[id].func) || fetch_track_sqe.gen != recs[id].gen ||
-              fetch_track_sqe.host_sqid != HQID_W'(sq + 100) ||
-              fetch_track_sqe.cqid != QID_W'(sq ^ 1)) begin
+          if (m.func != FUNC_W'(recs[id].func) || m.gen != recs[id].gen ||
+              m.host_sqid != HQID_W'(sq + 100) ||
+              m.cqid != QID_W'(sq ^ 1)) begin
             fail("SQE message fields");
           end
-          if (fetch_track_sqe.express != recs[id].express) fail("SQE express flag");
+          if (m.express != recs[id].express) fail("SQE express flag");
+          if (on_express != recs[id].express) fail("SQE on the wrong stream");
           if (recs[id].express) begin
             if (express_taken == 0) normal_before_express = normal_taken;
             express_taken++;
@@ -771,6 +792,7 @@ module tb_fetch;
     tx_rd_drop_valid = 1'b0;
     tx_rd_drop_tag = '0;
     fetch_track_sqe_ready = 1'b0;
+    fetch_track_express_ready = 1'b0;
     qctx_init_valid = 1'b0;
     qctx_init = '0;
     cpl_fetch_sqhd_valid = 1'b0;
@@ -814,6 +836,7 @@ module tb_fetch;
         void'(make_grant(3, NUM_FUNC + 12, 1));
         express_pct = 0;
         repeat (300) @(posedge clk);
+        if (express_taken != 1) fail("express SQE not taken while the normal stream stalls");
         track_stall = 0;
         wait_idle(5000);
         $display("fetch: %0d SQEs ahead of the express one", normal_before_express);

@@ -13,6 +13,9 @@ module tb_track;
   logic fetch_track_sqe_valid;
   logic fetch_track_sqe_ready;
   sqe_msg_t fetch_track_sqe;
+  logic fetch_track_express_valid;
+  logic fetch_track_express_ready;
+  sqe_msg_t fetch_track_express;
   logic be_cmd_valid;
   logic be_cmd_ready;
   be_cmd_t be_cmd;
@@ -71,6 +74,9 @@ module tb_track;
       .fetch_track_sqe_valid(fetch_track_sqe_valid),
       .fetch_track_sqe_ready(fetch_track_sqe_ready),
       .fetch_track_sqe(fetch_track_sqe),
+      .fetch_track_express_valid(fetch_track_express_valid),
+      .fetch_track_express_ready(fetch_track_express_ready),
+      .fetch_track_express(fetch_track_express),
       .be_cmd_valid(be_cmd_valid),
       .be_cmd_ready(be_cmd_ready),
       .be_cmd(be_cmd),
@@ -144,6 +150,9 @@ module tb_track;
   bit be_stall;
   bit dma_hold;
   int unsigned express_pct;
+  // Express SQEs come on the fetch engine's express stream instead of the normal one
+  bit express_stream;
+  sqe_msg_t express_pend[$];
   int unsigned express_seen;
   int unsigned express_overtakes;
   int unsigned express_passed;
@@ -248,9 +257,11 @@ module tb_track;
   // Fetch side
   always @(posedge clk) begin
     if (rst_n) begin
-      if (fetch_track_sqe_valid && fetch_track_sqe_ready) begin
+      if ((fetch_track_sqe_valid && fetch_track_sqe_ready) ||
+          (fetch_track_express_valid && fetch_track_express_ready)) begin
         sqe_rec_t r;
-        r.msg = sqe_pend.pop_front();
+        if (fetch_track_sqe_ready && fetch_track_express_ready) fail("two SQEs taken in a cycle");
+        r.msg = fetch_track_express_ready ? express_pend.pop_front() : sqe_pend.pop_front();
         r.accept_cycle = cycle;
         r.accept_time = $time;
         sqe_total[r.msg.func]++;
@@ -271,6 +282,14 @@ module tb_track;
           fetch_track_sqe <= sqe_pend[0];
         end else begin
           fetch_track_sqe_valid <= 1'b0;
+        end
+      end
+      if (!fetch_track_express_valid || fetch_track_express_ready) begin
+        if (express_pend.size() != 0 && ($urandom_range(99) < ready_pct)) begin
+          fetch_track_express_valid <= 1'b1;
+          fetch_track_express <= express_pend[0];
+        end else begin
+          fetch_track_express_valid <= 1'b0;
         end
       end
     end
@@ -843,6 +862,7 @@ module tb_track;
       while (sqe_pend.size() > 8) @(posedge clk);
       sqe_pend.push_back(make_sqe(f, $urandom_range(4, 1), 8'h02));
       sqe_pend[$].express = ($urandom_range(99) < express_pct);
+      if (express_stream && sqe_pend[$].express) express_pend.push_back(sqe_pend.pop_back());
     end
   endtask
 
@@ -856,7 +876,9 @@ module tb_track;
   task automatic drain(input int unsigned limit);
     int unsigned start;
     start = cycle;
-    while ((sqe_pend.size() != 0 || track_fn_busy != '0) && cycle - start < limit) @(posedge clk);
+    while ((sqe_pend.size() != 0 || express_pend.size() != 0 || track_fn_busy != '0) &&
+           cycle - start < limit)
+      @(posedge clk);
     repeat (20) @(posedge clk);
   endtask
 
@@ -935,6 +957,9 @@ module tb_track;
     rst_n = 1'b0;
     fetch_track_sqe_valid = 1'b0;
     fetch_track_sqe = '0;
+    fetch_track_express_valid = 1'b0;
+    fetch_track_express = '0;
+    express_stream = 0;
     be_cmd_ready = 1'b0;
     be_rsp_valid = 1'b0;
     be_rsp = '0;
@@ -1032,6 +1057,57 @@ module tb_track;
         ready_pct = 60;
         xfer_max = 2;
         express_pct = 20;
+        fork
+          push_io(1200, 4'b1111);
+          begin
+            repeat (60) begin
+              repeat ($urandom_range(300, 50)) @(posedge clk);
+              be_stall = 1;
+              repeat ($urandom_range(40, 5)) @(posedge clk);
+              be_stall = 0;
+            end
+          end
+        join
+        drain(100000);
+        $display("track: %0d express COMMANDs, %0d passed queued ones", express_seen,
+                 express_overtakes);
+        if (express_overtakes < 10) fail("express commands seldom passed the queue");
+      end
+      "track_express_stream": begin
+        // A normal SQE waits at the fetch port behind a full backlog while the back end stalls.
+        // An express SQE on its own stream must still be taken and go out second.
+        int unsigned base;
+        int unsigned queued;
+        ready_pct = 100;
+        xfer_max  = 0;
+        drain(2000);
+        base = commands_seen;
+        be_stall = 1;
+        for (int i = 0; i < 6; i++) sqe_pend.push_back(make_sqe(1 + i % 3, 1 + i % 4, 8'h02));
+        repeat (40) @(posedge clk);
+        queued = 6 - sqe_pend.size();
+        if (dut.beq_count != queued) fail($sformatf("backlog of %0d, expected %0d", dut.beq_count,
+                                                      queued));
+        if (!fetch_track_sqe_valid || queued < 3 || queued > 5) fail("no normal SQE waiting");
+        express_pend.push_back(make_sqe(0, 1, 8'h02));
+        express_pend[0].express = 1'b1;
+        repeat (10) @(posedge clk);
+        if (express_pend.size() != 0 || fetch_track_express_valid)
+          fail("express SQE not taken while a normal one waits");
+        if (!fetch_track_sqe_valid) fail("normal SQE taken past the full backlog");
+        be_stall = 0;
+        while (commands_seen < base + 2 && cycle < WATCHDOG - 1000) @(posedge clk);
+        if (express_seen != 1 || express_passed != queued - 1) begin
+          fail($sformatf("express COMMAND not second after the stall (%0d seen, passed %0d)",
+                         express_seen, express_passed));
+        end
+        drain(5000);
+        if (commands_seen != base + 7) fail($sformatf("%0d COMMANDs", commands_seen - base));
+        // Random traffic with express commands on their stream, transfers, errors and stalls
+        ready_pct = 60;
+        xfer_max = 2;
+        express_pct = 20;
+        express_stream = 1;
         fork
           push_io(1200, 4'b1111);
           begin
