@@ -818,6 +818,7 @@ module bnv_fetch
       .rel_express(rel_cand & slot_express_q),
       .rel_pick_slot(rel_pick_slot),
       .rel_pick_func(slot_func_q[rel_pick_slot]),
+      .rel_pick_sqid(slot_sqid_q[rel_pick_slot]),
       .rel_pick_gen(slot_gen_q[rel_pick_slot]),
       .rel_pick_err(slot_err_q[rel_pick_slot]),
       .rel_pick_cut(slot_cut_q[rel_pick_slot]),

@@ -5,7 +5,8 @@
 // to the arbiter, and a slot that delivered its SQEs moves the SQ head.
 // A finished slot of an express grant is released before the others, and its SQE goes to the
 // tracker on a stream of its own. A normal slot that the tracker holds up is parked while an
-// express slot passes, and resumes where it stopped.
+// express slot passes, and resumes where it stopped. SQEs of one SQ never sit in both streams at
+// once, so the tracker still sees each SQ in order.
 // The slot's fields are registered when it is picked, with its function also one-hot, so the
 // discard decision compares against every function's state at once instead of selecting it.
 module bnv_fetch_rel
@@ -26,6 +27,7 @@ module bnv_fetch_rel
     input logic [NUM_SLOT-1:0] rel_express,
     output logic [SLOT_W-1:0] rel_pick_slot,
     input logic [FUNC_W-1:0] rel_pick_func,
+    input logic [QID_W-1:0] rel_pick_sqid,
     input logic [GEN_W-1:0] rel_pick_gen,
     input logic rel_pick_err,
     input logic rel_pick_cut,
@@ -106,6 +108,7 @@ module bnv_fetch_rel
     logic [HQID_W-1:0] host_sqid;
     logic [QID_W-1:0] cqid;
     logic express;
+    logic lane_express;
   } sqe_meta_t;
 
   typedef struct packed {
@@ -164,6 +167,14 @@ module bnv_fetch_rel
   logic express_waiting;
   logic lane_express;
   logic lane_room;
+  logic [QID_W-1:0] rel_slot_sqid_early;
+  logic [SQE_FIFO_DEPTH-1:0] normal_sqid_valid_q;
+  logic [SQE_FIFO_DEPTH-1:0][QID_W-1:0] normal_sqid_q;
+  logic normal_holds_sq;
+  logic normal_push;
+  logic [SQE_CNT_W-1:0] normal_kept;
+  logic [SQE_FIFO_DEPTH-1:0] normal_sqid_valid_d;
+  logic [SQE_FIFO_DEPTH-1:0][QID_W-1:0] normal_sqid_d;
   logic [QPTR_W-1:0] head_q;
   logic [QPTR_W-1:0] head_next_q;
   logic [QPTR_W-1:0] line_head;
@@ -231,7 +242,8 @@ module bnv_fetch_rel
   end
 
   // A normal slot whose lane is full and has no read in flight is parked when an express slot
-  // waits, and it resumes once no express slot is left to pick
+  // waits, and it resumes once no express slot is left to pick. An express slot is never parked,
+  // because it would stay an express candidate.
   assign park_now = (phase_q == REL_STREAM) && !meta_q.express && !stream_rd_en &&
       !rd_pending_q && !park_valid_q && express_waiting;
   assign resume = (phase_q == REL_IDLE) && park_valid_q && !pick_en;
@@ -248,6 +260,7 @@ module bnv_fetch_rel
       rel_slot_epoch_held <= rel_pick_epoch_held;
       rel_slot_epoch <= rel_pick_epoch;
       rel_slot_express <= pick_express;
+      rel_slot_sqid_early <= rel_pick_sqid;
       for (int f = 0; f < NUM_FUNC; f++) begin
         rel_slot_func_sel[f] <= (rel_pick_func == FUNC_W'(f));
       end
@@ -276,10 +289,14 @@ module bnv_fetch_rel
   // Stream the SQEs of one slot into the FIFO of its lane
   // The first line is read in the information cycle already. A read in flight always belongs to
   // the slot being streamed, because a phase change to another slot passes through REL_IDLE.
-  assign lane_express = (phase_q == REL_INFO) ? rel_slot_express : meta_q.express;
+  // An express slot whose SQ still has SQEs in the normal FIFO takes the normal lane with its
+  // flag, and the normal lane waits while the express FIFO holds anything, so that no SQ is
+  // split across the two streams.
+  assign lane_express = (phase_q == REL_INFO) ? (rel_slot_express && !normal_holds_sq) :
+      meta_q.lane_express;
   assign lane_room = lane_express ?
       ((32'(express_count) + 32'(rd_pending_q)) < EXPRESS_FIFO_DEPTH) :
-      ((32'(sqe_count) + 32'(rd_pending_q)) < SQE_FIFO_DEPTH);
+      (((32'(sqe_count) + 32'(rd_pending_q)) < SQE_FIFO_DEPTH) && (express_count == '0));
   assign stream_rd_en = ((phase_q == REL_STREAM) || ((phase_q == REL_INFO) && !discard)) &&
       lane_room;
   assign stream_last = (32'(line_q) + 1) == 32'(rel_slot_count);
@@ -378,6 +395,7 @@ module bnv_fetch_rel
       meta_q.host_sqid <= info_rd.host_sqid;
       meta_q.cqid <= info_rd.cqid;
       meta_q.express <= rel_slot_express;
+      meta_q.lane_express <= lane_express;
       head_q <= info_rd.head;
       head_next_q <= info_rd.head_next;
       meta_count_q <= rel_slot_count;
@@ -509,7 +527,7 @@ module bnv_fetch_rel
   ) u_sqe_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .push_valid(rd_pending_q && !meta_q.express),
+      .push_valid(normal_push),
       .push_ready(sqe_push_ready),
       .push_data(sqe_push_entry),
       .pop_valid(sqe_pop_valid),
@@ -521,6 +539,40 @@ module bnv_fetch_rel
   assign fetch_track_sqe_valid = sqe_pop_valid;
   assign fetch_track_sqe = normal_pop_entry.msg;
 
+  // SQs of the SQEs in the normal FIFO, oldest first
+  assign normal_push = rd_pending_q && !meta_q.lane_express;
+
+  always_comb begin
+    normal_holds_sq = 1'b0;
+    for (int i = 0; i < SQE_FIFO_DEPTH; i++) begin
+      if (normal_sqid_valid_q[i] && (normal_sqid_q[i] == rel_slot_sqid_early)) begin
+        normal_holds_sq = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    normal_kept = sqe_count - SQE_CNT_W'(normal_pop_fire);
+    normal_sqid_valid_d = normal_pop_fire ? (normal_sqid_valid_q >> 1) : normal_sqid_valid_q;
+    normal_sqid_d = normal_pop_fire ? (normal_sqid_q >> QID_W) : normal_sqid_q;
+    for (int i = 0; i < SQE_FIFO_DEPTH; i++) begin
+      if (normal_push && (normal_kept == SQE_CNT_W'(i))) begin
+        normal_sqid_valid_d[i] = 1'b1;
+        normal_sqid_d[i] = meta_q.sqid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      normal_sqid_valid_q <= '0;
+      normal_sqid_q <= '0;
+    end else if (normal_push || normal_pop_fire) begin
+      normal_sqid_valid_q <= normal_sqid_valid_d;
+      normal_sqid_q <= normal_sqid_d;
+    end
+  end
+
   // Express lane
   bnv_fifo #(
       .DEPTH(EXPRESS_FIFO_DEPTH),
@@ -528,7 +580,7 @@ module bnv_fetch_rel
   ) u_express_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .push_valid(rd_pending_q && meta_q.express),
+      .push_valid(rd_pending_q && meta_q.lane_express),
       .push_ready(express_push_ready),
       .push_data(sqe_push_entry),
       .pop_valid(express_pop_valid),

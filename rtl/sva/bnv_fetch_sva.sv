@@ -95,13 +95,10 @@ module bnv_fetch_sva
       fetch_track_express
   ));
 
-  // Express SQEs take their own stream, and the tracker takes one SQE per cycle
+  // The express stream carries only express SQEs, and the tracker takes one SQE per cycle
   a_express_lane :
   assert property (@(posedge clk) disable iff (!rst_n)
     fetch_track_express_valid |-> fetch_track_express.express);
-  a_normal_lane :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    fetch_track_sqe_valid |-> !fetch_track_sqe.express);
   a_one_sqe_per_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
     !(fetch_track_sqe_valid && fetch_track_sqe_ready && fetch_track_express_valid &&
@@ -241,9 +238,9 @@ bind bnv_fetch bnv_fetch_sva #(
     .rel_finish_func(rel_finish_func),
     .rel_finish_slot_func(slot_func_q[rel_finish_slot]),
     .fn_busy_count(fn_busy_count_q),
-    .sqe_push(u_rel.rd_pending_q && !u_rel.meta_q.express),
+    .sqe_push(u_rel.normal_push),
     .sqe_push_ready(u_rel.sqe_push_ready),
-    .express_push(u_rel.rd_pending_q && u_rel.meta_q.express),
+    .express_push(u_rel.rd_pending_q && u_rel.meta_q.lane_express),
     .express_push_ready(u_rel.express_push_ready),
     .done_push(u_rel.done_push),
     .done_push_ready(u_rel.done_push_ready),

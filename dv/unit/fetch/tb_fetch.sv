@@ -153,6 +153,8 @@ module tb_fetch;
   int unsigned express_pct;
   bit track_stall;
   int unsigned express_taken;
+  // Express SQEs that went on the normal stream, because their SQ had SQEs there already
+  int unsigned express_on_normal;
   int unsigned normal_taken;
   int unsigned normal_before_express;
 
@@ -563,7 +565,8 @@ module tb_fetch;
             fail("SQE message fields");
           end
           if (m.express != recs[id].express) fail("SQE express flag");
-          if (on_express != recs[id].express) fail("SQE on the wrong stream");
+          if (on_express && !recs[id].express) fail("normal SQE on the express stream");
+          if (recs[id].express && !on_express) express_on_normal++;
           if (recs[id].express) begin
             if (express_taken == 0) normal_before_express = normal_taken;
             express_taken++;
@@ -777,6 +780,7 @@ module tb_fetch;
     express_pct = 0;
     track_stall = 0;
     express_taken = 0;
+    express_on_normal = 0;
     normal_taken = 0;
     normal_before_express = 0;
     rst_n = 1'b0;
@@ -848,7 +852,8 @@ module tb_fetch;
         express_pct = 20;
         run_traffic(600);
         wait_idle(100000);
-        $display("fetch: %0d express SQEs carried", express_taken);
+        $display("fetch: %0d express SQEs carried, %0d of them on the normal stream", express_taken,
+                 express_on_normal);
         if (express_taken < 50) fail("too few express grants");
       end
       "fetch_order4": begin
