@@ -81,6 +81,13 @@ sends one MRd. Completions may come back split and in any order. Each slot reass
 SQEs, and slots of one SQ are released to the tracker in issue order, so commands keep their SQ
 order. The fetch engine owns SQHD.
 
+The SQE of an express grant reaches the tracker on a stream of its own. Behind a slow back end
+the tracker takes normal SQEs only as fast as the back end takes COMMANDs, so an express SQE
+behind them would wait for several back-end turns. When an express slot is ready while a normal
+slot is stuck half-way, the release engine parks the normal slot, hands over the express SQE and
+then resumes the normal slot from the line where it stopped. The tracker takes at most one SQE
+per cycle from the two streams and takes the express one first.
+
 ``bnv_track`` allocates a tag (the credit was already reserved), keeps the PRP pointers, CID and
 queue numbers, and sends COMMAND to the back end. Admin Create and Delete commands go to
 ``bnv_qctx`` instead, which executes them in hardware.

@@ -284,8 +284,9 @@ whole plan worked cases through it.
      - serious
      - A function with no command in flight passes the full window with one command every time,
        and express commands go to the back end ahead of queued ones.
-     - Arbiter unit test ``express``, top-level test ``latency_loaded``, and
-       ``latency_loaded_backend`` (not written yet)
+     - Arbiter unit test ``express``, tracker unit test ``track_express_stream``, fetch unit
+       test ``fetch_express``, top-level tests ``latency_loaded``, ``latency_loaded_backend`` and
+       ``latency_loaded_backend_hold``
    * - R19
      - A guest rings its doorbell each time its last command completes, takes an express grant
        each time, and its debt vanishes whenever its lists empty, so it gets twice its share.

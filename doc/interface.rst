@@ -867,7 +867,9 @@ the window has room, because a normal grant would put its COMMAND behind every c
 slow back end. The express grant carries one command, is charged to the function's deficit even
 when that is zero or negative, and is counted in the window like any other. The COMMAND of an
 express grant is sent to the back end ahead of commands already waiting for the back-end port.
-Because a function with a command in flight gets no express grant, the count exceeds W + 7 by at
+Its SQE goes from the fetch engine to the tracker on a stream of its own, straight into the
+tracker's express lane, so it never waits behind SQEs that the tracker holds back while the
+back-end port is busy. Because a function with a command in flight gets no express grant, the count exceeds W + 7 by at
 most one command per function.
 
 For example, a queue-depth-1 function beside 63 backlogged functions takes every command by an

@@ -54,6 +54,13 @@ typedef struct {
   int abort_idx;
 } be_out_t;
 
+// A COMMAND taken at once and held until the back end serves it
+typedef struct {
+  int tag;
+  int gen;
+  longint unsigned arrival;
+} be_wait_t;
+
 typedef struct {
   int func;
   bit sq;
@@ -101,6 +108,12 @@ class back_end;
   // A slow back end takes at most one COMMAND in this many cycles (0 takes one every cycle)
   int unsigned cmd_interval;
   int unsigned since_command = 0;
+  // A holding back end takes every COMMAND at once and starts one of them in this many cycles
+  // (0 starts each at once), taking the oldest of the function that has the fewest waiting
+  int unsigned hold_interval;
+  be_wait_t waiting[int][$];
+  int waiting_total = 0;
+  longint unsigned next_service = 0;
 
   // AXI state
   axi_burst_t ar_q[$];
@@ -215,9 +228,62 @@ class back_end;
       endcase
     end
     if (t.held) return;
+    if (hold_interval != 0) begin
+      be_wait_t w;
+      w.tag = tag;
+      w.gen = t.gen;
+      w.arrival = cyc;
+      waiting[t.func].push_back(w);
+      waiting_total++;
+      return;
+    end
+    start_command(tag);
+  endfunction
+
+  function void start_command(int tag);
+    be_tag_t t = tags[tag];
     if (latency_of.exists(t.func)) schedule(tag, t.has_data ? 0 : 1, latency_of[t.func]);
     else
       schedule(tag, t.has_data ? 0 : 1, knobs.be_latency + int'(rng.range(0, knobs.be_latency / 2)));
+  endfunction
+
+  // A waiting command whose tag was aborted or taken again is dropped
+  function bit wait_live(be_wait_t w);
+    return tags[w.tag].busy && !tags[w.tag].aborted && tags[w.tag].gen == w.gen;
+  endfunction
+
+  // Start the next waiting command
+  function void serve_waiting();
+    int best = -1;
+    be_wait_t w;
+    foreach (waiting[f]) begin
+      while (waiting[f].size() > 0 && !wait_live(waiting[f][0])) begin
+        void'(waiting[f].pop_front());
+        waiting_total--;
+      end
+      if (waiting[f].size() == 0) continue;
+      if (best < 0 || waiting[f].size() < waiting[best].size() ||
+          (waiting[f].size() == waiting[best].size() &&
+           waiting[f][0].arrival < waiting[best][0].arrival))
+        best = f;
+    end
+    if (best < 0) return;
+    w = waiting[best].pop_front();
+    waiting_total--;
+    start_command(w.tag);
+    next_service = cyc + hold_interval;
+  endfunction
+
+  // Leave the holding mode and start every command still waiting
+  function void release_waiting();
+    hold_interval = 0;
+    foreach (waiting[f]) begin
+      foreach (waiting[f][i]) begin
+        if (wait_live(waiting[f][i])) start_command(waiting[f][i].tag);
+      end
+    end
+    waiting.delete();
+    waiting_total = 0;
   endfunction
 
   // Ready may wait for valid, so only a COMMAND offered inside the interval is held back
@@ -406,6 +472,8 @@ class back_end;
   function void reset_state();
     tags.delete();
     actions.delete();
+    waiting.delete();
+    waiting_total = 0;
     xfer_active.delete();
     next_due = '1;
     out_q.delete();
@@ -477,6 +545,7 @@ class back_end;
           default: tb_fail($sformatf("be_cmd: kind %0d", c.kind));
         endcase
       end
+      if (hold_interval != 0 && waiting_total > 0 && next_service <= cyc) serve_waiting();
       if (next_due <= cyc) begin
         next_due = '1;
         for (int i = 0; i < actions.size(); i++)

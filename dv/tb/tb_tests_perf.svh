@@ -46,6 +46,7 @@ class tb_tests_perf extends tb_tests;
       "latency_idle": t_latency_idle();
       "latency_loaded": t_latency_loaded(1);
       "latency_loaded_backend": t_latency_loaded(2);
+      "latency_loaded_backend_hold": t_latency_loaded(3);
       "flr_containment": t_flr_containment(8, 100000);
       "flr_containment_full": t_flr_containment(TB_NUM_FUNC - 1, 300000);
       "flr_crowd": t_flr_crowd();
@@ -765,14 +766,17 @@ class tb_tests_perf extends tb_tests;
   endtask
 
   // One function at queue depth 1 beside 63 functions whose SQs are kept full of 4 KiB reads, so
-  // the admission window stays full. In the link-bound regime the link sets the load's pace, in
-  // the back-end-bound one a back end that takes one COMMAND in 160 cycles.
+  // the admission window stays full. In the link-bound regime the link sets the load's pace. In
+  // the back-end-bound ones a back end serves one command in 160 cycles: regime 2 takes one
+  // COMMAND in 160 cycles at its port, and regime 3 takes every COMMAND at once and holds it
+  // until its turn.
   task t_latency_loaded(int regime);
     int nf = TB_NUM_FUNC;
     int n = 1000;
     int measure = 0;
-    int interval = (regime == 2) ? 160 : 0;
-    string what = (regime == 2) ? "latency_loaded_backend" : "latency_loaded";
+    int interval = (regime >= 2) ? 160 : 0;
+    string what = (regime == 3) ? "latency_loaded_backend_hold" :
+        (regime == 2) ? "latency_loaded_backend" : "latency_loaded";
     longint net[$];
     longint raw[$];
     longint to_read[$];
@@ -808,7 +812,8 @@ class tb_tests_perf extends tb_tests;
     setup_range(0, nf - 1, 1, 128, 128);
     tb_info($sformatf("%s: %0d functions set up, ADMIT_WINDOW %0d%s", what, nf, admit,
                       admit_present ? "" : " (no register, tracker size)"));
-    env.be.cmd_interval = interval;
+    if (regime == 3) env.be.hold_interval = interval;
+    else env.be.cmd_interval = interval;
     base = env.be.cmd_func_log.size();
     start_feeders(1, nf - 1, 1, 8, 16, 1);
     while (env.be.cmd_func_log.size() - base < ((admit < TB_NUM_TAG) ? admit : TB_NUM_TAG) + 1024)
@@ -909,7 +914,7 @@ class tb_tests_perf extends tb_tests;
             inflight_mean,
             admit
             ));
-    if (regime == 2)
+    if (regime >= 2)
       tb_check(cmd_rate >= 0.95 / real'(interval), $sformatf(
                "%s: the back end took %0.4f COMMANDs per cycle of its %0.4f, so it did not set the pace",
                what,
@@ -937,6 +942,7 @@ class tb_tests_perf extends tb_tests;
              "%s: %0d commands measured in %0d cycles%s, too few for a p99", what, net.size(),
              measured_cycles, open_at_limit ? " and one still open at the limit" : ""));
     env.be.cmd_interval = 0;
+    env.be.release_waiting();
     flr_all(0, nf - 1, 400000);
     tb_info($sformatf("%s: every function reset", what));
   endtask
