@@ -38,11 +38,14 @@ Failing tests
   express and admin grants brought the doorbell-to-SQE-read time to 32 cycles (p99 355) on a
   branch, but the SQE-to-COMMAND wait stayed at 885 cycles (p99 993), and the whole p99 was 1,240
   over 5 commands. That arbiter change has not landed, because ``bnv_arb`` cannot yet be timed.
-  The fetch release wait needs a second stream from the fetch engine into the tracker's express
-  lane, which has not been built. The testbench's back-end model also holds ``be_cmd_ready`` low
-  for 159 of every 160 cycles while a COMMAND is offered, where the interface specification has
-  the back end deassert it only briefly, so the test is harder than the specification requires.
-  The CI twin ends on its cycle watchdog of 1,000,000 cycles with a failure.
+  The fetch engine now sends express SQEs to the tracker's express lane on a stream of their own
+  (see the architecture), which removes the fetch release wait, but this test has not yet been
+  run on that design, and the figures above are from before it. The testbench's back-end model
+  also holds ``be_cmd_ready`` low for 159 of every 160 cycles while a COMMAND is offered, where
+  the interface specification has the back end deassert it only briefly, so the test is harder
+  than the specification requires. ``latency_loaded_backend_hold`` runs the same load with a
+  back end that takes every COMMAND at once, as the specification has it. The CI twin ends on its
+  cycle watchdog of 1,000,000 cycles with a failure.
 * ``long:top:latency_loaded_backend``: the full-length run of the test above, p99 1,659
   controller cycles over 58 commands (p50 1,291) before its cycle watchdog of 3,000,000 cycles.
 * ``top:top:share_drain_guest``: every backlogged function stays within 2% of its share, but the
@@ -73,7 +76,8 @@ Targets
   (see ``long:top:fairness_link``).
 * Latency within 400 cycles at p99 while 63 functions are saturated is met in the link-bound
   regime with the window full (``latency_loaded``) and missed in the back-end-bound regime (see
-  ``top:top:latency_loaded_backend``).
+  ``top:top:latency_loaded_backend``). ``latency_loaded_backend_hold``, the back-end-bound regime
+  with a back end that takes COMMANDs at once, has not yet been run.
 * Throughput with 128 KiB reads (90% of the link's payload bandwidth) is met (100.0%), but the
   figure is taken while 512 commands, the window, are part-way through their data, and the window
   holds no SQE fetch, CQE or interrupt of these commands. These add a few beats per 128 KiB.
@@ -169,8 +173,18 @@ Weaknesses
   debt is kept down to one quantum whenever its lists are empty, so a guest that rings one command
   each time its last one completes gets more than its weighted share. The specification accepts
   this because the queue-depth-1 latency target needs it.
-* The tracker's express lane holds two COMMANDs, so a third express SQE stalls the tracker's input
-  until the first leaves.
+* The tracker's express lane holds two COMMANDs, so a third express SQE waits on the fetch
+  engine's express stream until the first leaves. Normal SQEs are not held by it.
+* An express SQE whose SQ still has SQEs on the fetch engine's normal stream follows them on that
+  stream, so the SQ stays in order, and then waits as they do. The arbiter gives no express grant
+  to a function with a command in flight, so the top-level tests do not reach this case, and only
+  the fetch bench's random express flags do. Normal SQEs wait while an express SQE is held on its
+  stream, which costs a few cycles per express command.
+* The back-end model of ``latency_loaded_backend_hold`` starts the oldest waiting command of the
+  function with the fewest waiting commands, one every 160 cycles. This order is the model's own,
+  because the interface specification leaves the back end's order free. With plain arrival order
+  the queue-depth-1 function's commands would each wait behind the whole window (about 82,000
+  cycles), so the test could not measure 1,000 of them.
 * The translation cache's 32 MSHRs are shared with a cap of 8 per function, so four functions
   missing at once make a fifth function's misses wait (its hits are unaffected). Since the cache
   arrays moved into RAM a fill takes a lookup slot of the pipeline, so another function's hit can
