@@ -125,8 +125,8 @@ CPU-seconds, against 1,134 at the wall-clock limit (about 600 at 1,700 cycles pe
 an idle machine). Put together, `.ci/run`'s estimate becomes about 109 minutes on two cores, of
 which the top-level list alone is about 63.
 
-`fairness_link`, `flr_containment_full`, `latency_loaded` and `latency_loaded_backend` run at
-full length in `make test-long`. Each has a twin of the same name in the top-level list of CI that
+`fairness_link`, `flr_containment_full`, `latency_loaded`, `latency_loaded_backend` and
+`latency_loaded_backend_hold` run at full length in `make test-long`. Each has a twin of the same name in the top-level list of CI that
 runs the same mechanism at full size over a shorter run (`+measure_cycles` or `+flr_window` on its
 line) and checks a rule that still fails if the mechanism breaks: the pairwise share bound of the
 interface specification, the 20,000-cycle FLR bound with the loaded functions' summed throughput
@@ -249,6 +249,7 @@ says otherwise. Every test that fails is in the known issues.
 | Same, raw | none | p99 441, p50 439 | `make test` (`latency_loaded`, twin) |
 | Same over 1,000 commands (511.0 of 512 in flight, 99.5% of the link payload rate), controller cycles | 400 | 39 (p50 37, worst 44), raw p99 441, on the current design | `make test-long` (`latency_loaded`) |
 | Same at queue depth 1 with the back end taking one COMMAND every 160 cycles | 400 | missed, p99 1,634 over 5 commands in the twin, 1,659 over 58 commands at full length (see the known issues) | `make test` and `make test-long` (`latency_loaded_backend`) |
+| Same with a back end that takes every COMMAND at once and starts one every 160 cycles | 400 | not yet measured | `make test` and `make test-long` (`latency_loaded_backend_hold`) |
 | FLR done after ABORT_ACK, 62 other VFs running 4 KiB reads at queue depth 64 | 20,000 cycles | 7,426 cycles | `make test` (`flr_containment_full`, twin) |
 | Other functions' completions together in a 60,000-cycle FLR window against one without | within 5% | within 0.17% | `make test` (`flr_containment_full`, twin) |
 | Each other function's completions in a 300,000-cycle FLR window against one without | within 5% | within 2.17% (function 1, 46 and 47 commands), 0.03% together, on the current design | `make test-long` (`flr_containment_full`) |
