@@ -28,26 +28,25 @@ Failing tests
   replacement state before. A second copy of the set state for fills would remove the cost, and
   has not been built. This is a small breach of latency isolation between functions.
 * ``top:top:latency_loaded_backend``: with the back end taking one COMMAND every 160 cycles
-  beside 63 loaded functions, the queue-depth-1 function's doorbell-to-dispatch latency is far
-  above the 400-cycle p99 target. Its grants are express, but the command waits in three places.
-  A normal grant at the head of the grant FIFO that waits for a fetch slot holds the express grant
-  behind it, because behind a slow back end the window's commands sit in fetch slots. An express
-  SQE waits in the fetch release behind up to four SQEs that the tracker takes only as the back end
-  takes COMMANDs (1 per 160 cycles). At the back-end port the express COMMAND waits for the one
-  already offered, up to 320 cycles, which the port rule allows. Keeping two fetch slots for
-  express and admin grants brought the doorbell-to-SQE-read time to 32 cycles (p99 355) on a
-  branch, but the SQE-to-COMMAND wait stayed at 885 cycles (p99 993), and the whole p99 was 1,240
-  over 5 commands. That arbiter change has not landed, because ``bnv_arb`` cannot yet be timed.
-  The fetch engine now sends express SQEs to the tracker's express lane on a stream of their own
-  (see the architecture), which removes the fetch release wait, but this test has not yet been
-  run on that design, and the figures above are from before it. The testbench's back-end model
-  also holds ``be_cmd_ready`` low for 159 of every 160 cycles while a COMMAND is offered, where
-  the interface specification has the back end deassert it only briefly, so the test is harder
-  than the specification requires. ``latency_loaded_backend_hold`` runs the same load with a
-  back end that takes every COMMAND at once, as the specification has it. The CI twin ends on its
-  cycle watchdog of 1,000,000 cycles with a failure.
+  beside 63 loaded functions, the queue-depth-1 function's doorbell-to-dispatch latency is above
+  the 400-cycle p99 target: p99 538 controller cycles over 6 commands (p50 348) in the CI twin,
+  which also counts too few commands for a p99. Its grants are express. The fetch engine sends
+  express SQEs to the tracker's express lane on a stream of their own, and with the arbiter
+  keeping two fetch slots for express and admin grants the doorbell-to-SQE-read time is p50 28,
+  p99 297 cycles and the SQE-to-COMMAND time p50 193, p99 326. That arbiter change has not landed,
+  because ``bnv_arb`` cannot yet be timed. What is left is the wait at the back-end port. The
+  testbench's back-end model holds ``be_cmd_ready`` low for 159 of every 160 cycles while a
+  COMMAND is offered, so the express COMMAND waits for the one already offered and then for its
+  own turn, up to 320 cycles, which the port rule allows. The interface specification has the back
+  end deassert ready only briefly, so the test is harder than the specification requires.
+  ``latency_loaded_backend_hold`` runs the same load with a back end that takes every COMMAND at
+  once and meets the target. The queue-depth-1 function gets only one command per 33,333 cycles
+  in this test, against one per 769 in that one, and the cause of that and of the one slow SQE
+  read (297 cycles) has not been analysed.
 * ``long:top:latency_loaded_backend``: the full-length run of the test above, p99 1,659
   controller cycles over 58 commands (p50 1,291) before its cycle watchdog of 3,000,000 cycles.
+  This figure is from before the express SQE stream, and the full-length run has not been
+  repeated since.
 * ``top:top:share_drain_guest``: every backlogged function stays within 2% of its share, but the
   guest (function 0, weight 1), which rings one command each time its in-flight count reaches
   zero, dispatched 191 commands against a share of 56.9. The interface specification gives such a
@@ -76,8 +75,9 @@ Targets
   (see ``long:top:fairness_link``).
 * Latency within 400 cycles at p99 while 63 functions are saturated is met in the link-bound
   regime with the window full (``latency_loaded``) and missed in the back-end-bound regime (see
-  ``top:top:latency_loaded_backend``). ``latency_loaded_backend_hold``, the back-end-bound regime
-  with a back end that takes COMMANDs at once, has not yet been run.
+  ``top:top:latency_loaded_backend``). With a back end that takes COMMANDs at once, as the
+  interface specification has it, the back-end-bound regime meets the target
+  (``latency_loaded_backend_hold``, see the README).
 * Throughput with 128 KiB reads (90% of the link's payload bandwidth) is met (100.0%), but the
   figure is taken while 512 commands, the window, are part-way through their data, and the window
   holds no SQE fetch, CQE or interrupt of these commands. These add a few beats per 128 KiB.
