@@ -101,6 +101,9 @@ Targets
   ``make synth-unit UNIT=bnv_atc`` at -722 ps (TNS -699 ns), 218,680 cells, 35,236 square microns
   and 26 macros, worst from the miss response FIFO to the response registers, and is not in this
   release.
+* ``bnv_fetch`` and ``bnv_track`` were changed for the express SQE stream, and their
+  ``make synth-unit`` runs on that RTL had not finished when it landed. Their last figures
+  (+495 ps and +133 ps) are of the RTL before it.
 * The chains of combinational crossings between units (README, crossings between units) have
   budgets but no check. A unit run gives every input 750 ps, so a chain through two or three
   units can fail in the chip while each unit passes its own run. The longest, from
