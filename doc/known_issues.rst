@@ -101,9 +101,11 @@ Targets
   ``make synth-unit UNIT=bnv_atc`` at -722 ps (TNS -699 ns), 218,680 cells, 35,236 square microns
   and 26 macros, worst from the miss response FIFO to the response registers, and is not in this
   release.
-* ``bnv_fetch`` and ``bnv_track`` were changed for the express SQE stream, and their
-  ``make synth-unit`` runs on that RTL had not finished when it landed. Their last figures
-  (+495 ps and +133 ps) are of the RTL before it.
+* ``bnv_track`` was changed for the express SQE stream, and its ``make synth-unit`` run on that
+  RTL had not finished when it landed. Its last figure (+133 ps) is of the RTL before it.
+  ``bnv_fetch`` with the stream times at +432 ps (73,793 cells, 22,961 square microns, 48 macros),
+  worst from the finished-slot register through the release pick to the picked function's
+  one-hot copy.
 * The chains of combinational crossings between units (README, crossings between units) have
   budgets but no check. A unit run gives every input 750 ps, so a chain through two or three
   units can fail in the chip while each unit passes its own run. The longest, from

@@ -303,7 +303,7 @@ listed has not been timed at its current RTL.
 | `bnv_life` | +791 ps | 30,370 | 4,652 | 3,553 | 3 register files (24,576 bits) | Per-function sequencer state and its next-state logic | `make synth-unit UNIT=bnv_life` |
 | `bnv_fw_regs` | +585 ps | 109,909 | 14,383 | 16,958 | 1 register file (8,192 bits) | Per-function configuration flops, which every unit reads in parallel, and their APB read select | `make synth-unit UNIT=bnv_fw_regs` |
 | `bnv_dma_queue` | +553 ps, from `track_dma_abort_tag` to `pop_aborted` (+622 ps before its tables were repacked and it gained the flush of a function in reset) | 67,680 (was 66,529) | 47,013 (was 61,227) | 7,812 | 140 register files (1,146,880 bits, was 192) | XFER RAM in four macro columns, 128 macros | `make synth-unit UNIT=bnv_dma_queue` |
-| `bnv_fetch` (with `bnv_fetch_rel`) | +495 ps (+513 ps before its tables were repacked) | 65,959 (was 111,616) | 21,834 (was 31,259) | 8,946 (was 17,206) | 48 register files (393,216 bits, was 59) | Slot table logic, 49,229 cells and 6,500 square microns, and the reassembly buffer, 32 macros and 9,160 square microns | `make synth-unit UNIT=bnv_fetch` |
+| `bnv_fetch` (with `bnv_fetch_rel`) | +432 ps with the express SQE stream (+495 ps before it) | 73,793 (65,959 before the stream) | 22,961 (21,834 before the stream) | 10,300 (8,946 before the stream) | 48 register files (393,216 bits, was 59) | Slot table logic, 49,229 cells and 6,500 square microns, and the reassembly buffer, 32 macros and 9,160 square microns | `make synth-unit UNIT=bnv_fetch` |
 | `bnv_cpl_msix` | +410 ps | 104,825 | 26,910 | 11,742 | 50 register files (409,600 bits) | Per-vector arrays and their decodes, 12,736 square microns, then the MSI-X table (32 macros) and the coalescing stamps (16 macros, 17 of 64 bits used) | `make synth-unit UNIT=bnv_cpl_msix` |
 | `bnv_pcie_tx` | +507 ps | 12,518 | 1,548 | 1,279 | 0 | The six-way select of 512-bit client beats into the hold register and the header and beat registers | `make synth-unit UNIT=bnv_pcie_tx` |
 
