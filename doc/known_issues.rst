@@ -101,11 +101,10 @@ Targets
   ``make synth-unit UNIT=bnv_atc`` at -722 ps (TNS -699 ns), 218,680 cells, 35,236 square microns
   and 26 macros, worst from the miss response FIFO to the response registers, and is not in this
   release.
-* ``bnv_track`` was changed for the express SQE stream, and its ``make synth-unit`` run on that
-  RTL had not finished when it landed. Its last figure (+133 ps) is of the RTL before it.
-  ``bnv_fetch`` with the stream times at +432 ps (73,793 cells, 22,961 square microns, 48 macros),
-  worst from the finished-slot register through the release pick to the picked function's
-  one-hot copy.
+* With the express SQE stream ``bnv_track`` times at +68 ps (was +133 ps), still worst from the
+  entry RAM read row to the list pointer, and ``bnv_fetch`` at +432 ps (was +495 ps), worst from
+  the finished-slot register through the release pick to the picked function's one-hot copy.
+  The tracker's margin is small.
 * The chains of combinational crossings between units (README, crossings between units) have
   budgets but no check. A unit run gives every input 750 ps, so a chain through two or three
   units can fail in the chip while each unit passes its own run. The longest, from
