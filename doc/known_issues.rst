@@ -28,23 +28,25 @@ Failing tests
   replacement state before. A second copy of the set state for fills would remove the cost, and
   has not been built. This is a small breach of latency isolation between functions.
 * ``top:top:latency_loaded_backend``: with the back end taking one COMMAND every 160 cycles
-  beside 63 loaded functions, the queue-depth-1 function's doorbell-to-dispatch latency is far
-  above the 400-cycle p99 target. Its grants are express, but the command waits in three places.
-  A normal grant at the head of the grant FIFO that waits for a fetch slot holds the express grant
-  behind it, because behind a slow back end the window's commands sit in fetch slots. An express
-  SQE waits in the fetch release behind up to four SQEs that the tracker takes only as the back end
-  takes COMMANDs (1 per 160 cycles). At the back-end port the express COMMAND waits for the one
-  already offered, up to 320 cycles, which the port rule allows. Keeping two fetch slots for
-  express and admin grants brought the doorbell-to-SQE-read time to 32 cycles (p99 355) on a
-  branch, but the SQE-to-COMMAND wait stayed at 885 cycles (p99 993), and the whole p99 was 1,240
-  over 5 commands. That arbiter change has not landed, because ``bnv_arb`` cannot yet be timed.
-  The fetch release wait needs a second stream from the fetch engine into the tracker's express
-  lane, which has not been built. The testbench's back-end model also holds ``be_cmd_ready`` low
-  for 159 of every 160 cycles while a COMMAND is offered, where the interface specification has
-  the back end deassert it only briefly, so the test is harder than the specification requires.
-  The CI twin fails on its p99 check after 451,356 cycles (p99 1,634 over 5 commands).
+  beside 63 loaded functions, the queue-depth-1 function's doorbell-to-dispatch latency is above
+  the 400-cycle p99 target: p99 538 controller cycles over 6 commands (p50 348) in the CI twin,
+  which also counts too few commands for a p99. Its grants are express. The fetch engine sends
+  express SQEs to the tracker's express lane on a stream of their own. On a branch whose arbiter
+  also kept two fetch slots for express and admin grants, the doorbell-to-SQE-read time was p50 28,
+  p99 297 cycles and the SQE-to-COMMAND time p50 193, p99 326. That arbiter change has not landed,
+  because ``bnv_arb`` cannot yet be timed. What is left is the wait at the back-end port. The
+  testbench's back-end model holds ``be_cmd_ready`` low for 159 of every 160 cycles while a
+  COMMAND is offered, so the express COMMAND waits for the one already offered and then for its
+  own turn, up to 320 cycles, which the port rule allows. The interface specification has the back
+  end deassert ready only briefly, so the test is harder than the specification requires.
+  ``latency_loaded_backend_hold`` runs the same load with a back end that takes every COMMAND at
+  once and meets the target. The queue-depth-1 function gets only one command per 33,333 cycles
+  in this test, against one per 769 in that one, and the cause of that and of the one slow SQE
+  read (297 cycles) has not been analysed.
 * ``long:top:latency_loaded_backend``: the full-length run of the test above, p99 1,659
   controller cycles over 58 commands (p50 1,291) before its cycle watchdog of 3,000,000 cycles.
+  This figure is from before the express SQE stream, and the full-length run has not been
+  repeated since.
 * ``top:top:share_drain_guest``: every backlogged function stays within 2% of its share, but the
   guest (function 0, weight 1), which rings one command each time its in-flight count reaches
   zero, dispatched 191 commands against a share of 56.9. The interface specification gives such a
@@ -76,7 +78,9 @@ Targets
   bound (95% of it).
 * Latency within 400 cycles at p99 while 63 functions are saturated is met in the link-bound
   regime with the window full (``latency_loaded``) and missed in the back-end-bound regime (see
-  ``top:top:latency_loaded_backend``).
+  ``top:top:latency_loaded_backend``). With a back end that takes COMMANDs at once, as the
+  interface specification has it, the back-end-bound regime meets the target
+  (``latency_loaded_backend_hold``, see the README).
 * Throughput with 128 KiB reads (90% of the link's payload bandwidth) is met (100.0%), but the
   figure is taken while 512 commands, the window, are part-way through their data, and the window
   holds no SQE fetch, CQE or interrupt of these commands. These add a few beats per 128 KiB.
@@ -108,6 +112,10 @@ Targets
   with +98 ps. The planned fix registers the fetch done in ``bnv_arb_sq`` before the count is
   read, which needs the relist FIFO in ``bnv_arb`` to keep room for one more entry. It has not
   been built or timed.
+* With the express SQE stream ``bnv_track`` times at +68 ps (was +133 ps), still worst from the
+  entry RAM read row to the list pointer, and ``bnv_fetch`` at +432 ps (was +495 ps), worst from
+  the finished-slot register through the release pick to the picked function's one-hot copy.
+  The tracker's margin is small.
 * The chains of combinational crossings between units (README, crossings between units) have
   budgets but no check. A unit run gives every input 750 ps, so a chain through two or three
   units can fail in the chip while each unit passes its own run. The longest, from
@@ -189,8 +197,18 @@ Weaknesses
   debt is kept down to one quantum whenever its lists are empty, so a guest that rings one command
   each time its last one completes gets more than its weighted share. The specification accepts
   this because the queue-depth-1 latency target needs it.
-* The tracker's express lane holds two COMMANDs, so a third express SQE stalls the tracker's input
-  until the first leaves.
+* The tracker's express lane holds two COMMANDs, so a third express SQE waits on the fetch
+  engine's express stream until the first leaves. Normal SQEs are not held by it.
+* An express SQE whose SQ still has SQEs on the fetch engine's normal stream follows them on that
+  stream, so the SQ stays in order, and then waits as they do. The arbiter gives no express grant
+  to a function with a command in flight, so the top-level tests do not reach this case, and only
+  the fetch bench's random express flags do. Normal SQEs wait while an express SQE is held on its
+  stream, which costs a few cycles per express command.
+* The back-end model of ``latency_loaded_backend_hold`` starts the oldest waiting command of the
+  function with the fewest waiting commands, one every 160 cycles. This order is the model's own,
+  because the interface specification leaves the back end's order free. With plain arrival order
+  the queue-depth-1 function's commands would each wait behind the whole window (about 82,000
+  cycles), so the test could not measure 1,000 of them.
 * The translation cache's 32 MSHRs are shared with a cap of 8 per function, so four functions
   missing at once make a fifth function's misses wait (its hits are unaffected). Since the cache
   arrays moved into RAM a fill takes a lookup slot of the pipeline, so another function's hit can

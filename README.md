@@ -170,8 +170,8 @@ such as ASQ read by a function index, which Verilator expands into 64-way select
 and the SQ pipeline and doorbell store under 1% each, against about 5.3%, 7.5% and 4.4% in the
 profile of `fairness` on the old binary.
 
-`fairness_link`, `flr_containment_full`, `latency_loaded` and `latency_loaded_backend` run at
-full length in `make test-long`. Each has a twin of the same name in the top-level list of CI that
+`fairness_link`, `flr_containment_full`, `latency_loaded`, `latency_loaded_backend` and
+`latency_loaded_backend_hold` run at full length in `make test-long`. Each has a twin of the same name in the top-level list of CI that
 runs the same mechanism at full size over a shorter run (`+measure_cycles` or `+flr_window` on its
 line) and checks a rule that still fails if the mechanism breaks: the pairwise share bound of the
 interface specification, the 20,000-cycle FLR bound with the loaded functions' summed throughput
@@ -293,7 +293,9 @@ says otherwise. Every test that fails is in the known issues.
 | Doorbell to back-end dispatch at queue depth 1 beside 63 functions running 4 KiB reads, link-bound with the window full (511.0 of 512 in flight), p99 of 437 commands, controller cycles | 400 | 39 (p50 37, worst 44) | `make test` (`latency_loaded`, twin) |
 | Same, raw | none | p99 441, p50 439 | `make test` (`latency_loaded`, twin) |
 | Same over 1,000 commands (511.0 of 512 in flight, 99.5% of the link payload rate), controller cycles | 400 | 39 (p50 37, worst 44), raw p99 441, on the current design | `make test-long` (`latency_loaded`) |
-| Same at queue depth 1 with the back end taking one COMMAND every 160 cycles | 400 | missed, p99 1,634 over 5 commands in the twin, 1,659 over 58 commands at full length (see the known issues) | `make test` and `make test-long` (`latency_loaded_backend`) |
+| Same at queue depth 1 with the back end taking one COMMAND every 160 cycles | 400 | missed, p99 538 over 6 commands in the twin, and 1,659 over 58 commands at full length before the express SQE stream (see the known issues) | `make test` and `make test-long` (`latency_loaded_backend`) |
+| Same with a back end that takes every COMMAND at once and starts one every 160 cycles (511.4 of 512 in flight), controller cycles | 400 | 34 (p50 34, worst 34) over 260 commands, raw p99 436 | `make test` (`latency_loaded_backend_hold`, twin) |
+| Same over 1,000 commands (511.4 of 512 in flight), controller cycles | 400 | 34 (p50 34, worst 34), raw p99 436 | `make test-long` (`latency_loaded_backend_hold`) |
 | Queue-depth-1 function on cached translations beside a function whose 4 KiB reads always miss (64 in flight, translations answered after 2,000 cycles), p99 against a run without it, doorbell to back-end dispatch (controller cycles) and COMMAND to CQE | no move (the test allows 16 and 80 cycles) | 34 alone and 38 beside it, 169 alone and 224 beside it, no translation request of its own, on the current design | `make test` (`ats_miss_flood`) |
 | FLR done after ABORT_ACK, 62 other VFs running 4 KiB reads at queue depth 64 | 20,000 cycles | 7,426 cycles | `make test` (`flr_containment_full`, twin) |
 | Other functions' completions together in a 60,000-cycle FLR window against one without | within 5% | within 0.17% | `make test` (`flr_containment_full`, twin) |
@@ -341,7 +343,7 @@ listed has not been timed at its current RTL.
 
 | Unit | Worst slack | Cells | Area (square microns) | Flop bits | Macros | Largest part | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `bnv_track` | +133 ps, from the entry RAM read row to the list pointer (+229 ps before the sweep priority change) | 126,210 | 68,430 | 15,702 | 190 register files | Entry RAM, 45,500 square microns of macros | `make synth-unit UNIT=bnv_track` |
+| `bnv_track` | +68 ps with the express SQE stream, from the entry RAM read row to the list pointer (+133 ps before it) | 127,043 | 68,490 | 15,702 | 190 register files | Entry RAM, 45,500 square microns of macros | `make synth-unit UNIT=bnv_track` |
 | `bnv_dma_h2c` | +243 ps (-199 ps before its read tag table moved into RAM) | 71,707 | 28,081 | 8,407 | 70 register files | Completion buffer and read tag copies in macros | `make synth-unit UNIT=bnv_dma_h2c` |
 | `bnv_regs` (with `bnv_regs_db`) | +751 ps | 91,627 | 17,081 | 15,130 | 18 | Register arrays and the per-function select, 68,181 cells | `make synth-unit UNIT=bnv_regs` |
 | `bnv_regs_db` | +567 ps | 8,140 | 5,905 | 843 | 18 | Two size-and-valid RAMs | `make synth-unit UNIT=bnv_regs_db` |
@@ -351,7 +353,7 @@ listed has not been timed at its current RTL.
 | `bnv_life` | +791 ps | 30,370 | 4,652 | 3,553 | 3 register files (24,576 bits) | Per-function sequencer state and its next-state logic | `make synth-unit UNIT=bnv_life` |
 | `bnv_fw_regs` | +585 ps | 109,909 | 14,383 | 16,958 | 1 register file (8,192 bits) | Per-function configuration flops, which every unit reads in parallel, and their APB read select | `make synth-unit UNIT=bnv_fw_regs` |
 | `bnv_dma_queue` | +525 ps, from `track_dma_abort_tag` to `pop_aborted` (+553 ps before its new order of transfer starts) | 72,347 (was 67,680) | 47,433 (was 47,013) | 7,813 | 140 register files (1,146,880 bits, was 192) | XFER RAM in four macro columns, 128 macros | `make synth-unit UNIT=bnv_dma_queue` |
-| `bnv_fetch` (with `bnv_fetch_rel`) | +495 ps (+513 ps before its tables were repacked) | 65,959 (was 111,616) | 21,834 (was 31,259) | 8,946 (was 17,206) | 48 register files (393,216 bits, was 59) | Slot table logic, 49,229 cells and 6,500 square microns, and the reassembly buffer, 32 macros and 9,160 square microns | `make synth-unit UNIT=bnv_fetch` |
+| `bnv_fetch` (with `bnv_fetch_rel`) | +432 ps with the express SQE stream (+495 ps before it) | 73,793 (65,959 before the stream) | 22,961 (21,834 before the stream) | 10,300 (8,946 before the stream) | 48 register files (393,216 bits, was 59) | Slot table logic, 49,229 cells and 6,500 square microns, and the reassembly buffer, 32 macros and 9,160 square microns | `make synth-unit UNIT=bnv_fetch` |
 | `bnv_cpl_msix` | +410 ps | 104,825 | 26,910 | 11,742 | 50 register files (409,600 bits) | Per-vector arrays and their decodes, 12,736 square microns, then the MSI-X table (32 macros) and the coalescing stamps (16 macros, 17 of 64 bits used) | `make synth-unit UNIT=bnv_cpl_msix` |
 | `bnv_pcie_tx` | +507 ps | 12,518 | 1,548 | 1,279 | 0 | The six-way select of 512-bit client beats into the hold register and the header and beat registers | `make synth-unit UNIT=bnv_pcie_tx` |
 | `bnv_arb_sq` | -272 ps, from the `done_sqid` input through the read of its SQE count to the `relist_valid` output (+98 ps flop to flop) | 116,691 | 23,576 | 10,431 | 36 register files | Per-SQ flags and fetch counts (8,704 flop bits) with their 1,088-way selects and index decodes, 113,691 cells and 13,393 square microns, then the CQ RAM (18 macros) | `make synth-unit UNIT=bnv_arb_sq` |
