@@ -63,9 +63,6 @@ module bnv_arb
   localparam int unsigned RELIST_CNT_W = $clog2(RELIST_DEPTH + 1);
   localparam int unsigned NUM_QUEUE = NUM_FUNC + NUM_POOL;
   localparam int unsigned BUSY_W = 3;
-  // Fetch slots that only express and admin grants may take
-  localparam int unsigned EXPRESS_SLOTS = 2;
-  localparam int unsigned SLOT_CNT_W = $clog2(FETCH_TAG_NUM + GRANT_FIFO_DEPTH + 3);
 
   // Round-robin sources of the cycles that grants leave
   typedef enum logic [2:0] {
@@ -89,13 +86,6 @@ module bnv_arb
   logic fn_pop_express;
   logic fn_pop_blocked;
   logic [NUM_FUNC-1:0] fn_reset;
-
-  // Fetch slots held by grants, from the grant pipeline to the fetch-done
-  logic [SLOT_CNT_W-1:0] fetch_slots_q;
-  logic [SLOT_CNT_W-1:0] slots_committed;
-  logic slot_room_q;
-  logic slot_room_normal_q;
-  logic slot_ok;
 
   // Lists
   logic list_pop_valid;
@@ -241,30 +231,8 @@ module bnv_arb
   // a flush entering the pipeline behind it is dropped and made again.
   assign fn_pop_blocked = (b_valid && (b_op.kind == OP_FLUSH) && (b_op.func == fn_pop_func)) ||
       (c_valid && (c_op.kind == OP_FLUSH) && (c_op.func == fn_pop_func));
-  assign sel_grant = fn_pop_req && !fn_pop_blocked && slot_ok &&
+  assign sel_grant = fn_pop_req && !fn_pop_blocked &&
       ((32'(gfifo_count) + 32'(grants_in_flight)) < GRANT_FIFO_DEPTH);
-
-  // A normal I/O grant is made only while a fetch slot is free for it beyond the express slots.
-  // When the back end is slower than the arbiter, the window's commands wait in fetch slots, and a
-  // grant waiting at the head of the grant FIFO for a slot would hold up the express grant behind
-  // it. The flags are a cycle old, which is safe because a pop is never followed by another pop in
-  // the next cycle.
-  assign slots_committed = fetch_slots_q + SLOT_CNT_W'(gfifo_count) + SLOT_CNT_W'(grants_in_flight);
-  assign slot_ok = (fn_pop_express || (fn_pop_class == CLASS_ADMIN)) ? slot_room_q :
-      slot_room_normal_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fetch_slots_q <= '0;
-      slot_room_q <= 1'b0;
-      slot_room_normal_q <= 1'b0;
-    end else begin
-      fetch_slots_q <= fetch_slots_q + SLOT_CNT_W'(arb_fetch_grant_valid && arb_fetch_grant_ready) -
-          SLOT_CNT_W'(done_fire);
-      slot_room_q <= 32'(slots_committed) < FETCH_TAG_NUM;
-      slot_room_normal_q <= 32'(slots_committed) < (FETCH_TAG_NUM - EXPRESS_SLOTS);
-    end
-  end
 
   // Round robin over rare work, wake pops, relist checks, doorbells and slot requests
   always_comb begin
