@@ -247,6 +247,11 @@ module bnv_cpl
   logic [NUM_FUNC-1:0] hold_fn_accept;
   logic hold_free_valid;
   logic [TAG_W-1:0] hold_free_tag;
+  logic [FUNC_W-1:0] hold_free_func;
+  logic free_valid;
+  logic [TAG_W-1:0] free_tag;
+  logic [FUNC_W-1:0] free_func;
+  logic [FUNC_W-1:0] free_func_q;
   logic [NUM_FUNC-1:0] hold_fn_busy;
 
   // Transmit
@@ -729,22 +734,43 @@ module bnv_cpl
       .hold_free_grant(!tx_free_now && !discard_fire),
       .hold_free_valid(hold_free_valid),
       .hold_free_tag(hold_free_tag),
+      .hold_free_func(hold_free_func),
       .hold_fn_busy(hold_fn_busy),
       .life_fn_gen(life_fn_gen)
   );
 
   always_comb begin
-    cpl_track_free_valid = 1'b0;
-    cpl_track_free_tag   = '0;
+    free_valid = 1'b0;
+    free_tag   = '0;
+    free_func  = '0;
     if (tx_free_now) begin
-      cpl_track_free_valid = 1'b1;
-      cpl_track_free_tag   = out_q.tag;
+      free_valid = 1'b1;
+      free_tag   = out_q.tag;
+      free_func  = out_q.hdr.func;
     end else if (discard_fire) begin
-      cpl_track_free_valid = 1'b1;
-      cpl_track_free_tag   = p1_entry.tag;
+      free_valid = 1'b1;
+      free_tag   = p1_entry.tag;
+      free_func  = FUNC_W'(p1_func_q);
     end else if (hold_free_valid) begin
-      cpl_track_free_valid = 1'b1;
-      cpl_track_free_tag   = hold_free_tag;
+      free_valid = 1'b1;
+      free_tag   = hold_free_tag;
+      free_func  = hold_free_func;
+    end
+  end
+
+  // The free leaves a cycle late from a flop, because its pick sees the TX and translation
+  // readies and the function generations, and the tracker's own pick follows it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpl_track_free_valid <= 1'b0;
+      cpl_track_free_tag <= '0;
+      free_func_q <= '0;
+    end else begin
+      cpl_track_free_valid <= free_valid;
+      if (free_valid) begin
+        cpl_track_free_tag <= free_tag;
+        free_func_q <= free_func;
+      end
     end
   end
 
@@ -892,6 +918,9 @@ module bnv_cpl
     end
     if (out_next_valid_q && (out_next_q.is_cqe || out_next_q.is_null)) begin
       cpl_fn_busy[out_next_q.hdr.func] = 1'b1;
+    end
+    if (cpl_track_free_valid) begin
+      cpl_fn_busy[free_func_q] = 1'b1;
     end
   end
 

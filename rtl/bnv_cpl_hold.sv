@@ -25,6 +25,7 @@ module bnv_cpl_hold
     input logic hold_free_grant,
     output logic hold_free_valid,
     output logic [TAG_W-1:0] hold_free_tag,
+    output logic [FUNC_W-1:0] hold_free_func,
 
     output logic [NUM_FUNC-1:0] hold_fn_busy,
     input logic [NUM_FUNC-1:0][GEN_W-1:0] life_fn_gen
@@ -101,6 +102,7 @@ module bnv_cpl_hold
   assign drain_fire = drain_pick_valid && !link_wait_q && hold_free_grant;
   assign hold_free_valid = drain_fire;
   assign hold_free_tag = TAG_W'(list_head[drain_pick_func]);
+  assign hold_free_func = drain_pick_func;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

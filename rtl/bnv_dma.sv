@@ -194,6 +194,7 @@ module bnv_dma
   logic [CTX_W-1:0] h2c_err_ctx;
   logic h2c_bytes_valid;
   logic h2c_bytes_ready;
+  logic bytes_valid;
   logic [FUNC_W-1:0] h2c_bytes_func;
   logic [12:0] h2c_bytes_count;
 
@@ -208,6 +209,8 @@ module bnv_dma
   logic atc_found;
   logic [CTX_W-1:0] rel_ctx;
   logic rel_found;
+  logic rel_valid;
+  epoch_rel_t rel;
   logic [CTX_W-1:0] done_ctx;
   logic done_found;
   logic [CTX_W-1:0] prp_rr_q;
@@ -390,9 +393,9 @@ module bnv_dma
     if (c2h_drop_rel_valid) begin
       rel_found = 1'b0;
     end
-    dma_atc_rel_valid = rel_found || c2h_drop_rel_valid;
-    dma_atc_rel.func = c2h_drop_rel_valid ? c2h_drop_rel.func : xfer_q[rel_ctx].func;
-    dma_atc_rel.epoch = c2h_drop_rel_valid ? c2h_drop_rel.epoch : seg_epoch_q[rel_ctx];
+    rel_valid = rel_found || c2h_drop_rel_valid;
+    rel.func = c2h_drop_rel_valid ? c2h_drop_rel.func : xfer_q[rel_ctx].func;
+    rel.epoch = c2h_drop_rel_valid ? c2h_drop_rel.epoch : seg_epoch_q[rel_ctx];
     done_found = 1'b0;
     done_ctx = '0;
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
@@ -764,10 +767,30 @@ module bnv_dma
   );
 
   // Bytes moved, writes first
-  assign dma_arb_bytes_valid = c2h_bytes_valid || h2c_bytes_valid;
-  assign dma_arb_bytes_func = c2h_bytes_valid ? c2h_bytes_func : h2c_bytes_func;
-  assign dma_arb_bytes_count = c2h_bytes_valid ? c2h_bytes_count : h2c_bytes_count;
+  assign bytes_valid = c2h_bytes_valid || h2c_bytes_valid;
   assign h2c_bytes_ready = !c2h_bytes_valid;
+
+  // Releases and byte counts leave a cycle late from flops, because the write path behind them
+  // sees the TX ready and the receivers are the translation cache and the arbiter.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dma_atc_rel_valid <= 1'b0;
+      dma_atc_rel <= '0;
+      dma_arb_bytes_valid <= 1'b0;
+      dma_arb_bytes_func <= '0;
+      dma_arb_bytes_count <= '0;
+    end else begin
+      dma_atc_rel_valid <= rel_valid;
+      if (rel_valid) begin
+        dma_atc_rel <= rel;
+      end
+      dma_arb_bytes_valid <= bytes_valid;
+      if (bytes_valid) begin
+        dma_arb_bytes_func  <= c2h_bytes_valid ? c2h_bytes_func : h2c_bytes_func;
+        dma_arb_bytes_count <= c2h_bytes_valid ? c2h_bytes_count : h2c_bytes_count;
+      end
+    end
+  end
 
   always_comb begin
     for (int unsigned f = 0; f < NUM_FUNC; f++) begin

@@ -273,8 +273,15 @@ module tb_cpl;
   tx_hdr_t tx_hold_hdr;
   logic tx_hold_valid;
 
+  // The tag of a CQE is freed in the cycle after it leaves
+  logic free_due_valid;
+  logic [TAG_W-1:0] free_due_tag;
+
   always @(posedge clk) begin
     if (cpl_tx_valid && !tx_offer_q) tx_offer_start = cycle;
+    free_due_valid <= 1'b0;
+    if (rst_n && free_due_valid && (!cpl_track_free_valid || cpl_track_free_tag != free_due_tag))
+      fail("tag not freed in the cycle after its CQE");
     tx_offer_q <= rst_n && cpl_tx_valid && !cpl_tx_ready;
     if (!rst_n) begin
       tx_hold_valid <= 1'b0;
@@ -317,8 +324,8 @@ module tb_cpl;
         if (bme_low_since[e.func] != 0 && tx_offer_start > bme_low_since[e.func] + 2)
           fail($sformatf("CQE of function %0d offered %0d cycles after bus mastering fell", e.func,
                          tx_offer_start - bme_low_since[e.func]));
-        if (!cpl_track_free_valid || cpl_track_free_tag != TAG_W'(e.tag))
-          fail("tag not freed with its CQE");
+        free_due_valid <= 1'b1;
+        free_due_tag   <= TAG_W'(e.tag);
         exp_cqe.delete(seq);
         cqes_written++;
         if (iso_on && (e.func == iso_func)) begin
