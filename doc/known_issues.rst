@@ -97,12 +97,28 @@ Targets
   ``make synth-unit UNIT=bnv_atc`` at -722 ps (TNS -699 ns), 218,680 cells, 35,236 square microns
   and 26 macros, worst from the miss response FIFO to the response registers, and is not in this
   release.
+* ``bnv_dma`` misses 400 MHz in its own unit run. ``make synth-unit UNIT=bnv_dma`` on the RTL
+  before its outputs gained flops gives -617 ps at the slow corner (TNS -97.2 ns, 280,385 cells,
+  97,674 square microns, 229 register-file macros), and all of the 200 worst endpoints are bits of
+  a context's byte position. The path runs from the ``fn_bme`` input at its 750 ps budget through
+  the context's offer, the host-to-controller mover's take and its length into the position add.
+  Bus mastering is now sampled per context, which takes that input off the path, but the change
+  has not been timed, and the run does not show what fails behind those 200 endpoints.
+  ``bnv_dma_c2h`` has not been timed on its own ports, and none of its paths is among the 200.
+* ``bnv_cpl`` has no figure as a whole unit. ``make synth-unit UNIT=bnv_cpl`` on the RTL before
+  its tag free gained a flop had spent more than 100 minutes in the technology mapping of
+  ``bnv_cpl_msix`` on the loaded machine and had not finished when this was written. The
+  completion engine with that submodule as a black box meets timing with +345 ps at the slow
+  corner (80,357 cells, 24,264 square microns, 49 macros), worst from the ``atc_cpl_rsp`` input
+  to the ``cpl_life_fatal_valid`` output, and ``bnv_cpl_msix`` alone met timing with +410 ps
+  earlier, but the paths between the two have not been timed.
 * The chains of combinational crossings between units (README, crossings between units) have
   budgets but no check. A unit run gives every input 750 ps, so a chain through two or three
-  units can fail in the chip while each unit passes its own run. The longest, from
-  ``pcie_tx_ready`` through the TX arbiter, the completion engine's tag free and the tracker's
-  source pick to ``be_rsp_ready``, runs from a chip input to a chip output in 950 ps, and it was
-  not timed because the completion engine has no netlist yet.
+  units can fail in the chip while each unit passes its own run. The completion engine's tag
+  free and the DMA engine's epoch release and byte count now leave flops, which removes the
+  longest chains (from ``pcie_tx_ready`` or a translation ready through the tag free to
+  ``be_rsp_ready``). Every chain that remains ends at a flop, with 1,700 ps from a chip input or
+  2,450 ps from a flop.
 * The route list of the chip timing, which names the units on the worst paths between units,
   took more than 25 minutes over nine linked units and was stopped. It searches through every
   input pin of every unit, and needs a cheaper form before it can run over the whole chip.

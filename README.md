@@ -303,6 +303,9 @@ listed has not been timed at its current RTL.
 | `bnv_dma_queue` | +553 ps, from `track_dma_abort_tag` to `pop_aborted` (+622 ps before its tables were repacked and it gained the flush of a function in reset) | 67,680 (was 66,529) | 47,013 (was 61,227) | 7,812 | 140 register files (1,146,880 bits, was 192) | XFER RAM in four macro columns, 128 macros | `make synth-unit UNIT=bnv_dma_queue` |
 | `bnv_fetch` (with `bnv_fetch_rel`) | +495 ps (+513 ps before its tables were repacked) | 65,959 (was 111,616) | 21,834 (was 31,259) | 8,946 (was 17,206) | 48 register files (393,216 bits, was 59) | Slot table logic, 49,229 cells and 6,500 square microns, and the reassembly buffer, 32 macros and 9,160 square microns | `make synth-unit UNIT=bnv_fetch` |
 | `bnv_cpl_msix` | +410 ps | 104,825 | 26,910 | 11,742 | 50 register files (409,600 bits) | Per-vector arrays and their decodes, 12,736 square microns, then the MSI-X table (32 macros) and the coalescing stamps (16 macros, 17 of 64 bits used) | `make synth-unit UNIT=bnv_cpl_msix` |
+| `bnv_cpl` (with `bnv_cpl_hold`, `bnv_cpl_msix` left out) | +345 ps, from the `atc_cpl_rsp` input to the `cpl_life_fatal_valid` output | 80,357 | 24,264 | 12,574 | 49 register files | The 49 macros of the CQ context, CQE ring, tail and phase, and held-tag links, 13,485 square microns | The flow's synthesis with `bnv_cpl_msix` as a black box and the unit timing script, not a make target, because the whole unit did not finish in time |
+| `bnv_dma` (with `bnv_dma_c2h`, `bnv_dma_h2c` and `bnv_dma_queue`) | -617 ps (TNS -97.2 ns), from the `fn_bme` input through a context's offer, the host-to-controller mover's take and its length into the context's byte position (`ctx_pos`), on the RTL before its outputs gained flops and bus mastering was sampled per context | 280,385 | 97,674 | 31,111 | 229 register files | XFER queue, 68,848 cells and 47,160 square microns (140 macros), then the host-to-controller mover, 70,423 cells and 27,990 square microns (70 macros), and the 16 transfer contexts, 97,653 cells and 12,242 square microns | `make synth-unit UNIT=bnv_dma` |
+| `bnv_dma_c2h` | not timed on its own ports. Inside the `bnv_dma` run none of its paths is among the 200 worst endpoints, which all fail | 43,461 | 10,281 | 4,119 | 19 register files | Staging ring in two banks of 8 macros, and the planner and stream logic, 36,665 cells | `make synth-unit UNIT=bnv_dma` (its part of the run) |
 | `bnv_pcie_tx` | +507 ps | 12,518 | 1,548 | 1,279 | 0 | The six-way select of 512-bit client beats into the hold register and the header and beat registers | `make synth-unit UNIT=bnv_pcie_tx` |
 
 The units not in the table have not been timed at their current RTL, and are listed in the known
@@ -397,7 +400,10 @@ not so. It reads each unit's RTL into Yosys on its own (after `proc`, `flatten`,
 it without passing a flop or a macro. Depth counts the word-level cells on the longest such path,
 so a 32-bit add counts as one, and it is a rough guide only. The run also writes
 `build/crossings/inputs.md`, the inputs that meet logic before their first flop, which is nearly
-every input. The table below is its `crossings.md` on this design.
+every input. The table below is its `crossings.md` on this design. The rows of `bnv_cpl` and
+`bnv_dma` come from a later run of the cone check over those two units alone, after they gained
+flops on their tag free, epoch release and byte count outputs, and the other rows were not run
+again.
 
 | Unit | Output | Inputs it depends on without a flop | Depth (word-level cells) |
 | --- | --- | --- | --- |
@@ -409,11 +415,6 @@ every input. The table below is its `crossings.md` on this design.
 | `bnv_track` | `dma_track_done_ready` | `be_rsp`, `be_rsp_valid`, `cpl_track_free_valid`, `dma_track_done_valid`, `fetch_track_sqe`, `fetch_track_sqe_valid`, `qctx_track_rsp_valid` | 17 |
 | `bnv_track` | `fetch_track_sqe_ready` | `be_rsp`, `be_rsp_valid`, `cpl_track_free_valid`, `dma_track_done_valid`, `fetch_track_sqe`, `fetch_track_sqe_valid`, `qctx_track_rsp_valid` | 17 |
 | `bnv_track` | `qctx_track_rsp_ready` | `be_rsp`, `be_rsp_valid`, `cpl_track_free_valid`, `dma_track_done_valid`, `fetch_track_sqe`, `fetch_track_sqe_valid`, `qctx_track_rsp_valid` | 17 |
-| `bnv_dma` | `dma_arb_bytes_count` | `dma_tx_wr_ready` | 5 |
-| `bnv_dma` | `dma_arb_bytes_func` | `dma_tx_wr_ready` | 5 |
-| `bnv_dma` | `dma_arb_bytes_valid` | `dma_tx_wr_ready` | 5 |
-| `bnv_dma` | `dma_atc_rel` | `dma_tx_wr_ready` | 6 |
-| `bnv_dma` | `dma_atc_rel_valid` | `dma_tx_wr_ready` | 7 |
 | `bnv_atc` | `cpl_atc_req_ready` | `cpl_atc_req_valid`, `dma_atc_req_valid`, `fetch_atc_req_valid`, `prp_atc_req_valid` | 19 |
 | `bnv_atc` | `dma_atc_req_ready` | `cpl_atc_req_valid`, `dma_atc_req_valid`, `fetch_atc_req_valid`, `prp_atc_req_valid` | 19 |
 | `bnv_atc` | `fetch_atc_req_ready` | `cpl_atc_req_valid`, `dma_atc_req_valid`, `fetch_atc_req_valid`, `prp_atc_req_valid` | 19 |
@@ -422,8 +423,6 @@ every input. The table below is its `crossings.md` on this design.
 | `bnv_cpl` | `cpl_fetch_sqhd_valid` | `track_cpl_cqe`, `track_cpl_cqe_valid` | 4 |
 | `bnv_cpl` | `cpl_life_fatal_func` | `atc_cpl_rsp` | 0 |
 | `bnv_cpl` | `cpl_life_fatal_valid` | `atc_cpl_rsp`, `atc_cpl_rsp_valid`, `life_fn_gen` | 3 |
-| `bnv_cpl` | `cpl_track_free_tag` | `cpl_atc_req_ready`, `cpl_tx_ready`, `life_fn_gen`, `life_fn_state` | 71 |
-| `bnv_cpl` | `cpl_track_free_valid` | `cpl_atc_req_ready`, `cpl_tx_ready`, `life_fn_gen`, `life_fn_state` | 71 |
 | `bnv_cpl` | `track_cpl_cqe_ready` | `track_cpl_cqe` | 3 |
 | `bnv_pcie_tx` | `cpl_tx_ready` | `cpl_tx_valid`, `dma_tx_rd_valid`, `dma_tx_wr_valid`, `fetch_tx_valid`, `pcie_tx_ready`, `prp_tx_valid`, `regs_tx_valid` | 17 |
 | `bnv_pcie_tx` | `dma_tx_rd_ready` | `cpl_tx_valid`, `dma_tx_rd_valid`, `dma_tx_wr_valid`, `fetch_tx_valid`, `pcie_tx_ready`, `prp_tx_valid`, `regs_tx_valid` | 17 |
@@ -439,7 +438,10 @@ every input. The table below is its `crossings.md` on this design.
 | `bnv_fw_regs` | `life_fw_event_ready` | `life_fw_event_valid`, `track_fw_event_valid` | 6 |
 | `bnv_fw_regs` | `track_fw_event_ready` | `life_fw_event_valid`, `track_fw_event_valid` | 6 |
 
-The register target, lifecycle, TLP receive unit and PRP engine have no such output. Most of
+The register target, lifecycle, TLP receive unit, PRP engine and DMA engine have no such output.
+The completion engine's tag free and the DMA engine's epoch release and byte count leave flops,
+so the chains that ran from `pcie_tx_ready` or a translation ready through them into the tracker,
+the translation cache and the arbiter now end inside those two units. Most of
 the rows are ready signals of a valid/ready handshake that depend on the valid of a competing
 request, which is normal inside a unit but chains across units. The APB read data is the only
 one that runs from chip input to chip output inside one unit, and its unit run times it exactly
@@ -452,11 +454,7 @@ unit has a share it can be designed to.
 
 | Chain | Units on it | Budget | Share per unit |
 | --- | --- | --- | --- |
-| `pcie_tx_ready` to `be_rsp_ready`: the TX arbiter, `cpl_tx_ready`, the CQE tag free, `cpl_track_free_valid` and the tracker's source pick | `bnv_pcie_tx`, `bnv_cpl`, `bnv_track` | 950 ps, chip input at 750 ps to chip output at 1,700 ps | 317 ps |
-| The same from `pcie_tx_ready`, ending at a tracker flop or, through `dma_track_done_ready`, `fetch_track_sqe_ready` or `qctx_track_rsp_ready`, at a flop of the DMA engine, fetch engine or queue context store | `bnv_pcie_tx`, `bnv_cpl`, `bnv_track` and the receiving unit | 1,700 ps, 750 ps to 2,450 ps | 425 ps |
-| A translation request valid, the translation cache's request pick, `cpl_atc_req_ready`, the CQE tag free and the tracker's source pick, to `be_rsp_ready` | the requesting unit, `bnv_atc`, `bnv_cpl`, `bnv_track` | 1,700 ps, flop to chip output | 425 ps |
 | A translation request valid, the request pick, `fetch_atc_req_ready` and `arb_fetch_grant_ready`, to an arbiter flop | the requesting unit, `bnv_atc`, `bnv_fetch`, `bnv_arb` | 2,450 ps, flop to flop | 612 ps |
-| `pcie_tx_ready`, the TX arbiter, `dma_tx_wr_ready` and the DMA write path, to `dma_atc_rel_valid` or `dma_arb_bytes_valid` at a translation cache or arbiter flop | `bnv_pcie_tx`, `bnv_dma`, `bnv_atc` or `bnv_arb` | 1,700 ps | 567 ps |
 | `pcie_tx_ready`, the TX arbiter and a client ready, `tx_rd_drop_valid`, `tx_atc_rel_valid` or `tx_dma_wr_hdr_valid`, to a flop of the client | `bnv_pcie_tx` and the client | 1,700 ps | 850 ps |
 | `life_qctx_req_pend` (a 64-input OR after lifecycle flops), the queue context store and `track_qctx_cmd_ready`, to a tracker flop | `bnv_life`, `bnv_qctx`, `bnv_track` | 2,450 ps | 817 ps |
 | `track_arb_slot_valid` or `regs_arb_db_valid`, the arbiter's slot pick and `track_arb_slot_ready`, to a tracker flop | `bnv_track` or `bnv_regs`, `bnv_arb`, `bnv_track` | 2,450 ps | 817 ps |
