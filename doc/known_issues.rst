@@ -105,13 +105,12 @@ Targets
   Bus mastering is now sampled per context, which takes that input off the path, but the change
   has not been timed, and the run does not show what fails behind those 200 endpoints.
   ``bnv_dma_c2h`` has not been timed on its own ports, and none of its paths is among the 200.
-* ``bnv_cpl`` has no figure as a whole unit. ``make synth-unit UNIT=bnv_cpl`` on the RTL before
-  its tag free gained a flop had spent more than 100 minutes in the technology mapping of
-  ``bnv_cpl_msix`` on the loaded machine and had not finished when this was written. The
-  completion engine with that submodule as a black box meets timing with +345 ps at the slow
-  corner (80,357 cells, 24,264 square microns, 49 macros), worst from the ``atc_cpl_rsp`` input
-  to the ``cpl_life_fatal_valid`` output, and ``bnv_cpl_msix`` alone met timing with +410 ps
-  earlier, but the paths between the two have not been timed.
+* ``bnv_cpl`` has no whole-unit figure on its current RTL. ``make synth-unit UNIT=bnv_cpl`` on
+  the RTL before its tag free gained a flop gives -3 ps at the slow corner (185,484 cells, 51,204
+  square microns, 99 macros), on the path from the ``life_fn_gen`` input to the
+  ``cpl_track_free_tag`` output that the flop now ends, and +173 ps on its worst register path.
+  The current RTL was timed only with ``bnv_cpl_msix`` as a black box (+345 ps, 80,357 cells),
+  because the full run takes over two hours on the loaded machine.
 * The chains of combinational crossings between units (README, crossings between units) have
   budgets but no check. A unit run gives every input 750 ps, so a chain through two or three
   units can fail in the chip while each unit passes its own run. The completion engine's tag

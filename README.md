@@ -303,6 +303,7 @@ listed has not been timed at its current RTL.
 | `bnv_dma_queue` | +553 ps, from `track_dma_abort_tag` to `pop_aborted` (+622 ps before its tables were repacked and it gained the flush of a function in reset) | 67,680 (was 66,529) | 47,013 (was 61,227) | 7,812 | 140 register files (1,146,880 bits, was 192) | XFER RAM in four macro columns, 128 macros | `make synth-unit UNIT=bnv_dma_queue` |
 | `bnv_fetch` (with `bnv_fetch_rel`) | +495 ps (+513 ps before its tables were repacked) | 65,959 (was 111,616) | 21,834 (was 31,259) | 8,946 (was 17,206) | 48 register files (393,216 bits, was 59) | Slot table logic, 49,229 cells and 6,500 square microns, and the reassembly buffer, 32 macros and 9,160 square microns | `make synth-unit UNIT=bnv_fetch` |
 | `bnv_cpl_msix` | +410 ps | 104,825 | 26,910 | 11,742 | 50 register files (409,600 bits) | Per-vector arrays and their decodes, 12,736 square microns, then the MSI-X table (32 macros) and the coalescing stamps (16 macros, 17 of 64 bits used) | `make synth-unit UNIT=bnv_cpl_msix` |
+| `bnv_cpl` (with `bnv_cpl_hold` and `bnv_cpl_msix`) | -3 ps (TNS -3 ps), from the `life_fn_gen` input to the `cpl_track_free_tag` output, on the RTL before the tag free gained its flop, and +173 ps on its worst register path (`ring_head_q`) | 185,484 | 51,204 | 24,307 | 99 register files | `bnv_cpl_msix`, 104,291 cells and 26,758 square microns (50 macros) | `make synth-unit UNIT=bnv_cpl` |
 | `bnv_cpl` (with `bnv_cpl_hold`, `bnv_cpl_msix` left out) | +345 ps, from the `atc_cpl_rsp` input to the `cpl_life_fatal_valid` output | 80,357 | 24,264 | 12,574 | 49 register files | The 49 macros of the CQ context, CQE ring, tail and phase, and held-tag links, 13,485 square microns | The flow's synthesis with `bnv_cpl_msix` as a black box and the unit timing script, not a make target, because the whole unit did not finish in time |
 | `bnv_dma` (with `bnv_dma_c2h`, `bnv_dma_h2c` and `bnv_dma_queue`) | -617 ps (TNS -97.2 ns), from the `fn_bme` input through a context's offer, the host-to-controller mover's take and its length into the context's byte position (`ctx_pos`), on the RTL before its outputs gained flops and bus mastering was sampled per context | 280,385 | 97,674 | 31,111 | 229 register files | XFER queue, 68,848 cells and 47,160 square microns (140 macros), then the host-to-controller mover, 70,423 cells and 27,990 square microns (70 macros), and the 16 transfer contexts, 97,653 cells and 12,242 square microns | `make synth-unit UNIT=bnv_dma` |
 | `bnv_dma_c2h` | not timed on its own ports. Inside the `bnv_dma` run none of its paths is among the 200 worst endpoints, which all fail | 43,461 | 10,281 | 4,119 | 19 register files | Staging ring in two banks of 8 macros, and the planner and stream logic, 36,665 cells | `make synth-unit UNIT=bnv_dma` (its part of the run) |
