@@ -116,12 +116,29 @@ Targets
   entry RAM read row to the list pointer, and ``bnv_fetch`` at +432 ps (was +495 ps), worst from
   the finished-slot register through the release pick to the picked function's one-hot copy.
   The tracker's margin is small.
+* ``bnv_dma`` misses 400 MHz in its own unit run. ``make synth-unit UNIT=bnv_dma`` on the RTL
+  before its outputs gained flops gives -617 ps at the slow corner (TNS -97.2 ns, 280,385 cells,
+  97,674 square microns, 229 register-file macros), and all of the 200 worst endpoints are bits of
+  a context's byte position. The path runs from the ``fn_bme`` input at its 750 ps budget through
+  the context's offer, the host-to-controller mover's take and its length into the position add.
+  The outputs that now leave flops are not on that path, and the unit has not been timed again
+  since they were added. The run does not show what fails behind those 200 endpoints. A change
+  that samples bus mastering per context, which takes the input off the path, was built but not
+  timed and is not in this release.
+  ``bnv_dma_c2h`` has not been timed on its own ports, and none of its paths is among the 200.
+* ``bnv_cpl`` has no whole-unit figure on its current RTL. ``make synth-unit UNIT=bnv_cpl`` on
+  the RTL before its tag free gained a flop gives -3 ps at the slow corner (185,484 cells, 51,204
+  square microns, 99 macros), on the path from the ``life_fn_gen`` input to the
+  ``cpl_track_free_tag`` output that the flop now ends, and +173 ps on its worst register path.
+  The current RTL was timed only with ``bnv_cpl_msix`` as a black box (+345 ps, 80,357 cells),
+  because the full run takes over two hours on the loaded machine.
 * The chains of combinational crossings between units (README, crossings between units) have
   budgets but no check. A unit run gives every input 750 ps, so a chain through two or three
-  units can fail in the chip while each unit passes its own run. The longest, from
-  ``pcie_tx_ready`` through the TX arbiter, the completion engine's tag free and the tracker's
-  source pick to ``be_rsp_ready``, runs from a chip input to a chip output in 950 ps, and it was
-  not timed because the completion engine has no netlist yet.
+  units can fail in the chip while each unit passes its own run. The completion engine's tag
+  free and the DMA engine's epoch release and byte count now leave flops, which removes the
+  longest chains (from ``pcie_tx_ready`` or a translation ready through the tag free to
+  ``be_rsp_ready``). Every chain that remains ends at a flop, with 1,700 ps from a chip input or
+  2,450 ps from a flop.
 * The route list of the chip timing, which names the units on the worst paths between units,
   took more than 25 minutes over nine linked units and was stopped. It searches through every
   input pin of every unit, and needs a cheaper form before it can run over the whole chip.

@@ -132,6 +132,7 @@ module bnv_dma
   logic [NUM_CTX-1:0][EPOCH_W-1:0] seg_epoch_q;
   logic [NUM_CTX-1:0][OUTST_W-1:0] outst_q;
   logic [NUM_CTX-1:0] stop_q;
+  logic [NUM_CTX-1:0] bme_q;
   logic [NUM_CTX-1:0] err_q;
   logic [NUM_CTX-1:0][STATUS_W-1:0] status_q;
 
@@ -194,6 +195,7 @@ module bnv_dma
   logic [CTX_W-1:0] h2c_err_ctx;
   logic h2c_bytes_valid;
   logic h2c_bytes_ready;
+  logic bytes_valid;
   logic [FUNC_W-1:0] h2c_bytes_func;
   logic [12:0] h2c_bytes_count;
 
@@ -208,6 +210,8 @@ module bnv_dma
   logic atc_found;
   logic [CTX_W-1:0] rel_ctx;
   logic rel_found;
+  logic rel_valid;
+  epoch_rel_t rel;
   logic [CTX_W-1:0] done_ctx;
   logic done_found;
   logic [CTX_W-1:0] prp_rr_q;
@@ -323,7 +327,7 @@ module bnv_dma
       ctx_pos[c] = seg_pos_q[c];
       ctx_to_ctrl[c] = xfer_q[c].to_ctrl;
       offer[c] = busy_q[c] && !stop_q[c] && !err_q[c] && (seg_state_q[c] == SEG_RUN) &&
-          (seg_rem_q[c] != '0) && fn_bme[xfer_q[c].func[FUNC_IDX_W-1:0]];
+          (seg_rem_q[c] != '0) && bme_q[c];
       chunk_len[c] = ((xfer_q[c].length - req_pos_q[c]) > XFER_LEN_W'(CHUNK_BYTES)) ?
           XFER_LEN_W'(CHUNK_BYTES) : (xfer_q[c].length - req_pos_q[c]);
       want_prp[c] = busy_q[c] && !stop_q[c] && !err_q[c] && !chunk_open_q[c] && !prp_done_q[c] &&
@@ -390,9 +394,9 @@ module bnv_dma
     if (c2h_drop_rel_valid) begin
       rel_found = 1'b0;
     end
-    dma_atc_rel_valid = rel_found || c2h_drop_rel_valid;
-    dma_atc_rel.func = c2h_drop_rel_valid ? c2h_drop_rel.func : xfer_q[rel_ctx].func;
-    dma_atc_rel.epoch = c2h_drop_rel_valid ? c2h_drop_rel.epoch : seg_epoch_q[rel_ctx];
+    rel_valid = rel_found || c2h_drop_rel_valid;
+    rel.func = c2h_drop_rel_valid ? c2h_drop_rel.func : xfer_q[rel_ctx].func;
+    rel.epoch = c2h_drop_rel_valid ? c2h_drop_rel.epoch : seg_epoch_q[rel_ctx];
     done_found = 1'b0;
     done_ctx = '0;
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
@@ -637,6 +641,18 @@ module bnv_dma
     end
   end
 
+  // Bus mastering is sampled per context, because the movers' take and the byte counters follow
+  // the offer in the same cycle. A TLP taken in the cycle it falls is cut by the TX port.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bme_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NUM_CTX; c++) begin
+        bme_q[c] <= fn_bme[xfer_q[c].func[FUNC_IDX_W-1:0]];
+      end
+    end
+  end
+
   // Contexts per function
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -764,10 +780,30 @@ module bnv_dma
   );
 
   // Bytes moved, writes first
-  assign dma_arb_bytes_valid = c2h_bytes_valid || h2c_bytes_valid;
-  assign dma_arb_bytes_func = c2h_bytes_valid ? c2h_bytes_func : h2c_bytes_func;
-  assign dma_arb_bytes_count = c2h_bytes_valid ? c2h_bytes_count : h2c_bytes_count;
+  assign bytes_valid = c2h_bytes_valid || h2c_bytes_valid;
   assign h2c_bytes_ready = !c2h_bytes_valid;
+
+  // Releases and byte counts leave a cycle late from flops, because the write path behind them
+  // sees the TX ready and the receivers are the translation cache and the arbiter.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dma_atc_rel_valid <= 1'b0;
+      dma_atc_rel <= '0;
+      dma_arb_bytes_valid <= 1'b0;
+      dma_arb_bytes_func <= '0;
+      dma_arb_bytes_count <= '0;
+    end else begin
+      dma_atc_rel_valid <= rel_valid;
+      if (rel_valid) begin
+        dma_atc_rel <= rel;
+      end
+      dma_arb_bytes_valid <= bytes_valid;
+      if (bytes_valid) begin
+        dma_arb_bytes_func  <= c2h_bytes_valid ? c2h_bytes_func : h2c_bytes_func;
+        dma_arb_bytes_count <= c2h_bytes_valid ? c2h_bytes_count : h2c_bytes_count;
+      end
+    end
+  end
 
   always_comb begin
     for (int unsigned f = 0; f < NUM_FUNC; f++) begin
