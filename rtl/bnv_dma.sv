@@ -132,7 +132,6 @@ module bnv_dma
   logic [NUM_CTX-1:0][EPOCH_W-1:0] seg_epoch_q;
   logic [NUM_CTX-1:0][OUTST_W-1:0] outst_q;
   logic [NUM_CTX-1:0] stop_q;
-  logic [NUM_CTX-1:0] bme_q;
   logic [NUM_CTX-1:0] err_q;
   logic [NUM_CTX-1:0][STATUS_W-1:0] status_q;
 
@@ -327,7 +326,7 @@ module bnv_dma
       ctx_pos[c] = seg_pos_q[c];
       ctx_to_ctrl[c] = xfer_q[c].to_ctrl;
       offer[c] = busy_q[c] && !stop_q[c] && !err_q[c] && (seg_state_q[c] == SEG_RUN) &&
-          (seg_rem_q[c] != '0) && bme_q[c];
+          (seg_rem_q[c] != '0) && fn_bme[xfer_q[c].func[FUNC_IDX_W-1:0]];
       chunk_len[c] = ((xfer_q[c].length - req_pos_q[c]) > XFER_LEN_W'(CHUNK_BYTES)) ?
           XFER_LEN_W'(CHUNK_BYTES) : (xfer_q[c].length - req_pos_q[c]);
       want_prp[c] = busy_q[c] && !stop_q[c] && !err_q[c] && !chunk_open_q[c] && !prp_done_q[c] &&
@@ -637,18 +636,6 @@ module bnv_dma
           stop_q[c] <= 1'b0;
           status_q[c] <= ST_SUCCESS;
         end
-      end
-    end
-  end
-
-  // Bus mastering is sampled per context, because the movers' take and the byte counters follow
-  // the offer in the same cycle. A TLP taken in the cycle it falls is cut by the TX port.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bme_q <= '0;
-    end else begin
-      for (int unsigned c = 0; c < NUM_CTX; c++) begin
-        bme_q[c] <= fn_bme[xfer_q[c].func[FUNC_IDX_W-1:0]];
       end
     end
   end
