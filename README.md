@@ -357,7 +357,7 @@ listed has not been timed at its current RTL.
 | `bnv_cpl_msix` | +410 ps | 104,825 | 26,910 | 11,742 | 50 register files (409,600 bits) | Per-vector arrays and their decodes, 12,736 square microns, then the MSI-X table (32 macros) and the coalescing stamps (16 macros, 17 of 64 bits used) | `make synth-unit UNIT=bnv_cpl_msix` |
 | `bnv_cpl` (with `bnv_cpl_hold` and `bnv_cpl_msix`) | -3 ps (TNS -3 ps), from the `life_fn_gen` input to the `cpl_track_free_tag` output, on the RTL before the tag free gained its flop, and +173 ps on its worst register path (`ring_head_q`) | 185,484 | 51,204 | 24,307 | 99 register files | `bnv_cpl_msix`, 104,291 cells and 26,758 square microns (50 macros) | `make synth-unit UNIT=bnv_cpl` |
 | `bnv_cpl` (with `bnv_cpl_hold`, `bnv_cpl_msix` left out) | +345 ps, from the `atc_cpl_rsp` input to the `cpl_life_fatal_valid` output | 80,357 | 24,264 | 12,574 | 49 register files | The 49 macros of the CQ context, CQE ring, tail and phase, and held-tag links, 13,485 square microns | The flow's synthesis with `bnv_cpl_msix` as a black box and the unit timing script, not a make target, because the whole unit did not finish in time |
-| `bnv_dma` (with `bnv_dma_c2h`, `bnv_dma_h2c` and `bnv_dma_queue`) | -617 ps (TNS -97.2 ns), from the `fn_bme` input through a context's offer, the host-to-controller mover's take and its length into the context's byte position (`ctx_pos`), on the RTL before its outputs gained flops and bus mastering was sampled per context | 280,385 | 97,674 | 31,111 | 229 register files | XFER queue, 68,848 cells and 47,160 square microns (140 macros), then the host-to-controller mover, 70,423 cells and 27,990 square microns (70 macros), and the 16 transfer contexts, 97,653 cells and 12,242 square microns | `make synth-unit UNIT=bnv_dma` |
+| `bnv_dma` (with `bnv_dma_c2h`, `bnv_dma_h2c` and `bnv_dma_queue`) | -617 ps (TNS -97.2 ns), from the `fn_bme` input through a context's offer, the host-to-controller mover's take and its length into the context's byte position (`ctx_pos`), on the RTL before its outputs gained flops and before the transfer queue's new order of transfer starts | 280,385 | 97,674 | 31,111 | 229 register files | XFER queue, 68,848 cells and 47,160 square microns (140 macros), then the host-to-controller mover, 70,423 cells and 27,990 square microns (70 macros), and the 16 transfer contexts, 97,653 cells and 12,242 square microns | `make synth-unit UNIT=bnv_dma` |
 | `bnv_dma_c2h` | not timed on its own ports. Inside the `bnv_dma` run none of its paths is among the 200 worst endpoints, which all fail | 43,461 | 10,281 | 4,119 | 19 register files | Staging ring in two banks of 8 macros, and the planner and stream logic, 36,665 cells | `make synth-unit UNIT=bnv_dma` (its part of the run) |
 | `bnv_pcie_tx` | +507 ps | 12,518 | 1,548 | 1,279 | 0 | The six-way select of 512-bit client beats into the hold register and the header and beat registers | `make synth-unit UNIT=bnv_pcie_tx` |
 | `bnv_arb_sq` | -272 ps, from the `done_sqid` input through the read of its SQE count to the `relist_valid` output (+98 ps flop to flop) | 116,691 | 23,576 | 10,431 | 36 register files | Per-SQ flags and fetch counts (8,704 flop bits) with their 1,088-way selects and index decodes, 113,691 cells and 13,393 square microns, then the CQ RAM (18 macros) | `make synth-unit UNIT=bnv_arb_sq` |
