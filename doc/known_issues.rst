@@ -91,19 +91,43 @@ Targets
   functions' summed throughput only, because a 60,000-cycle window holds about 10 commands per
   function, and the per-function 5% check runs in ``make test-long`` (within 2.17% on the current
   design, FLR done 4,999 cycles after ABORT_ACK).
-* 400 MHz on ASAP7 is not shown for the whole chip. ``make synth`` now builds the chip from unit
-  runs, but the unit runs of ``bnv_arb``, ``bnv_atc``, ``bnv_cpl`` and ``bnv_dma`` have not
-  finished on the shared development machine, where the synthesis slots were held by other unit
-  runs (``bnv_arb_fn`` has never mapped in under 80 minutes at full size). ``make synth-link``
-  over the other nine units, on their RTL before the fetch engine, DMA queue and tracker sweep
-  changes of this release, gives 754,052 cells, 211,201 square microns with 419 register-file
-  macros and a worst slack of +170 ps at the slow corner, with the four units as black boxes, so
-  no path into or out of them is timed. The completion engine, the translation cache,
-  ``bnv_arb_fn`` and ``bnv_dma_c2h`` have still not been timed at their current RTL. A version of the
-  translation cache with a fill port of its own (which removes ``unit:atc:isolate``) was timed by
-  ``make synth-unit UNIT=bnv_atc`` at -722 ps (TNS -699 ns), 218,680 cells, 35,236 square microns
-  and 26 macros, worst from the miss response FIFO to the response registers, and is not in this
-  release.
+* 400 MHz on ASAP7 is not met for the whole chip, and ``bnv_arb`` and ``bnv_atc`` are still
+  outside it. ``make synth-link`` over the other eleven units gives 1,237,894 cells and 358,707
+  square microns with 736 register-file macros, and a worst slack of -3,334 ps at the slow corner
+  (TNS -5,058 ns), with those two units as black boxes. The worst path runs from a flop of the
+  DMA engine's PRP source pick (``prp_rr_q``) through about 1.7 ns of the DMA engine's logic to
+  one gate that drives 98 loads inside the PRP engine unbuffered (3.1 ns), and on into a PRP
+  engine input register. Each unit buffers its own nets, and the linked netlist is not buffered
+  again, so a net that fans out inside the unit it enters is timed with no buffer tree at all.
+  The DMA engine and completion engine netlists in that link are from the RTL before their
+  outputs gained flops and before the DMA queue's new order of transfer starts, and the fetch
+  engine and tracker netlists are of this release. This was the second attempt at the whole-chip
+  figure. The first linked nine units (754,052 cells, +170 ps).
+* ``bnv_arb_fn`` and ``bnv_arb`` have no unit timing figure, because no full-size mapping of the
+  scheduler has finished on the shared development machine. A restructured scheduler was built
+  and is not in this release: per-function state in a module of its own, an express bypass of the
+  registered pick for a function woken from idle, the 64-term weight sum as an adder tree over two
+  register stages, and the round-robin search as a tree. It passes the arbiter bench, with
+  ``idle_latency`` at 6 cycles, ``qd1_load`` at 24 and ``grant_rate`` at one grant every 2 cycles,
+  the share proofs and 12 of the arbiter's top-level tests. Its per-function state module alone
+  times at +275 ps (6,613 cells, 762 square microns), but the flow maps each of the 64 copies on
+  its own, about 2 minutes each on the loaded machine, and the run of the whole scheduler was
+  stopped after 15 minutes. The two fetch slots kept for express and admin grants wait for the same
+  timing run.
+* The translation cache has no unit timing figure at its current RTL. A version with a fill port
+  of its own, which removes ``unit:atc:isolate``, was timed by ``make synth-unit UNIT=bnv_atc`` at
+  -722 ps (TNS -699 ns), 218,680 cells, 35,236 square microns and 26 macros, worst from the miss
+  response FIFO to the response registers. A second version registers the response at the head of
+  that FIFO with its MSHR fields, chooses the MSHR answer one-hot, forms each client's set beside
+  the request pick and registers the invalidation pick and the epoch releases. It passes the atc
+  bench, isolate included, and the ATS top-level tests, but its unit run had not finished, so it is
+  not in this release.
+* A PRP list read can leave after the CQE of its command when that command ended with Invalid PRP
+  Offset. The reference model flagged it on ``random_err`` seed_lone_heron with the second
+  translation cache version above (function 33, a 72-byte list read right after the command's CQE
+  with status 4013h), whose timing shifts the seed's stimulus. The seed passes on this release.
+  The PRP engine's list fetcher does not appear to cancel a context's next read when its command
+  ends in error. This has not been analysed further.
 * ``make synth-unit UNIT=bnv_arb_sq`` fails by 272 ps at the slow corner (116,691 cells, 23,576
   square microns, 36 macros). The failing path runs from the fetch-done SQ number
   (``done_sqid``) through the 1,088-way read of that SQ's count of SQEs in fetch to the

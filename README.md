@@ -398,43 +398,45 @@ without starting any unit run. A unit without a netlist stays a black box, and t
 and out of it are not timed.
 
 Two things differ from a flat run. The linked netlist is not buffered again, because each unit
-was buffered in its own run and a net between units drives one input buffer in each unit it
-reaches. Reset pins are not timed before placement, because the reset tree is not yet built,
-which is how the unit runs treat them too.
+was buffered in its own run. A unit run sees an input port with an ideal driver, though, so an
+input that fans out inside its unit reaches the chip link with no buffer tree, and such a net is
+timed as one gate driving every load. Reset pins are not timed before placement, because the
+reset tree is not yet built, which is how the unit runs treat them too.
 
-The unit runs below were made with `make synth-unit` in one build folder, which is where `make
-synth` finds them, and the chip was then linked with `make synth-link`, both on the RTL and scripts of commit
-0a6dd57. Synthesis is the flow's own synthesis step, and the unit's timing run
-takes from a few seconds to about six minutes more.
+The unit runs below were made with `make synth-unit` and copied into one build folder, which is
+where `make synth` finds them, and the chip was then linked with `make synth-link` on the top
+level of this release. Eleven of the thirteen units are linked. Synthesis is the flow's own
+synthesis step, and the unit's timing run takes from a few seconds to about six minutes more.
 
-| Unit | Synthesis | Worst slack of the unit run | In the linked chip |
-| --- | --- | --- | --- |
-| `bnv_pcie_rx` | 58 s | +1,352 ps | linked |
-| `bnv_regs` | 264 s | +751 ps | linked |
-| `bnv_life` | 294 s | +791 ps | linked |
-| `bnv_qctx` | 196 s | +727 ps | linked |
-| `bnv_arb` | not started, no synthesis slot came free | | black box |
-| `bnv_fetch` | 493 s | +513 ps | linked |
-| `bnv_track` | 744 s | +229 ps | linked |
-| `bnv_prp` | 723 s | +170 ps | linked |
-| `bnv_dma` | 1,732 s, its timing run had not finished when the chip was linked | | black box |
-| `bnv_atc` | started late and stopped after 4 minutes | | black box |
-| `bnv_cpl` | not started, no synthesis slot came free | | black box |
-| `bnv_pcie_tx` | 90 s | +507 ps | linked |
-| `bnv_fw_regs` | 541 s | +585 ps | linked |
+| Unit | Synthesis and timing | Worst slack of the unit run | RTL of the netlist | In the linked chip |
+| --- | --- | --- | --- | --- |
+| `bnv_pcie_rx` | 186 s | +1,352 ps | this release | linked |
+| `bnv_regs` | 440 s | +751 ps | this release | linked |
+| `bnv_life` | 508 s | +791 ps | this release | linked |
+| `bnv_qctx` | 614 s | +727 ps | this release | linked |
+| `bnv_arb` | no full-size run has finished | | | black box |
+| `bnv_fetch` | 1,843 s | +432 ps | this release | linked |
+| `bnv_track` | 2,314 s | +68 ps | this release | linked |
+| `bnv_prp` | 2,441 s | +170 ps | this release | linked |
+| `bnv_dma` | 5,237 s | -617 ps | before its output flops and the DMA queue's new order of transfer starts | linked |
+| `bnv_atc` | no run on this RTL has finished | | | black box |
+| `bnv_cpl` | 8,018 s | -3 ps | before its tag free flop | linked |
+| `bnv_pcie_tx` | 199 s | +507 ps | this release | linked |
+| `bnv_fw_regs` | 601 s | +585 ps | this release | linked |
 
-With those nine units, the linked chip has 754,052 cells in 211,201 square microns, 419 of them
-register-file macros (`fakeregfile_128x64`), and its worst slack at the slow corner is +170 ps
-with no negative slack. That path runs from the chip input `fn_bme` into the PRP engine's TX
-header register, the same worst path as in the PRP engine's own run. The arbiter, DMA engine,
-translation cache and completion engine are black boxes in that netlist, so no path into or out
-of them is timed, and the figure is not a whole-chip figure yet.
+With those eleven units the linked chip has 1,237,894 cells in 358,707 square microns, 736 of
+them register-file macros (`fakeregfile_128x64`), and its worst slack at the slow corner is
+-3,334 ps (TNS -5,058 ns). That path runs from a flop of the DMA engine's PRP source pick
+(`prp_rr_q`) through about 1.7 ns of DMA engine logic to one gate that drives 98 loads inside the
+PRP engine with no buffer (3.1 ns), and ends at a PRP engine input register. The arbiter and the
+translation cache are black boxes, so no path into or out of them is timed. An earlier link of
+nine units (754,052 cells, 211,201 square microns, 419 macros) had a worst slack of +170 ps.
 
-The route list of that nine-unit run did not finish in 25 minutes and was stopped, because it
-searches the paths through every input pin of every unit. An earlier `make synth-link` with the
-same scripts and six units linked (`bnv_pcie_rx`, `bnv_regs`, `bnv_life`, `bnv_qctx`,
-`bnv_track` and `bnv_fw_regs`, 442,518 cells and a worst slack of +229 ps inside the tracker),
-finished it. Its tightest routes between units were these.
+The route list of the chip timing did not finish in 25 minutes over nine units and was stopped,
+because it searches the paths through every input pin of every unit. A `make synth-link` with six
+units linked (`bnv_pcie_rx`, `bnv_regs`, `bnv_life`, `bnv_qctx`, `bnv_track` and `bnv_fw_regs`,
+442,518 cells and a worst slack of +229 ps inside the tracker) finished it. Its tightest routes
+between units were these.
 
 | Route | Worst slack | Worst path |
 | --- | --- | --- |
