@@ -59,6 +59,16 @@ Failing tests
   for backlogged functions and its latency target is for a queue-depth-1 function, so for a
   weight-1 function at queue depth 1 the test's guest check and the requirement's latency target
   cannot both hold. The rule was not kept, and the test has not been changed.
+* ``top:top:ats_miss_flood``: beside a function whose reads always miss in the translation cache
+  (64 in flight, answers after 2,000 cycles), a queue-depth-1 function whose translations are all
+  cached keeps its doorbell-to-dispatch p99 within 4 cycles of its run alone (34 and 38), but its
+  COMMAND-to-CQE p99 grows from 169 to 251 cycles, above the test's allowance of 80 (the time of
+  one more 4 KiB transfer on TX). On the design before this release it grew to 224 and the test
+  passed. This release changes the DMA queue's order of transfer starts, the fetch engine's express
+  stream and the completion engine's tag free, and which of them adds the 27 cycles has not been
+  found. Whether the growth comes from sharing TX with the missing function's data or from fills
+  taking lookup slots has not been separated either. It is a breach of latency isolation between
+  functions.
 * ``top:top:window_off_pool``: with ``ADMIT_WINDOW`` 0 and function 9's ``SHARED_CAP`` at
   FFFh, function 9 fills four SQs of 512 entries with 1,768 flush commands that the back end
   holds. The specification says it then holds exactly 1,568 commands (its 32 reserved slots and
@@ -66,7 +76,8 @@ Failing tests
   ``a_busy_count_range`` for index 9 fails at cycle 17,897 (17,945 on the second seed) while the
   function fills, so the count is never reached. The window at its reset value would hold the
   function to at most 519, so this is the first test that takes one function past that. The cause
-  has not been analysed.
+  has not been analysed. Its cycle watchdog of 200,000 is an estimate, because the test has not
+  yet run to its end.
 
 Targets
 -------
@@ -166,16 +177,23 @@ Targets
 * The route list of the chip timing, which names the units on the worst paths between units,
   took more than 25 minutes over nine linked units and was stopped. It searches through every
   input pin of every unit, and needs a cheaper form before it can run over the whole chip.
-* Layout: there is no routed layout of this design, so no routing, DRC or slack figure. The
-  layouts run so far are of single units with ``make pnr-unit``. ``bnv_pcie_tx`` stopped at pin
-  placement first (5,573 pins need a perimeter of 535 microns, and the die sized by the flow's
-  utilization had 254), so the unit layout now sizes its die by ``UNIT_UTIL``. Its second run
-  reached clock tree synthesis. ``bnv_qctx`` (29,896 cells, 36 macros, 17,333 pins) stopped at
-  pin placement at the default ``UNIT_UTIL`` of 8 (a perimeter of 1,654 microns for 1,664
-  needed). At ``UNIT_UTIL=7``, on two cores beside other work, it spent 4,768 seconds in global
-  placement and 1,597 seconds in the resizer's design repair, and had not reached routing when
-  this was written. The reduced-size ``make pnr`` of the whole block is far past the flow's
-  40,000-cell guide and has not been run on this design.
+* Layout: there is no routed layout of this design, so no routing DRC figure and no slack after
+  routing. The layouts run so far are of single units with ``make pnr-unit``. ``bnv_qctx``
+  (29,896 cells, 36 macros, 17,333 pins) stopped at pin placement at the default ``UNIT_UTIL`` of
+  8, and at ``UNIT_UTIL=7`` it spent 4,768 seconds in global placement and 1,597 seconds in the
+  resizer and had not reached routing when it was stopped. ``bnv_pcie_tx`` at ``UNIT_UTIL=8`` (die
+  of 19,907 square microns, 10.5% utilization after global route, 19,621 instances) placed in
+  about 80 minutes on two cores, then failed in clock tree synthesis: hold repair inserted 3,926
+  buffers and stopped at the flow's buffer limit with -186 ps left on paths from the unit's input
+  ports into the 512-bit hold register. Those inputs carry a minimum input delay of 20 ps against
+  a clock that reaches the flops about 220 ps late, so every input-to-flop path needs about 200 ps
+  of delay added. The second run of the same unit skipped that repair and the repair after global
+  route (``SKIP_CTS_REPAIR_TIMING=1 SKIP_INCREMENTAL_REPAIR=1`` on the make line) to reach routing.
+  After global route it has +421 ps of setup slack with no negative setup slack, and 856 hold
+  violations (TNS -132.6 ns) at the slow corner. Detailed routing was in its first repair pass,
+  with 5,364 violations at 20% of it and 10.9 GB of memory, when this release was cut, so there is
+  no DRC count, no fast-corner figure and no slack after routing. The reduced-size ``make pnr`` of
+  the whole block is far past the flow's 40,000-cell guide and has not been run on this design.
 
 Checks
 ------
@@ -255,12 +273,6 @@ Weaknesses
   arrays moved into RAM a fill takes a lookup slot of the pipeline, so another function's hit can
   take one cycle longer while fills arrive (see ``unit:atc:isolate``), and a stream of fills can
   delay an invalidation's apply, bounded by the 32 MSHRs.
-* Beside a function whose reads always miss in the translation cache (64 in flight, answers
-  after 2,000 cycles), a queue-depth-1 function whose translations are all cached keeps its
-  doorbell-to-dispatch p99 within 4 cycles of its run alone (34 and 38), but its COMMAND-to-CQE
-  p99 grows from 169 to 224 cycles (``ats_miss_flood``). The test allows 80 cycles, the time of
-  one more 4 KiB transfer on TX, and passes. Whether the 55 cycles come from sharing TX with the
-  missing function's data or from fills taking lookup slots has not been separated.
 * A function with ATS enabled has one CQ page translation in flight at a time. CQEs on the same
   page share it, but a function whose consecutive CQEs go to different CQ pages gets at most one
   CQE per translation round trip.

@@ -296,7 +296,7 @@ says otherwise. Every test that fails is in the known issues.
 | Same at queue depth 1 with the back end taking one COMMAND every 160 cycles | 400 | missed, p99 538 over 6 commands in the twin, and 1,659 over 58 commands at full length before the express SQE stream (see the known issues) | `make test` and `make test-long` (`latency_loaded_backend`) |
 | Same with a back end that takes every COMMAND at once and starts one every 160 cycles (511.4 of 512 in flight), controller cycles | 400 | 34 (p50 34, worst 34) over 260 commands, raw p99 436 | `make test` (`latency_loaded_backend_hold`, twin) |
 | Same over 1,000 commands (511.4 of 512 in flight), controller cycles | 400 | 34 (p50 34, worst 34), raw p99 436 | `make test-long` (`latency_loaded_backend_hold`) |
-| Queue-depth-1 function on cached translations beside a function whose 4 KiB reads always miss (64 in flight, translations answered after 2,000 cycles), p99 against a run without it, doorbell to back-end dispatch (controller cycles) and COMMAND to CQE | no move (the test allows 16 and 80 cycles) | 34 alone and 38 beside it, 169 alone and 224 beside it, no translation request of its own, on the current design | `make test` (`ats_miss_flood`) |
+| Queue-depth-1 function on cached translations beside a function whose 4 KiB reads always miss (64 in flight, translations answered after 2,000 cycles), p99 against a run without it, doorbell to back-end dispatch (controller cycles) and COMMAND to CQE | no move (the test allows 16 and 80 cycles) | missed, 34 alone and 38 beside it, 169 alone and 251 beside it (224 before this release), no translation request of its own (see the known issues) | `make test` (`ats_miss_flood`) |
 | FLR done after ABORT_ACK, 62 other VFs running 4 KiB reads at queue depth 64 | 20,000 cycles | 7,426 cycles | `make test` (`flr_containment_full`, twin) |
 | Other functions' completions together in a 60,000-cycle FLR window against one without | within 5% | within 0.17% | `make test` (`flr_containment_full`, twin) |
 | Each other function's completions in a 300,000-cycle FLR window against one without | within 5% | within 2.17% (function 1, 46 and 47 commands), 0.03% together, on the current design | `make test-long` (`flr_containment_full`) |
