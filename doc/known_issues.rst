@@ -29,12 +29,14 @@ Failing tests
   has not been built. This is a small breach of latency isolation between functions.
 * ``top:top:latency_loaded_backend``: with the back end taking one COMMAND every 160 cycles
   beside 63 loaded functions, the queue-depth-1 function's doorbell-to-dispatch latency is above
-  the 400-cycle p99 target: p99 538 controller cycles over 6 commands (p50 348) in the CI twin,
+  the 400-cycle p99 target: p99 1,019 controller cycles over 5 commands (p50 994) in the CI twin,
   which also counts too few commands for a p99. Its grants are express. The fetch engine sends
-  express SQEs to the tracker's express lane on a stream of their own. On a branch whose arbiter
+  express SQEs to the tracker's express lane on a stream of their own, and the SQE-to-COMMAND
+  time is p50 223, p99 224. The doorbell-to-SQE-read time is p50 775, p99 796, because a normal
+  grant that waits for a fetch slot holds the express grant behind it. On a branch whose arbiter
   also kept two fetch slots for express and admin grants, the doorbell-to-SQE-read time was p50 28,
-  p99 297 cycles and the SQE-to-COMMAND time p50 193, p99 326. That arbiter change has not landed,
-  because ``bnv_arb`` cannot yet be timed. What is left is the wait at the back-end port. The
+  p99 297 cycles and the whole p99 538. That arbiter change has not landed, because ``bnv_arb``
+  cannot yet be timed. The rest is the wait at the back-end port. The
   testbench's back-end model holds ``be_cmd_ready`` low for 159 of every 160 cycles while a
   COMMAND is offered, so the express COMMAND waits for the one already offered and then for its
   own turn, up to 320 cycles, which the port rule allows. The interface specification has the back
@@ -43,10 +45,9 @@ Failing tests
   once and meets the target. The queue-depth-1 function gets only one command per 33,333 cycles
   in this test, against one per 769 in that one, and the cause of that and of the one slow SQE
   read (297 cycles) has not been analysed.
-* ``long:top:latency_loaded_backend``: the full-length run of the test above, p99 1,659
-  controller cycles over 58 commands (p50 1,291) before its cycle watchdog of 3,000,000 cycles.
-  This figure is from before the express SQE stream, and the full-length run has not been
-  repeated since.
+* ``long:top:latency_loaded_backend``: the full-length run of the test above, p99 1,019
+  controller cycles over 57 commands (p50 628), with the doorbell-to-SQE-read time at p99 798 and
+  the SQE-to-COMMAND time at p99 310 (1,659 over 58 commands before the express SQE stream).
 * ``top:top:share_drain_guest``: every backlogged function stays within 2% of its share, but the
   guest (function 0, weight 1), which rings one command each time its in-flight count reaches
   zero, dispatched 191 commands against a share of 56.9. The interface specification gives such a
@@ -64,11 +65,21 @@ Failing tests
   cached keeps its doorbell-to-dispatch p99 within 4 cycles of its run alone (34 and 38), but its
   COMMAND-to-CQE p99 grows from 169 to 251 cycles, above the test's allowance of 80 (the time of
   one more 4 KiB transfer on TX). On the design before this release it grew to 224 and the test
-  passed. This release changes the DMA queue's order of transfer starts, the fetch engine's express
-  stream and the completion engine's tag free, and which of them adds the 27 cycles has not been
-  found. Whether the growth comes from sharing TX with the missing function's data or from fills
-  taking lookup slots has not been separated either. It is a breach of latency isolation between
-  functions.
+  passed. With only the DMA queue's new order of transfer starts added to that design it grows to
+  249, so that change adds most of the 27 cycles. A function with deficit now keeps the DMA
+  turn while it can take a transfer context, which most likely makes the other function's
+  transfer wait more often for one of the flooding function's. Whether the rest comes from sharing TX with the missing
+  function's data or from fills taking lookup slots has not been separated. It is a breach of
+  latency isolation between functions.
+* ``long:top:random_err``: seed_sandy_cove of ``make test-long`` fails at cycle 20,044. The
+  reference model sees a PRP list read of function 41 (MRd of 56 bytes at 0x3900044000) that lies
+  outside every list page of that function's commands. The seed passed on the design before this
+  release, whose timing gave it other stimulus. The same kind of failure showed on the CI seed
+  seed_lone_heron with a translation cache version that is not in this release: a 72-byte list
+  read of function 33 right after the CQE of its command, which had ended with Invalid PRP Offset
+  (4013h). The PRP engine's list fetcher most likely does not cancel a context's next read when its
+  command ends in error. This has not been analysed further. The other 23 seeds of ``make
+  test-long`` and the 6 CI seeds pass.
 * ``top:top:window_off_pool``: with ``ADMIT_WINDOW`` 0 and function 9's ``SHARED_CAP`` at
   FFFh, function 9 fills four SQs of 512 entries with 1,768 flush commands that the back end
   holds. The specification says it then holds exactly 1,568 commands (its 32 reserved slots and
@@ -100,8 +111,8 @@ Targets
 * FLR containment is met with all 62 other VFs running the 4 KiB read load and with 8 loaded
   functions. The CI twin of ``flr_containment_full`` checks the 20,000-cycle bound and the loaded
   functions' summed throughput only, because a 60,000-cycle window holds about 10 commands per
-  function, and the per-function 5% check runs in ``make test-long`` (within 2.17% on the current
-  design, FLR done 4,999 cycles after ABORT_ACK).
+  function, and the per-function 5% check runs in ``make test-long`` (within 4.44% on the current
+  design, FLR done 4,993 cycles after ABORT_ACK).
 * 400 MHz on ASAP7 is not met for the whole chip, and ``bnv_arb`` and ``bnv_atc`` are still
   outside it. ``make synth-link`` over the other eleven units gives 1,237,894 cells and 358,707
   square microns with 736 register-file macros, and a worst slack of -3,334 ps at the slow corner
@@ -133,12 +144,6 @@ Targets
   the request pick and registers the invalidation pick and the epoch releases. It passes the atc
   bench, isolate included, and the ATS top-level tests, but its unit run had not finished, so it is
   not in this release.
-* A PRP list read can leave after the CQE of its command when that command ended with Invalid PRP
-  Offset. The reference model flagged it on ``random_err`` seed_lone_heron with the second
-  translation cache version above (function 33, a 72-byte list read right after the command's CQE
-  with status 4013h), whose timing shifts the seed's stimulus. The seed passes on this release.
-  The PRP engine's list fetcher does not appear to cancel a context's next read when its command
-  ends in error. This has not been analysed further.
 * ``make synth-unit UNIT=bnv_arb_sq`` fails by 272 ps at the slow corner (116,691 cells, 23,576
   square microns, 36 macros). The failing path runs from the fetch-done SQ number
   (``done_sqid``) through the 1,088-way read of that SQ's count of SQEs in fetch to the
@@ -198,28 +203,22 @@ Targets
 Checks
 ------
 
-* ``.ci/run``'s own two-core estimate is above its limit of 75 minutes, about 97 minutes for this
-  design. The clean-clone run of the design before this release estimated about 130 minutes on an
-  idle 8-core machine. In the clean-clone run of this release on the shared 8-core machine (load
-  average 12 to 30), ``make lint`` took 49 CPU-seconds, ``make elab`` 173, ``make test`` about
-  7,900 (top-level build 768, top-level list 6,373 with ``latency_loaded_backend`` ending on its
-  cycle watchdog, unit builds 689 and unit tests 76), ``make formal`` 1,326, and ``make mutants``
-  2,376 seconds of runs (1,734 CPU-seconds in an earlier measurement). The unit builds became
-  cheaper because unit benches now keep loops of more than four passes rolled, and the formal
-  covers write their traces by simulation. The top-level list alone is about 53 minutes on two
-  cores, and 75% to 90% of its time is the RTL's per-cycle evaluation at about 1,700 cycles per
-  CPU-second, so reaching 75 minutes needs a top-level simulation about twice as fast or a
-  shorter CI list. The per-cycle loops over all 1,088 SQs in ``bnv_arb_sq`` and ``bnv_arb_db``
-  and the per-SQ assertions of ``bnv_arb_sva`` are gone, which took ``fairness`` from 1,678 to
-  1,906 cycles per CPU-second and ``throughput_read_4k`` from 1,493 to 1,870, with both binaries
-  run side by side. The largest costs left are in ``bnv_arb_fn``, ``bnv_regs``, ``bnv_dma_h2c``
-  and the translation cache (README, Running). A measurement of
-  the top-level list on one build before that change (106 tests, 6,382 CPU-seconds) found no test
-  above ten CPU-minutes, the size at which a test may move to ``make test-long`` with a shorter
-  twin left in CI. The largest is the ``fairness_link`` twin at 533 CPU-seconds, so moves under
-  that rule cannot bring the list down. Shorter twins of tests already under ten minutes would
-  need a plusarg in the tests that do not have one (``throughput_write_4k``, ``admin_lane_full``,
-  ``share_slow_guests``, ``bme_cutoff``).
+* ``.ci/run``'s own two-core estimate is above its limit of 75 minutes, about 88 minutes for this
+  design. In the clean-clone run of this release on the shared 8-core machine, ``make lint`` took
+  48 CPU-seconds, ``make elab`` 167, ``make test`` 7,710 (top-level build 944, top-level list
+  5,876 over 135 lines, unit builds 782 and unit tests 90), ``make formal`` 914 and ``make
+  mutants`` 1,525. The estimate was about 97 minutes before this release. The per-cycle loops
+  over all 1,088 SQs in ``bnv_arb_sq`` and ``bnv_arb_db`` and the per-SQ assertions of
+  ``bnv_arb_sva`` are gone, which took ``fairness`` from 1,678 to 1,906 cycles per CPU-second and
+  ``throughput_read_4k`` from 1,493 to 1,870, with both binaries run side by side. This release
+  also adds 28 top-level lines (the rule tests on two seeds each, ``ats_miss_flood`` and the twin
+  of ``latency_loaded_backend_hold``). The top-level list alone is about 57 minutes on two cores.
+  The largest costs left are in ``bnv_arb_fn`` (about 14% of a test's time), ``bnv_regs``,
+  ``bnv_dma_h2c`` and the translation cache (README, Running). No test of the list takes more
+  than ten CPU-minutes, the size at which a test may move to ``make test-long`` with a shorter
+  twin left in CI, so such moves cannot bring the list down. Shorter twins of tests already under
+  ten minutes would need a plusarg in the tests that do not have one (``throughput_write_4k``,
+  ``admin_lane_full``, ``share_slow_guests``, ``bme_cutoff``).
 * ``formal:arb_share/arb_share.sby:cover_two_1_3``: the share harness now holds the window, the
   express rule and the cap, and its reach cover (a difference of 13 with weights 1 and 3, taken
   from the harness before those rules) is not reached within depth 30. The served, window-full and

@@ -292,15 +292,15 @@ says otherwise. Every test that fails is in the known issues.
 | Same, raw, with the host model's SQE read included | none | 435 to 467 | `make test` (`latency_idle`) |
 | Doorbell to back-end dispatch at queue depth 1 beside 63 functions running 4 KiB reads, link-bound with the window full (511.0 of 512 in flight), p99 of 437 commands, controller cycles | 400 | 39 (p50 37, worst 44) | `make test` (`latency_loaded`, twin) |
 | Same, raw | none | p99 441, p50 439 | `make test` (`latency_loaded`, twin) |
-| Same over 1,000 commands (511.0 of 512 in flight, 99.5% of the link payload rate), controller cycles | 400 | 39 (p50 37, worst 44), raw p99 441, on the current design | `make test-long` (`latency_loaded`) |
-| Same at queue depth 1 with the back end taking one COMMAND every 160 cycles | 400 | missed, p99 538 over 6 commands in the twin, and 1,659 over 58 commands at full length before the express SQE stream (see the known issues) | `make test` and `make test-long` (`latency_loaded_backend`) |
-| Same with a back end that takes every COMMAND at once and starts one every 160 cycles (511.4 of 512 in flight), controller cycles | 400 | 34 (p50 34, worst 34) over 260 commands, raw p99 436 | `make test` (`latency_loaded_backend_hold`, twin) |
-| Same over 1,000 commands (511.4 of 512 in flight), controller cycles | 400 | 34 (p50 34, worst 34), raw p99 436 | `make test-long` (`latency_loaded_backend_hold`) |
+| Same over 1,000 commands (511.0 of 512 in flight, 99.5% of the link payload rate), controller cycles | 400 | 39 (p50 37, worst 43), raw p99 442, on the current design | `make test-long` (`latency_loaded`) |
+| Same at queue depth 1 with the back end taking one COMMAND every 160 cycles | 400 | missed, p99 1,019 over 5 commands in the twin and 1,019 over 57 commands at full length (see the known issues) | `make test` and `make test-long` (`latency_loaded_backend`) |
+| Same with a back end that takes every COMMAND at once and starts one every 160 cycles (511.4 of 512 in flight), controller cycles | 400 | 35 (p50 35, worst 35) over 260 commands, raw p99 437 | `make test` (`latency_loaded_backend_hold`, twin) |
+| Same over 1,000 commands (511.4 of 512 in flight), controller cycles | 400 | 35 (p50 35, worst 35), raw p99 437 | `make test-long` (`latency_loaded_backend_hold`) |
 | Queue-depth-1 function on cached translations beside a function whose 4 KiB reads always miss (64 in flight, translations answered after 2,000 cycles), p99 against a run without it, doorbell to back-end dispatch (controller cycles) and COMMAND to CQE | no move (the test allows 16 and 80 cycles) | missed, 34 alone and 38 beside it, 169 alone and 251 beside it (224 before this release), no translation request of its own (see the known issues) | `make test` (`ats_miss_flood`) |
 | FLR done after ABORT_ACK, 62 other VFs running 4 KiB reads at queue depth 64 | 20,000 cycles | 7,426 cycles | `make test` (`flr_containment_full`, twin) |
 | Other functions' completions together in a 60,000-cycle FLR window against one without | within 5% | within 0.17% | `make test` (`flr_containment_full`, twin) |
-| Each other function's completions in a 300,000-cycle FLR window against one without | within 5% | within 2.17% (function 1, 46 and 47 commands), 0.03% together, on the current design | `make test-long` (`flr_containment_full`) |
-| FLR done after ABORT_ACK in the same run | 20,000 cycles | 4,999 cycles, on the current design | `make test-long` (`flr_containment_full`) |
+| Each other function's completions in a 300,000-cycle FLR window against one without | within 5% | within 4.44% (function 54, 45 and 47 commands), on the current design | `make test-long` (`flr_containment_full`) |
+| FLR done after ABORT_ACK in the same run | 20,000 cycles | 4,993 cycles, on the current design | `make test-long` (`flr_containment_full`) |
 | FLR done after ABORT_ACK, 8 functions running 4 KiB reads | 20,000 cycles | 5,906 cycles | `make test` (`flr_containment`) |
 | Other functions' completions in a 100,000-cycle FLR window against one without | within 5% | within 2.54% | `make test` (`flr_containment`) |
 | FLR done after ABORT_ACK with read completions still arriving | 20,000 cycles | 6,665 cycles | `make test` (`flr_reads`) |
@@ -311,7 +311,7 @@ says otherwise. Every test that fails is in the known issues.
 | Shares of 64 functions, weights 1 to 8, no data, every 16,384-command window sliding by 1,024, at reset settings | within 5% | within 3.71%, on the current design | `make test` (`fairness`) |
 | Same, with the back end taking one COMMAND every 8 cycles | within 5% | within 1.95%, on the current design | `make test` (`fairness_backend`) |
 | Same, 4 KiB reads at the link's payload rate, one SQ per function, pairwise share bound of the specification over 800,000 cycles | the bound | worst pair at 32% of the bound (f4 and f15) | `make test` (`fairness_link`, twin) |
-| Same, every 16,384-command window | within 5% | within 1.95% | `make test-long` (`fairness_link`) |
+| Same, every 16,384-command window | within 5% | within 2.73% (function 2, window 0) | `make test-long` (`fairness_link`) |
 | Throughput of 59 functions beside five guests whose commands the back end holds | within 5% of a run without them | 0.00% | `make test` (`share_slow_guests`) |
 | Delete I/O SQ of every function with admin commands and all Asynchronous Event Requests held and the pool and window full | completes | all 64 in 264,208 cycles per phase, on the current design | `make test` (`admin_lane_full`) |
 | Admission window count with 8 functions of weights 1 to 8 and QSCALE 8 behind a window of 40 that the back end holds, after the fill, after each of 16 single frees and after bursts of 4, 12 and 24 frees | W to W + 7 | 47 at most (overrun 7), on the current design | `make test` (`window_overrun`) |
