@@ -117,8 +117,12 @@ Under that load three formal tasks that did not change reached their wall-clock 
 share covers at their clean-clone CPU time. The other 20 tasks took 349 CPU-seconds against 765.
 The M25 equivalence proof took 1,494 seconds of wall time against its limit of 1,500.
 
-The top-level list was measured again on one build of this design, three tests at a time on the
-shared machine (load average 15 to 24). Its 106 tests took 6,382 CPU-seconds (`ats_miss_flood`
+The clean-clone `.ci/run` of this release took 10,370 CPU-seconds in all, which it estimates at
+88 minutes on two cores against the limit of 75 (see the known issues). Its `make test` took
+7,710 CPU-seconds, of which the top-level list of 135 lines took 5,876.
+
+An earlier measurement of the top-level list on one build, three tests at a time on the
+shared machine (load average 15 to 24), found that its 106 tests took 6,382 CPU-seconds (`ats_miss_flood`
 on a second build), and the build 963. No test took more than ten CPU-minutes, the size at which a
 test may move to `make test-long` with a shorter twin left in CI, so none moved. The largest are
 these.
