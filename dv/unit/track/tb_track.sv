@@ -882,6 +882,28 @@ module tb_track;
     repeat (20) @(posedge clk);
   endtask
 
+  task automatic express_traffic(input bit on_stream);
+    ready_pct = 60;
+    xfer_max = 2;
+    express_pct = 20;
+    express_stream = on_stream;
+    fork
+      push_io(1200, 4'b1111);
+      begin
+        repeat (60) begin
+          repeat ($urandom_range(300, 50)) @(posedge clk);
+          be_stall = 1;
+          repeat ($urandom_range(40, 5)) @(posedge clk);
+          be_stall = 0;
+        end
+      end
+    join
+    drain(100000);
+    $display("track: %0d express COMMANDs, %0d passed queued ones", express_seen,
+             express_overtakes);
+    if (express_overtakes < 10) fail("express commands seldom passed the queue");
+  endtask
+
   task automatic check_end();
     for (int f = 0; f < NUM_FUNC; f++) begin
       if (credit_total[f] != sqe_total[f]) begin
@@ -1054,24 +1076,7 @@ module tb_track;
         drain(5000);
         if (commands_seen != 5) fail($sformatf("%0d COMMANDs", commands_seen));
         // Random traffic with express commands, transfers, errors and stalls
-        ready_pct = 60;
-        xfer_max = 2;
-        express_pct = 20;
-        fork
-          push_io(1200, 4'b1111);
-          begin
-            repeat (60) begin
-              repeat ($urandom_range(300, 50)) @(posedge clk);
-              be_stall = 1;
-              repeat ($urandom_range(40, 5)) @(posedge clk);
-              be_stall = 0;
-            end
-          end
-        join
-        drain(100000);
-        $display("track: %0d express COMMANDs, %0d passed queued ones", express_seen,
-                 express_overtakes);
-        if (express_overtakes < 10) fail("express commands seldom passed the queue");
+        express_traffic(1'b0);
       end
       "track_express_stream": begin
         // A normal SQE waits at the fetch port behind a full backlog while the back end stalls.
@@ -1104,25 +1109,7 @@ module tb_track;
         drain(5000);
         if (commands_seen != base + 7) fail($sformatf("%0d COMMANDs", commands_seen - base));
         // Random traffic with express commands on their stream, transfers, errors and stalls
-        ready_pct = 60;
-        xfer_max = 2;
-        express_pct = 20;
-        express_stream = 1;
-        fork
-          push_io(1200, 4'b1111);
-          begin
-            repeat (60) begin
-              repeat ($urandom_range(300, 50)) @(posedge clk);
-              be_stall = 1;
-              repeat ($urandom_range(40, 5)) @(posedge clk);
-              be_stall = 0;
-            end
-          end
-        join
-        drain(100000);
-        $display("track: %0d express COMMANDs, %0d passed queued ones", express_seen,
-                 express_overtakes);
-        if (express_overtakes < 10) fail("express commands seldom passed the queue");
+        express_traffic(1'b1);
       end
       "track_admin_slots": begin
         // Every I/O slot is held by a command the back end keeps: each function's reserved
