@@ -559,7 +559,8 @@ the NVMe specification.
    aligned.
 4. Otherwise PRP2 points to a PRP list. It must be qword aligned and may carry an offset. Each
    list entry is a page-aligned data pointer. When more data remains than the entries left in a
-   list page can cover, the last qword of that page points to the next list page instead.
+   list page can cover, the last qword of that page points to the next list page instead. That
+   pointer is an entry of the list too, so it must be page aligned.
 
 The decision in steps 2 to 4 uses ``total``, never the length of one XFER, so a command that the
 back end splits into several XFERs is walked the same way. Each XFER continues the walk where the
