@@ -303,14 +303,64 @@ class tb_tests_perf extends tb_tests;
     return worst;
   endfunction
 
+  // Dispatches of each weight class, summed over its functions, against the class's weighted share
+  // of the COMMANDs first to stop - 1
+  function automatic void check_class_shares(int first, int stop, int weight[int], bit skip[int],
+                                             string what);
+    int class_count[int];
+    int class_weight[int];
+    int class_size[int];
+    int total = 0;
+    int weight_total = 0;
+    real worst = 0.0;
+    int worst_class = -1;
+
+    foreach (weight[f]) begin
+      if (skip.exists(f)) continue;
+      if (!class_weight.exists(weight[f])) begin
+        class_count[weight[f]] = 0;
+        class_weight[weight[f]] = 0;
+        class_size[weight[f]] = 0;
+      end
+      class_weight[weight[f]] += weight[f];
+      class_size[weight[f]]++;
+      weight_total += weight[f];
+    end
+    for (int i = first; i < stop; i++) begin
+      int f = env.be.cmd_func_log[i];
+      if (skip.exists(f) || !weight.exists(f)) continue;
+      class_count[weight[f]]++;
+      total++;
+    end
+
+    foreach (class_weight[w]) begin
+      real share = real'(total) * real'(class_weight[w]) / real'(weight_total);
+      real dev = (real'(class_count[w]) - share) / share;
+      string sign = (dev < 0) ? "-" : "+";
+      if (dev < 0) dev = -dev;
+      tb_info($sformatf("%s: weight %0d class of %0d functions dispatched %0d, share %0.1f, %s%0.2f%%",
+                        what, w, class_size[w], class_count[w], share, sign, 100.0 * dev));
+      if (dev > worst) begin
+        worst = dev;
+        worst_class = w;
+      end
+    end
+    tb_info($sformatf("%s: %0d COMMANDs, worst weight class %0d at %0.2f%% of its share, limit 5%%",
+                      what, total, worst_class, 100.0 * worst));
+    tb_check(total > 0, $sformatf("%s: no COMMAND in the measurement", what));
+    tb_check(worst <= 0.05, $sformatf("%s: weight %0d class off its weighted share by %0.2f%%", what,
+                                      worst_class, 100.0 * worst));
+  endfunction
+
   // Weighted shares of 64 functions with weights 1 to 8, every SQ backlogged, at the reset value
   // of every other setting. Regime 0 is arbiter-bound (no data, immediate back end), 1 link-bound
   // (4 KiB reads, one SQ per function) and 2 back-end-bound (no data, a back end that takes one
   // COMMAND in 8 cycles). A guest, when given, rings a batch each time its in-flight count
   // reaches zero. It may take no more than its share, and the others split the rest by weight.
   // Every window of 16,384 COMMANDs sliding by 1,024 is checked within 5%. With +measure_cycles
-  // the run is a short twin instead, which cannot resolve 5%, so it checks the pairwise share
-  // bound of the arbiter over every stretch of the SQE reads of that many cycles.
+  // the run is a short twin instead. It cannot resolve 5% per function, so it checks the pairwise
+  // share bound of the arbiter over every stretch of the SQE reads of that many cycles, and each
+  // weight class's summed COMMANDs within 5% of the class's weighted share.
   task t_fairness(int regime, int guest = -1, int guest_batch = 1);
     int nf = TB_NUM_FUNC;
     int window = 16384;
@@ -441,6 +491,7 @@ class tb_tests_perf extends tb_tests;
       for (int i = fetch_first; i < host.fetch_func_log.size(); i++)
         for (int k = 0; k < host.fetch_count_log[i]; k++) stream.push_back(host.fetch_func_log[i]);
       worst = check_drift(stream, weight, not_backlogged, name);
+      check_class_shares(first, stop, weight, not_backlogged, name);
       feeding = 0;
       env.be.cmd_interval = 0;
       tb_info($sformatf("%s: worst pair at %0.0f%% of the pairwise share bound", name, 100.0 * worst
