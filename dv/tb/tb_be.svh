@@ -419,6 +419,7 @@ class back_end;
       else schedule(tag, 1, knobs.be_latency / 4);
     end else begin
       if (t.first_err == 0) t.first_err = c.status;
+      if (t.cmd != null && t.cmd.xfer_err_cycle < 0) t.cmd.xfer_err_cycle = longint'(cyc);
       if (host != null) host.on_xfer_error(t.func, t.sqid, t.cid, c.status);
       schedule(tag, 1, knobs.be_latency / 4);
     end

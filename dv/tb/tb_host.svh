@@ -38,6 +38,7 @@ class host_cmd;
   longint fetch_cpl_cycle = -1;
   longint complete_cycle = -1;
   longint cqe_sop_cycle = -1;
+  longint xfer_err_cycle = -1;
 endclass
 
 class host_sq;

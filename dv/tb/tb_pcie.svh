@@ -59,9 +59,12 @@ endclass
 typedef struct {
   int func;
   longint sop_cycle;
+  longint offer_cycle;
   bit write;
   bit at;
   longint unsigned addr;
+  int tag;
+  int bytes;
 } tx_req_t;
 
 class pcie_bfm;
@@ -92,6 +95,7 @@ class pcie_bfm;
   int tx_expect_dw;
   bit tx_has_data;
   longint tx_sop_cycle;
+  longint tx_offer_cycle;
   longint unsigned tx_tlps;
   longint unsigned tx_payload_bytes;
 
@@ -452,6 +456,7 @@ class pcie_bfm;
 
   function void tx_start(bit [TLP_W-1:0] data);
     int rid = int'(data[63:48]);
+    tx_offer_cycle = longint'(cyc);
     if (data[28:24] == 5'b00000 && func_of_rid.exists(rid) && bme_late(func_of_rid[rid]))
       tb_fail($sformatf("TX: f%0d request starts more than 8 cycles after fn_bme fell",
                         func_of_rid[rid]));
@@ -565,9 +570,12 @@ class pcie_bfm;
       tx_req_t r;
       r.func = func;
       r.sop_cycle = tx_sop_cycle;
+      r.offer_cycle = tx_offer_cycle;
       r.write = write;
       r.at = (at == 2'b10);
       r.addr = addr;
+      r.tag = int'(tag);
+      r.bytes = bytes;
       req_log.push_back(r);
     end
 

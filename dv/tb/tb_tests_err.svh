@@ -1,5 +1,38 @@
 // Error injection, firmware register and random tests
 
+// Error placement of one command of prp_err_list_stop and the list qwords it may have read
+class prp_list_case;
+  string what;
+  int func;
+  host_cmd cmd;
+  bit [STATUS_W-1:0] status;
+  // List qwords in walk order: each list page's first qword address, its qword count, and the
+  // walk position of that first qword
+  longint unsigned start[$];
+  int len[$];
+  int first[$];
+  // A list read starting at this walk position or later is past the block after the error
+  int limit;
+  // Walk position whose list read is slowed or failed, -1 for none, and the fault put on it
+  int fault_pos = -1;
+  int fault;
+  int reads;
+  int last_pos = -1;
+
+  function int pos_of(longint unsigned iova);
+    foreach (start[i])
+      if (iova >= start[i] && iova < start[i] + 8 * longint'(len[i]))
+        return first[i] + int'((iova - start[i]) / 8);
+    return -1;
+  endfunction
+
+  function longint unsigned addr_of(int pos);
+    for (int i = start.size() - 1; i >= 0; i--)
+      if (pos >= first[i]) return start[i] + 8 * longint'(pos - first[i]);
+    return start[0];
+  endfunction
+endclass
+
 class tb_tests_err extends tb_tests;
   int streams_submitted[int];
   int faults_injected;
@@ -27,6 +60,9 @@ class tb_tests_err extends tb_tests;
       "err_bme": t_err_bme();
       "random_err": t_random_err();
       "cc_clear_doorbell": t_cc_clear_doorbell();
+      "prp_err_list_stop": t_prp_err_list_stop();
+      "shst_time_normal": t_shst_time(0);
+      "shst_time_abrupt": t_shst_time(1);
       default: found = 0;
     endcase
   endtask
@@ -710,6 +746,321 @@ class tb_tests_err extends tb_tests;
     env.drain(100000, "err_bme");
     wait_csts(0, 32'hf, 32'h1, 1000, "f0 after another function's fatal error");
     wait_csts(other, 32'hf, 32'h1, 1000, "neighbour after another function's fatal error");
+  endtask
+
+  // List shapes of prp_err_list_stop. A flat list of 150 entries starts a page, so its blocks are
+  // qwords 0 to 63, 64 to 127 and 128 to 149. A chained list starts 48 qwords before the end of
+  // its first page (47 entries and the pointer), so its blocks are qwords 0 to 47, then 48 to
+  // 111 and 112 to 147 in the next page.
+  localparam int FLAT_ENTRIES = 150;
+  localparam int CHAIN_FIRST = 48;
+  localparam int CHAIN_ENTRIES = 147;
+  localparam int LIST_BLOCK = 64;
+  localparam int LIST_SLOW = 3000;
+
+  function prp_list_case list_case(int f, string what, bit chained, bit [STATUS_W-1:0] status);
+    prp_list_case k = new();
+    int page = 4096 << host.fns[f].mps;
+    int list_off = chained ? page - 8 * CHAIN_FIRST : 0;
+    int entries = chained ? CHAIN_ENTRIES : FLAT_ENTRIES;
+    bit [63:0] prp2;
+    k.cmd = host.io_cmd(f, 1, 1, rng.range(0, 1 << 20), (entries + 1) * page / knobs.lba_size, 0,
+                        list_off);
+    prp2 = k.cmd.sqe[8*32+:64];
+    k.what = $sformatf("%s, %s list", what, chained ? "chained" : "flat");
+    k.func = f;
+    k.status = status;
+    k.start.push_back(prp2);
+    k.len.push_back((page - list_off) / 8);
+    k.first.push_back(0);
+    if (chained) begin
+      longint unsigned link = prp2 + longint'(page - list_off) - 8;
+      k.start.push_back({host.rd32(f, link + 4), host.rd32(f, link)});
+      k.len.push_back(page / 8);
+      k.first.push_back(CHAIN_FIRST);
+    end
+    expect_fault(k.cmd, status);
+    return k;
+  endfunction
+
+  // Data entry at a walk position moved off its memory page by delta
+  function void bad_entry(prp_list_case k, int pos, bit [31:0] delta);
+    longint unsigned a = k.addr_of(pos);
+    host.wr32(k.func, a, host.rd32(k.func, a) + delta);
+  endfunction
+
+  function longint unsigned req_iova(tx_req_t r);
+    return r.at ? env.mmu.to_iova(r.func, r.addr) : r.addr;
+  endfunction
+
+  function bit is_list_read(tx_req_t r);
+    return !r.write && r.tag >= PRP_TAG_BASE && r.tag < DATA_TAG_BASE;
+  endfunction
+
+  // Every list read on TX belongs to one of the commands, starts no later than the cycle in which
+  // the command's failed transfer was answered, and stays below the command's limit
+  function void check_list_reads(prp_list_case cases[$]);
+    foreach (cases[j]) begin
+      cases[j].reads = 0;
+      cases[j].last_pos = -1;
+    end
+    foreach (env.pcie.req_log[i]) begin
+      tx_req_t r = env.pcie.req_log[i];
+      longint unsigned iova;
+      bit found = 0;
+      if (!is_list_read(r)) continue;
+      iova = req_iova(r);
+      foreach (cases[j]) begin
+        prp_list_case k = cases[j];
+        int pos = (k.func == r.func) ? k.pos_of(iova) : -1;
+        if (pos < 0) continue;
+        found = 1;
+        k.reads++;
+        if (pos > k.last_pos) k.last_pos = pos;
+        tb_check(k.cmd.xfer_err_cycle >= 0 && r.offer_cycle <= k.cmd.xfer_err_cycle, $sformatf(
+                 "%s: list read of qword %0d offered at cycle %0d, after the failed transfer's XFER_DONE at %0d",
+                 k.what, pos, r.offer_cycle, k.cmd.xfer_err_cycle));
+        tb_check(pos < k.limit, $sformatf(
+                 "%s: list read of qword %0d offered at cycle %0d, past the block after the error (limit qword %0d)",
+                 k.what, pos, r.offer_cycle, k.limit));
+      end
+      tb_check(found, $sformatf("f%0d list read at 0x%0h (tag %0d) in no list of the test's commands",
+                                r.func, iova, r.tag));
+    end
+  endfunction
+
+  function bit list_read_seen(prp_list_case k);
+    foreach (env.pcie.req_log[i])
+      if (is_list_read(env.pcie.req_log[i]) && env.pcie.req_log[i].func == k.func &&
+          k.pos_of(req_iova(env.pcie.req_log[i])) >= 0)
+        return 1;
+    return 0;
+  endfunction
+
+  // One command at a time. A fault on a list read that shares the page of the first block is put
+  // there once the first block has been read, so that it lands on the next block's read.
+  task run_list_case(prp_list_case k, ref prp_list_case done[$]);
+    longint unsigned fault_key = 0;
+    longint unsigned start = cyc;
+    tb_info($sformatf("prp_err_list_stop: %s", k.what));
+    if (k.fault_pos >= 0) fault_key = dma_guard::key(k.func, k.addr_of(k.fault_pos) >> 12);
+    if (k.fault_pos >= 0 && (k.addr_of(k.fault_pos) >> 12) != (k.start[0] >> 12))
+      env.pcie.fault_page[fault_key] = k.fault;
+    host.submit(k.cmd);
+    if (k.fault_pos >= 0 && (k.addr_of(k.fault_pos) >> 12) == (k.start[0] >> 12)) begin
+      while (!list_read_seen(k)) begin
+        cycles(1);
+        if (cyc - start > 100000) tb_fail($sformatf("%s: first list read not seen", k.what));
+      end
+      env.pcie.fault_page[fault_key] = k.fault;
+    end
+    expect_status(k.cmd, k.status, k.what);
+    cycles(LIST_SLOW + 1000);
+    if (k.fault_pos >= 0)
+      tb_check(!env.pcie.fault_page.exists(fault_key), $sformatf(
+               "%s: the list read of qword %0d, due when half the block before it was used, was never sent",
+               k.what, k.fault_pos));
+    env.pcie.fault_page.delete(fault_key);
+    done.push_back(k);
+    check_list_reads(done);
+    tb_info($sformatf("prp_err_list_stop: %s: %0d list reads up to qword %0d, limit %0d, XFER_DONE at %0d",
+                      k.what, k.reads, k.last_pos, k.limit, k.cmd.xfer_err_cycle));
+  endtask
+
+  // Each PRP error of the walk ends a command while its next list read is outstanding or about to
+  // issue, on a flat list and on a chained one, and no list read of the command may follow
+  task t_prp_err_list_stop();
+    int plain = 1;
+    int large_page = 2;
+    int translated = 3;
+    prp_list_case k;
+    prp_list_case done[$];
+
+    env.fw_setup();
+    knobs.lba_size = 512;
+    knobs.be_xfer_chunk = 0;
+    host.fill_reads = 0;
+    env.pcie.late_delay = LIST_SLOW;
+    env.pcie.log_requests = 1;
+    env.mmu.offset[translated] = 64'h0000_0300_0000_0000;
+    @(negedge vif.clk);
+    vif.fn_ats_en[translated] = 1'b1;
+    setup_fn(plain, 1);
+    setup_fn(large_page, 1, 64, 64, 1);
+    setup_fn(translated, 1);
+    rm.allow_errors(plain, 1);
+    rm.allow_errors(large_page, 1);
+    rm.allow_errors(translated, 1);
+
+    for (int chained = 0; chained < 2; chained++) begin
+      int half = chained ? CHAIN_FIRST / 2 : LIST_BLOCK / 2;
+      int next_block = chained ? CHAIN_FIRST : LIST_BLOCK;
+      int after_next = next_block + LIST_BLOCK;
+
+      // PRP1 off dword alignment stops the walk before the first entry, when only the first
+      // block may have been asked for
+      k = list_case(plain, "PRP1 at offset 2", chained, ST_INVALID_PRP_OFFSET);
+      k.cmd.sqe[6*32+:64] = k.cmd.sqe[6*32+:64] + 64'h2;
+      k.limit = next_block;
+      run_list_case(k, done);
+
+      // PRP2 off qword alignment reads nothing. In a chained list the pointer in the last qword
+      // of the first page is off its page instead, as the walk is about to read the next page.
+      k = list_case(plain, chained ? "list pointer at offset 100h" : "PRP2 at offset 4", chained,
+                    ST_INVALID_PRP_OFFSET);
+      if (chained) begin
+        bad_entry(k, CHAIN_FIRST - 1, 32'h100);
+        k.limit = CHAIN_FIRST;
+      end else begin
+        k.cmd.sqe[8*32+:64] = k.cmd.sqe[8*32+:64] + 64'h4;
+        k.limit = 0;
+      end
+      run_list_case(k, done);
+
+      // An entry past the half of its block at offset 4 KiB inside an 8 KiB page, with the next
+      // block's read slowed
+      k = list_case(large_page, "entry at offset 1000h of an 8 KiB page", chained, ST_INVALID_PRP_OFFSET);
+      bad_entry(k, half + 2, 32'h1000);
+      k.fault_pos = next_block;
+      k.fault = CPL_FAULT_LATE;
+      k.limit = after_next;
+      run_list_case(k, done);
+
+      // A data page past the half of its block fails translation, with the next block's read slowed
+      k = list_case(translated, "data page translation failed", chained, ST_DATA_XFER_ERROR);
+      env.mmu.failing[dma_guard::key(translated, k.cmd.pages[half+3] >> 12)] = 1;
+      k.fault_pos = next_block;
+      k.fault = CPL_FAULT_LATE;
+      k.limit = after_next;
+      run_list_case(k, done);
+
+      // The next block's read itself completes with UR
+      k = list_case(plain, "next list read completed with UR", chained, ST_DATA_XFER_ERROR);
+      k.fault_pos = next_block;
+      k.fault = CPL_FAULT_UR;
+      k.limit = after_next;
+      run_list_case(k, done);
+    end
+
+    // No list read came later either, and every function still works
+    cycles(2000);
+    check_list_reads(done);
+    clean_cmd(plain, 1, "after the list faults");
+    clean_cmd(large_page, 1, "after the list faults");
+    clean_cmd(translated, 1, "after the list faults");
+    env.pcie.log_requests = 0;
+    env.drain(100000, "prp_err_list_stop");
+  endtask
+
+  // A CSTS read taken this many cycles or more after the last beat of a CC.SHN write returns SHST
+  // 01b (interface specification, Normal shutdown). The read in the cycle right after the write
+  // may still return the old value.
+  localparam int SHST_BUSY_CYCLES = 2;
+  localparam int SHST_READS = 12;
+
+  // CC write with CC.SHN set, then SHST_READS CSTS reads back to back behind it. They go ahead of
+  // completions on RX, so only a TLP already under way can come between them.
+  task shst_poll(int f, bit abrupt, string what);
+    tlp_t write;
+    tlp_t reads[SHST_READS];
+    int tags[SHST_READS];
+    int first_busy = -1;
+    bit done_seen = 0;
+
+    for (int i = 0; i < SHST_READS; i++) begin
+      tags[i] = -1;
+      while (tags[i] < 0) begin
+        for (int t = 0; t < 16; t++) if (!env.pcie.mmio_busy[t] && tags[i] < 0) tags[i] = t;
+        if (tags[i] < 0) cycles(1);
+      end
+      env.pcie.mmio_busy[tags[i]] = 1;
+      env.pcie.mmio_done[tags[i]] = 0;
+    end
+    @(negedge vif.clk);
+    write = env.pcie.mmio_write(f, 32'h14, {32'h0, abrupt ? 32'h0046_8001 : 32'h0046_4001}, 1);
+    void'(env.pcie.rx_q.pop_back());
+    env.pcie.rx_first.push_back(write);
+    for (int i = 0; i < SHST_READS; i++) begin
+      int t = tags[i];
+      env.pcie.mmio_func[t] = f;
+      env.pcie.mmio_off[t] = 32'h1c;
+      env.pcie.mmio_ndw[t] = 1;
+      reads[i] = env.pcie.mk_mem(0, f, env.pcie.bar_base(f) + 32'h1c, 1, 4'hf, 4'h0, 8'(t));
+      env.pcie.rx_first.push_back(reads[i]);
+    end
+
+    for (int i = 0; i < SHST_READS; i++) begin
+      longint unsigned start = cyc;
+      int t = tags[i];
+      bit [31:0] v;
+      longint after;
+      while (!env.pcie.mmio_done[t]) begin
+        cycles(1);
+        if (cyc - start > 20000) tb_fail($sformatf("%s: CSTS read %0d got no completion", what, i));
+      end
+      v = env.pcie.mmio_data[t][31:0];
+      tb_check(env.pcie.mmio_status[t] == CPL_SC, $sformatf("%s: CSTS read %0d status %0d", what, i,
+                                                             env.pcie.mmio_status[t]));
+      env.pcie.mmio_busy[t] = 0;
+      after = reads[i].accept_cycle - write.last_cycle;
+      tb_info($sformatf("%s: CSTS read taken %0d cycles after the CC write returns 0x%0h", what,
+                        after, v));
+      tb_check(after >= 1, $sformatf("%s: CSTS read %0d taken before the CC write ended", what, i));
+      if (v[3:2] == 2'b01 && first_busy < 0) first_busy = int'(after);
+      if (v[3:2] == 2'b10) done_seen = 1;
+      if (after >= SHST_BUSY_CYCLES)
+        tb_check(v[3:2] == 2'b01 || (done_seen && v[3:2] == 2'b10), $sformatf(
+                 "%s: CSTS 0x%0h read %0d cycles after the CC.SHN write, SHST must be 01b from %0d",
+                 what, v, after, SHST_BUSY_CYCLES));
+      else
+        tb_check(v[3:2] == 2'b00 || v[3:2] == 2'b01, $sformatf(
+                 "%s: CSTS 0x%0h read %0d cycles after the CC.SHN write", what, v, after));
+    end
+    tb_check(reads[0].accept_cycle - write.last_cycle <= SHST_BUSY_CYCLES, $sformatf(
+             "%s: the first CSTS read was taken %0d cycles after the write, too late to test the bound",
+             what, reads[0].accept_cycle - write.last_cycle));
+    tb_info($sformatf("%s: SHST first read 01b %0d cycles after the CC write (bound %0d)", what,
+                      first_busy, SHST_BUSY_CYCLES));
+  endtask
+
+  // Shutdown of f, then CC.EN cleared once SHST reads 10b
+  task shst_case(int f, bit abrupt, string what);
+    bit [31:0] info;
+    halted[f] = 1;
+    shst_poll(f, abrupt, what);
+    wait_csts(f, 32'hc, 32'h8, 400000, what);
+    if (!abrupt) take_event(f, EV_SHUTDOWN, 4000, info);
+    cc_reset(f);
+    halted.delete(f);
+  endtask
+
+  // CSTS polled from the cycle after a CC.SHN write, on an idle function and on one with
+  // commands in flight, some held in the back end, while other functions keep RX busy
+  task t_shst_time(bit abrupt);
+    int idle = 6;
+    int busy = 8;
+    string kind = abrupt ? "abrupt shutdown" : "normal shutdown";
+    env.fw_setup();
+    setup_fn(0, 1);
+    setup_fn(2, 1);
+    setup_fn(idle, 1);
+    setup_fn(busy, 2);
+    fork_stream(0, 1, 300, 8, 2, 1, 64);
+    fork_stream(2, 1, 300, 8, 0, 8, 32);
+    cycles(2000);
+    shst_case(idle, abrupt, $sformatf("%s of idle f%0d", kind, idle));
+
+    for (int i = 0; i < 24; i++) begin
+      host_cmd c = host.io_cmd(busy, 1 + i % 2, rng.chance(50), rng.range(0, 1 << 20),
+                               int'(rng.range(1, 64)));
+      if (i < 8) c.be_hold = 3000;
+      host.submit(c);
+    end
+    cycles(int'(rng.range(1500, 2500)));
+    shst_case(busy, abrupt, $sformatf("%s of f%0d in mid-traffic", kind, busy));
+
+    wait_streams(2, 2000000);
+    env.drain(100000, "shst_time");
   endtask
 
   // PRP1 moved off dword alignment after the PRPs were built. The walk decides the meaning of

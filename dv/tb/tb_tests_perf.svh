@@ -47,6 +47,7 @@ class tb_tests_perf extends tb_tests;
       "latency_loaded": t_latency_loaded(1);
       "latency_loaded_backend": t_latency_loaded(2);
       "latency_loaded_backend_hold": t_latency_loaded(3);
+      "latency_loaded_admin": t_latency_loaded(4);
       "flr_containment": t_flr_containment(8, 100000);
       "flr_containment_full": t_flr_containment(TB_NUM_FUNC - 1, 300000);
       "flr_crowd": t_flr_crowd();
@@ -816,18 +817,45 @@ class tb_tests_perf extends tb_tests;
              "doorbell to COMMAND %0d cycles after the SQE read, target 80", worst));
   endtask
 
+  // Admin guests of latency_loaded_admin and the admin commands each keeps outstanding
+  localparam int ADMIN_GUESTS = 16;
+  localparam int ADMIN_GUEST_DEPTH = 4;
+  longint unsigned admin_sent;
+
+  // Keep depth Set Features commands of f outstanding, ringing the admin doorbell for each entry
+  task feed_admin(int f, int depth);
+    host_cq acq = host.fns[f].cqs[0];
+    longint unsigned base = acq.cqes;
+    int count = 0;
+    while (feeding && !halted.exists(f)) begin
+      if (count - int'(acq.cqes - base) < depth) begin
+        host_cmd c = host.new_cmd(f, 0, 8'h09);
+        c.sqe = host.make_sqe(8'h09, c.cid, 0, 0, 0, 32'h0000_0007, 32'h000f_000f, 0);
+        c.check_dw0 = 0;
+        host.submit(c);
+        count++;
+        admin_sent++;
+      end else begin
+        cycles(1);
+      end
+    end
+  endtask
+
   // One function at queue depth 1 beside 63 functions whose SQs are kept full of 4 KiB reads, so
   // the admission window stays full. In the link-bound regime the link sets the load's pace. In
   // the back-end-bound ones a back end serves one command in 160 cycles: regime 2 takes one
   // COMMAND in 160 cycles at its port, and regime 3 takes every COMMAND at once and holds it
-  // until its turn.
+  // until its turn. Regime 4 is link-bound with 16 of the loaded functions also flooding their
+  // admin SQs, one entry per doorbell.
   task t_latency_loaded(int regime);
     int nf = TB_NUM_FUNC;
     int n = 1000;
     int measure = 0;
-    int interval = (regime >= 2) ? 160 : 0;
-    string what = (regime == 3) ? "latency_loaded_backend_hold" :
+    int interval = (regime == 2 || regime == 3) ? 160 : 0;
+    string what = (regime == 4) ? "latency_loaded_admin" :
+        (regime == 3) ? "latency_loaded_backend_hold" :
         (regime == 2) ? "latency_loaded_backend" : "latency_loaded";
+    longint unsigned admin_base;
     longint net[$];
     longint raw[$];
     longint to_read[$];
@@ -871,6 +899,16 @@ class tb_tests_perf extends tb_tests;
       cycles(64);
     tb_info($sformatf("%s: load running, %0d commands dispatched", what,
                       env.be.cmd_func_log.size() - base));
+    admin_sent = 0;
+    if (regime == 4)
+      for (int f = 1; f <= ADMIN_GUESTS; f++) begin
+        automatic int fn = f;
+        fork
+          feed_admin(fn, ADMIN_GUEST_DEPTH);
+        join_none
+      end
+    while (regime == 4 && admin_sent < 4 * ADMIN_GUESTS * ADMIN_GUEST_DEPTH) cycles(16);
+    admin_base = admin_sent;
 
     inflight_sum = 0;
     inflight_samples = 0;
@@ -965,7 +1003,15 @@ class tb_tests_perf extends tb_tests;
             inflight_mean,
             admit
             ));
-    if (regime >= 2)
+    if (regime == 4) begin
+      tb_info($sformatf("%s: %0d guests rang %0d admin commands in the measure, one per %0.1f cycles",
+                        what, ADMIN_GUESTS, admin_sent - admin_base,
+                        real'(measured_cycles) / real'(admin_sent - admin_base)));
+      tb_check(admin_sent - admin_base >= longint'(measured_cycles) / 100,
+               $sformatf("%s: only %0d admin commands in %0d cycles, so the guests did not flood",
+                         what, admin_sent - admin_base, measured_cycles));
+    end
+    if (regime == 2 || regime == 3)
       tb_check(cmd_rate >= 0.95 / real'(interval), $sformatf(
                "%s: the back end took %0.4f COMMANDs per cycle of its %0.4f, so it did not set the pace",
                what,
