@@ -767,7 +767,7 @@ class tb_tests_err extends tb_tests;
     k.cmd = host.io_cmd(f, 1, 1, rng.range(0, 1 << 20), (entries + 1) * page / knobs.lba_size, 0,
                         list_off);
     prp2 = k.cmd.sqe[8*32+:64];
-    k.what = $sformatf("%s, %s list", what, chained ? "chained" : "flat");
+    k.what = $sformatf("%s, %s list", what, chained ? string'("chained") : string'("flat"));
     k.func = f;
     k.status = status;
     k.start.push_back(prp2);
@@ -906,8 +906,8 @@ class tb_tests_err extends tb_tests;
 
       // PRP2 off qword alignment reads nothing. In a chained list the pointer in the last qword
       // of the first page is off its page instead, as the walk is about to read the next page.
-      k = list_case(plain, chained ? "list pointer at offset 100h" : "PRP2 at offset 4", chained,
-                    ST_INVALID_PRP_OFFSET);
+      k = list_case(plain, chained ? string'("list pointer at offset 100h") :
+                    string'("PRP2 at offset 4"), chained, ST_INVALID_PRP_OFFSET);
       if (chained) begin
         bad_entry(k, CHAIN_FIRST - 1, 32'h100);
         k.limit = CHAIN_FIRST;
