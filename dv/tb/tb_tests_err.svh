@@ -1057,6 +1057,13 @@ class tb_tests_err extends tb_tests;
       host.submit(c);
     end
     cycles(int'(rng.range(1500, 2500)));
+    begin
+      int inflight = 0;
+      foreach (host.outstanding[key])
+        if (host.outstanding[key].func == busy && host.outstanding[key].dispatched) inflight++;
+      tb_info($sformatf("f%0d: %0d commands in the back end at the CC.SHN write", busy, inflight));
+      tb_check(inflight > 0, $sformatf("f%0d had no command in flight for its %s", busy, kind));
+    end
     shst_case(busy, abrupt, $sformatf("%s of f%0d in mid-traffic", kind, busy));
 
     wait_streams(2, 2000000);

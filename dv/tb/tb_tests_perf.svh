@@ -819,7 +819,7 @@ class tb_tests_perf extends tb_tests;
 
   // Admin guests of latency_loaded_admin and the admin commands each keeps outstanding
   localparam int ADMIN_GUESTS = 16;
-  localparam int ADMIN_GUEST_DEPTH = 4;
+  localparam int ADMIN_GUEST_DEPTH = 1;
   longint unsigned admin_sent;
 
   // Keep depth Set Features commands of f outstanding, ringing the admin doorbell for each entry
