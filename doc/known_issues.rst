@@ -80,6 +80,19 @@ Failing tests
   (4013h). The PRP engine's list fetcher most likely does not cancel a context's next read when its
   command ends in error. This has not been analysed further. The other 23 seeds of ``make
   test-long`` and the 6 CI seeds pass.
+* ``top:top:prp_err_list_stop``: a chained PRP list whose pointer to the next list page (the
+  last qword of the first list page) carries an offset of 100h is followed. The block sends a
+  512-byte list read at that pointer, 100h into the next list page, where it should end the
+  transfer with Invalid PRP Offset and read nothing of that page, because the PRP walk follows
+  section 4.3.1 of the NVMe specification, which gives a list pointer inside a list no offset.
+  The reference model stops both seeds at that read (cycle 55,098 on seed_gentle_rain). With that
+  case left out of a copy of the test, the other nine cases pass on both seeds: no list read of a
+  failed command is offered after its failing XFER_DONE, and none reaches past the block after
+  the error, with the next block's read held for 3,000 cycles or failed with UR. With PRP1 off
+  dword alignment the first list block is still read, and its MRd is offered in the same cycle as
+  the XFER_DONE with Invalid PRP Offset (cycle 7,285 on seed_gentle_rain), which the test allows.
+  The cycle watchdog of 130,000 comes from the nine-case runs (88,965 and 89,420 cycles) and an
+  estimate of about 10,000 cycles for the tenth case.
 * ``top:top:window_off_pool``: with ``ADMIT_WINDOW`` 0 and function 9's ``SHARED_CAP`` at
   FFFh, function 9 fills four SQs of 512 entries with 1,768 flush commands that the back end
   holds. The specification says it then holds exactly 1,568 commands (its 32 reserved slots and
@@ -95,9 +108,11 @@ Targets
 
 * Fair share within 5% over every 16,384-command window is met in all three regimes (see the
   README), in the link-bound regime only by ``make test-long``. The CI twin of ``fairness_link``
-  checks the pairwise share bound over 800,000 cycles and is weak: with the DMA queue's old
-  order of transfer starts the full-length test was 19.14% off while the twin stayed within its
-  bound (95% of it).
+  checks the pairwise share bound over 800,000 cycles, and each weight class's summed COMMANDs
+  within 5% of the class's weighted share, because the pairwise bound alone is weak. With the DMA
+  queue's old order of transfer starts the full-length test was 19.14% off while the twin stayed
+  within its pairwise bound (92% of it), and the class check fails that design (the weight-8
+  class 15.38% below its share). The twin still cannot resolve 5% per function.
 * Latency within 400 cycles at p99 while 63 functions are saturated is met in the link-bound
   regime with the window full (``latency_loaded``) and missed in the back-end-bound regime (see
   ``top:top:latency_loaded_backend``). With a back end that takes COMMANDs at once, as the
