@@ -953,8 +953,7 @@ class tb_tests_err extends tb_tests;
   endtask
 
   // A CSTS read taken this many cycles or more after the last beat of a CC.SHN write returns SHST
-  // 01b (interface specification, Normal shutdown). The read in the cycle right after the write
-  // may still return the old value.
+  // 01b. The read in the cycle right after the write may still return the old value.
   localparam int SHST_BUSY_CYCLES = 2;
   localparam int SHST_READS = 12;
 

@@ -822,7 +822,7 @@ class tb_tests_perf extends tb_tests;
   localparam int ADMIN_GUEST_DEPTH = 1;
   longint unsigned admin_sent;
 
-  // Keep depth Set Features commands of f outstanding, ringing the admin doorbell for each entry
+  // Keep depth Set Features commands of f outstanding, with one admin doorbell per entry
   task feed_admin(int f, int depth);
     host_cq acq = host.fns[f].cqs[0];
     longint unsigned base = acq.cqes;
@@ -845,8 +845,8 @@ class tb_tests_perf extends tb_tests;
   // the admission window stays full. In the link-bound regime the link sets the load's pace. In
   // the back-end-bound ones a back end serves one command in 160 cycles: regime 2 takes one
   // COMMAND in 160 cycles at its port, and regime 3 takes every COMMAND at once and holds it
-  // until its turn. Regime 4 is link-bound with 16 of the loaded functions also flooding their
-  // admin SQs, one entry per doorbell.
+  // until its turn. Regime 4 is link-bound, and 16 of the loaded functions also flood their admin
+  // SQs, each ringing for one admin entry as soon as its previous one has completed.
   task t_latency_loaded(int regime);
     int nf = TB_NUM_FUNC;
     int n = 1000;
