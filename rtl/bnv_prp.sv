@@ -119,6 +119,7 @@ module bnv_prp
   logic [NUM_CTX-1:0][RING_PTR_W-1:0] ring_fill;
   logic [NUM_CTX-1:0] fetch_err;
   logic [NUM_CTX-1:0][STATUS_W-1:0] fetch_err_status;
+  logic [NUM_CTX-1:0] fetch_tx_wait;
   logic ring_rd_en;
   logic [ROW_W-1:0] ring_rd_row;
   logic [2:0] ring_rd_bank;
@@ -146,6 +147,7 @@ module bnv_prp
   logic [32:0] in_s2_last_q;
   logic in_s2_keep_q;
   logic [LEFT_W-1:0] in_s2_pages;
+  logic in_s2_bad;
 
   // Cursor RAM
   logic cursor_wr_en;
@@ -155,6 +157,7 @@ module bnv_prp
 
   // Segment pipeline
   logic [NUM_CTX-1:0] ready;
+  logic [NUM_CTX-1:0] tx_reg_ctx;
   logic pick_found;
   logic [CTX_W-1:0] pick_ctx;
   logic [CTX_W-1:0] rr_ptr_q;
@@ -268,17 +271,21 @@ module bnv_prp
   // pointer, more make it a list pointer
   assign in_s2_pages = LEFT_W'(in_s2_last_q >> (5'd12 + 5'(in_s2_mps_q)));
 
+  // A request that fails at intake (PRP1 off dword alignment, or a walk that does not continue the
+  // command's) starts no list fetch
   always_comb begin
     start_valid = in_s2_valid_q && !in_s2_keep_q;
     start_ctx   = in_s2_req_q.ctx;
     start_func  = in_s2_req_q.func;
     start_gen   = in_s2_req_q.gen;
     if (in_s2_req_q.offset == '0) begin
-      start_list = (in_s2_pages > LEFT_W'(1));
+      in_s2_bad  = (in_s2_req_q.prp1[1:0] != 2'd0);
+      start_list = (in_s2_pages > LEFT_W'(1)) && !in_s2_bad;
       start_addr = in_s2_req_q.prp2;
       start_left = in_s2_pages;
     end else begin
-      start_list = (in_s2_cursor_q.phase == PHASE_LIST);
+      in_s2_bad  = !in_s2_cursor_q.valid || (in_s2_cursor_q.next_offset != in_s2_req_q.offset);
+      start_list = (in_s2_cursor_q.phase == PHASE_LIST) && !in_s2_bad;
       start_addr = in_s2_cursor_q.list_addr;
       start_left = in_s2_cursor_q.list_left;
     end
@@ -297,11 +304,13 @@ module bnv_prp
       .start_func(start_func),
       .start_gen(start_gen),
       .ctx_run(active_q | keep_q),
+      .ctx_busy(busy_q),
       .ring_rp(rp_q),
       .ctx_mask(mask_q),
       .ring_fill(ring_fill),
       .fetch_err(fetch_err),
       .fetch_err_status(fetch_err_status),
+      .ctx_tx_wait(fetch_tx_wait),
       .ring_rd_en(ring_rd_en),
       .ring_rd_row(ring_rd_row),
       .ring_rd_bank(ring_rd_bank),
@@ -353,10 +362,13 @@ module bnv_prp
   assign prp_tx_data  = '0;
   assign prp_tx_last  = 1'b1;
 
-  // Segment stage 0: pick a context that can make progress
+  // Segment stage 0: pick a context that can make progress. A context whose list read is about to
+  // be sent, or waits in the header register, is not picked, so no segment can end its walk before
+  // the read has gone to TX.
   always_comb begin
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
-      ready[c] = active_q[c] && !busy_q[c] &&
+      tx_reg_ctx[c] = tx_valid_q && (CTX_W'(tx_hdr_q.tag - 8'(PRP_TAG_BASE)) == CTX_W'(c));
+      ready[c] = active_q[c] && !busy_q[c] && !fetch_tx_wait[c] && !tx_reg_ctx[c] &&
           !((phase_q[c] == PHASE_LIST) && !cur_ok_q[c] && !err_q[c] && (list_left_q[c] != '0) &&
             (ring_fill[c] == rp_q[c]) && !fetch_err[c]);
     end
@@ -634,7 +646,7 @@ module bnv_prp
               end else begin
                 phase_q[c] <= PHASE_LIST;
               end
-              if (in_s2_req_q.prp1[1:0] != 2'd0) begin
+              if (in_s2_bad) begin
                 err_q[c] <= 1'b1;
                 err_status_q[c] <= ST_INVALID_PRP_OFFSET;
               end
@@ -645,7 +657,7 @@ module bnv_prp
               list_addr_q[c] <= in_s2_cursor_q.list_addr;
               list_left_q[c] <= in_s2_cursor_q.list_left;
               // The transfer does not continue where the command's walk stopped
-              if (!in_s2_cursor_q.valid || (in_s2_cursor_q.next_offset != in_s2_req_q.offset)) begin
+              if (in_s2_bad) begin
                 err_q[c] <= 1'b1;
                 err_status_q[c] <= ST_DATA_XFER_ERROR;
               end

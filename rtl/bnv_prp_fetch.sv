@@ -25,6 +25,7 @@ module bnv_prp_fetch
     input logic [FUNC_W-1:0] start_func,
     input logic [GEN_W-1:0] start_gen,
     input logic [NUM_CTX-1:0] ctx_run,
+    input logic [NUM_CTX-1:0] ctx_busy,
     input logic [NUM_CTX-1:0][RING_PTR_W-1:0] ring_rp,
     input logic [NUM_CTX-1:0][31:0] ctx_mask,
 
@@ -32,6 +33,7 @@ module bnv_prp_fetch
     output logic [NUM_CTX-1:0][RING_PTR_W-1:0] ring_fill,
     output logic [NUM_CTX-1:0] fetch_err,
     output logic [NUM_CTX-1:0][STATUS_W-1:0] fetch_err_status,
+    output logic [NUM_CTX-1:0] ctx_tx_wait,
 
     // Ring read port, data one cycle after the request
     input logic ring_rd_en,
@@ -112,6 +114,7 @@ module bnv_prp_fetch
   logic [NUM_CTX-1:0][STATUS_W-1:0] err_status_q;
   logic [NUM_CTX-1:0][TIMER_W-1:0] timer_q;
   logic [NUM_CTX-1:0][63:0] chain_q;
+  logic [NUM_CTX-1:0] chained_q;
 
   // Block selection
   logic [NUM_CTX-1:0] want;
@@ -119,6 +122,7 @@ module bnv_prp_fetch
   logic [NUM_CTX-1:0] no_bme;
   logic [NUM_CTX-1:0] stale;
   logic [NUM_CTX-1:0] abandon;
+  logic [NUM_CTX-1:0] dead;
   logic cut_hit;
   logic [CTX_W-1:0] cut_ctx;
   logic [NUM_CTX-1:0] cut_q;
@@ -131,7 +135,7 @@ module bnv_prp_fetch
   logic [31:0] calc_page_left_q;
   logic [9:0] calc_gran_qw_q;
   logic [QW_W:0] calc_cap_qw_q;
-  logic calc_misaligned_q;
+  logic calc_bad_q;
   logic [31:0] calc_need;
   logic calc_chain_case;
   logic [31:0] calc_block;
@@ -251,7 +255,7 @@ module bnv_prp_fetch
       end
       if (calc_done) begin
         calc_s1_q <= 1'b0;
-        if (calc_misaligned_q) begin
+        if (calc_bad_q) begin
           calc_busy_q <= 1'b0;
         end else begin
           atc_req_q <= 1'b1;
@@ -270,7 +274,9 @@ module bnv_prp_fetch
       calc_gran_qw_q <= 10'(({1'b0, ~addr_q[pick_ctx][11:0]} + 13'd1) >> 3);
       calc_cap_qw_q <= (fn_mrrs[func_q[pick_ctx]] >= 3'd2) ? (QW_W + 1)'(BLOCK_MAX_QW) :
           (QW_W + 1)'(5'd16 << fn_mrrs[func_q[pick_ctx]]);
-      calc_misaligned_q <= (addr_q[pick_ctx][2:0] != 3'd0);
+      // The walker refuses a chain into the last qword of a list page, so that qword is not read
+      calc_bad_q <= (addr_q[pick_ctx][2:0] != 3'd0) || (chained_q[pick_ctx] &&
+          ((addr_q[pick_ctx][31:0] & ctx_mask[pick_ctx]) == (ctx_mask[pick_ctx] - 32'd7)));
     end
   end
 
@@ -284,10 +290,20 @@ module bnv_prp_fetch
     prp_atc_req.id = ATC_REQ_ID_W'(calc_ctx_q);
   end
 
+  // A block whose walk has ended or been replaced is never sent. A read is also held back while
+  // the walker has a segment of its context in flight, because that segment can end the walk.
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CTX; c++) begin
+      dead[c] = !ctx_run[c] || discard_q[c] || (start_valid && (start_ctx == CTX_W'(c)));
+      ctx_tx_wait[c] = (state_q[c] == FETCH_TX);
+    end
+  end
+
   // List read issue
   always_comb begin
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
-      tx_want[c] = (state_q[c] == FETCH_TX) && fn_bme[rd_func_q[c][FUNC_IDX_W-1:0]];
+      tx_want[c] = (state_q[c] == FETCH_TX) && fn_bme[rd_func_q[c][FUNC_IDX_W-1:0]] && !dead[c] &&
+          !ctx_busy[c];
     end
     tx_found = 1'b0;
     tx_ctx   = '0;
@@ -467,8 +483,9 @@ module bnv_prp_fetch
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
       timeout_read[c] = (state_q[c] == FETCH_READ) && (timer_q[c] >= fw_glb_cfg.read_timeout);
       timeout_quar[c] = (state_q[c] == FETCH_QUAR) && (timer_q[c] >= fw_glb_cfg.quarantine_timeout);
-      // A translated read that bus mastering no longer allows is dropped before it is sent
-      abandon[c] = ((state_q[c] == FETCH_TX) && !fn_bme[rd_func_q[c][FUNC_IDX_W-1:0]] &&
+      // A translated read that bus mastering no longer allows, or whose walk is gone, is dropped
+      // before it is sent
+      abandon[c] = ((state_q[c] == FETCH_TX) && (!fn_bme[rd_func_q[c][FUNC_IDX_W-1:0]] || dead[c]) &&
           !(tx_hold_q && (tx_hold_ctx_q == CTX_W'(c)))) || ((state_q[c] == FETCH_READ) && cut_q[c]);
     end
   end
@@ -548,6 +565,7 @@ module bnv_prp_fetch
         err_status_q[c] <= ST_SUCCESS;
         timer_q[c] <= '0;
         chain_q[c] <= '0;
+        chained_q[c] <= 1'b0;
       end
     end else begin
       for (int unsigned c = 0; c < NUM_CTX; c++) begin
@@ -562,7 +580,7 @@ module bnv_prp_fetch
 
         // Block chosen, from the walk state sampled at the pick
         if (calc_done && (calc_ctx_q == CTX_W'(c))) begin
-          if (calc_misaligned_q) begin
+          if (calc_bad_q) begin
             state_q[c] <= FETCH_IDLE;
             if (!discard_q[c]) begin
               err_q[c] <= 1'b1;
@@ -636,6 +654,7 @@ module bnv_prp_fetch
           state_q[c] <= FETCH_IDLE;
           if (!discard_q[c]) begin
             fill_q[c] <= block_base_q[c] + block_qw_q[c];
+            chained_q[c] <= block_chain_q[c];
             if (block_chain_q[c]) begin
               addr_q[c] <= cpl_s1_chain_hit ? cpl_s1_chain : chain_q[c];
               left_q[c] <= left_q[c] - LEFT_W'(block_qw_q[c]) + 1'b1;
@@ -674,6 +693,7 @@ module bnv_prp_fetch
           list_q[c] <= start_list;
           addr_q[c] <= start_addr;
           left_q[c] <= start_left;
+          chained_q[c] <= 1'b0;
           wp_q[c] <= '0;
           fill_q[c] <= '0;
           err_q[c] <= 1'b0;

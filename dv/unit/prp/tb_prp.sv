@@ -99,27 +99,37 @@ module tb_prp;
     if (errors < 10) $display("ERROR %0t: %s", $time, why);
   endtask
 
-  // Translation model: fixed offset on the page number, optional refusal of one page
-  longint unsigned refuse_page = '1;
+  // Translation model: fixed offset on the page number, refusal of chosen pages, and pages whose
+  // answer is held back so a list read stays pending
+  bit refuse_page[longint unsigned];
+  int slow_page[longint unsigned];
   int atc_open = 0;
   atc_req_t atc_q[$];
   int atc_delay = 0;
+  bit atc_head_slowed = 0;
 
   always @(posedge clk) begin
     atc_prp_rsp_valid <= 1'b0;
     if (rst_n) begin
       if (prp_atc_req_valid && prp_atc_req_ready) atc_q.push_back(prp_atc_req);
       if (prp_atc_rel_valid) atc_open--;
-      if (atc_q.size() > 0 && atc_delay == 0) begin
+      if (atc_q.size() > 0 && atc_delay == 0 && !atc_head_slowed &&
+          slow_page.exists(longint'(atc_q[0].page))) begin
+        atc_head_slowed = 1;
+        atc_delay = slow_page[longint'(atc_q[0].page)];
+      end else if (atc_q.size() > 0 && atc_delay == 0) begin
         atc_req_t r;
+        bit ok;
         r = atc_q.pop_front();
+        ok = !refuse_page.exists(longint'(r.page));
+        atc_head_slowed = 0;
         atc_prp_rsp_valid <= 1'b1;
         atc_prp_rsp.id <= r.id;
         atc_prp_rsp.page <= r.page ^ PAGE_W'(XLATE >> 12);
         atc_prp_rsp.at <= 1'b1;
-        atc_prp_rsp.ok <= (longint'(r.page) != refuse_page);
+        atc_prp_rsp.ok <= ok;
         atc_prp_rsp.epoch <= 2'd1;
-        if (longint'(r.page) != refuse_page) atc_open++;
+        if (ok) atc_open++;
         atc_delay = rnd(4);
       end else if (atc_delay > 0) begin
         atc_delay--;
@@ -205,6 +215,35 @@ module tb_prp;
     end
   end
 
+  // Every list read lies in a list page of a command that used its context and had not ended
+  // before the read was offered
+  always @(posedge clk) begin
+    if (rst_n && prp_tx_valid && !tx_held_q && prp_tx_hdr.tag >= 8'(PRP_TAG_BASE) &&
+        prp_tx_hdr.tag < 8'(PRP_TAG_BASE + NUM_XCTX)) begin
+      int c;
+      longint unsigned a;
+      int bytes;
+      bit found;
+      c = int'(prp_tx_hdr.tag) - PRP_TAG_BASE;
+      a = prp_tx_hdr.addr ^ XLATE;
+      bytes = int'(prp_tx_hdr.len_dw) * 4;
+      found = 0;
+      if (ctx_err_open[c])
+        fail($sformatf("list read of context %0d at %h offered after its transfer ended with %h", c,
+                       a, ctx_err_status[c]));
+      foreach (ctx_cmds[c][k]) begin
+        int ci;
+        ci = ctx_cmds[c][k];
+        if (cmds[ci].func == int'(prp_tx_hdr.func) && in_lists(ci, a, bytes) &&
+            (cmd_end[ci] < 0 || cmd_end[ci] >= $time))
+          found = 1;
+      end
+      if (!found)
+        fail($sformatf("list read of context %0d at %h (%0d bytes) is in no list page of a running command",
+                       c, a, bytes));
+    end
+  end
+
   always @(posedge clk) begin
     rx_prp_cpl_valid <= 1'b0;
     if (rst_n) begin
@@ -280,6 +319,8 @@ module tb_prp;
     int expect_err_at;
     logic [STATUS_W-1:0] expect_status;
     longint unsigned ptrs[$];
+    longint unsigned list_start[$];
+    longint unsigned list_end[$];
   } cmd_t;
 
   function automatic int unsigned page_bytes(int func);
@@ -291,6 +332,7 @@ module tb_prp;
     int unsigned pg = page_bytes(cmds[ci].func);
     longint unsigned off1 = cmds[ci].prp1 % pg;
     int n = int'((off1 + cmds[ci].total + pg - 1) / pg);
+    ref_lists(ci);
     cmds[ci].ptrs = {};
     cmds[ci].expect_err_at = -1;
     if (cmds[ci].prp1 % 4 != 0) begin
@@ -341,6 +383,35 @@ module tb_prp;
     longint unsigned off1 = cmds[ci].prp1 % pg;
     int k = int'((off1 + o) / pg);
     return cmds[ci].ptrs[k] + ((off1 + o) % pg);
+  endfunction
+
+  // List pages the walk may read, from PRP2 through every chain the walker accepts. PRP1 plays no
+  // part beyond the entry count, so a bad PRP1 still leaves the list readable while the command runs.
+  function automatic void ref_lists(int ci);
+    int unsigned pg = page_bytes(cmds[ci].func);
+    longint unsigned off1 = cmds[ci].prp1 % pg;
+    int n = int'((off1 + cmds[ci].total + pg - 1) / pg);
+    longint unsigned a = cmds[ci].prp2;
+    int left = n - 1;
+    cmds[ci].list_start = {};
+    cmds[ci].list_end = {};
+    if (n <= 2 || a % 8 != 0) return;
+    forever begin
+      longint unsigned page_end = a - (a % pg) + pg;
+      int room = int'((page_end - a) / 8);
+      cmds[ci].list_start.push_back(a);
+      cmds[ci].list_end.push_back(page_end);
+      if (left <= room) return;
+      left -= room - 1;
+      a = mem_rd(page_end - 8);
+      if ((a % 8 != 0) || (a % pg == pg - 8)) return;
+    end
+  endfunction
+
+  function automatic bit in_lists(int ci, longint unsigned addr, int bytes);
+    foreach (cmds[ci].list_start[k])
+    if (addr >= cmds[ci].list_start[k] && addr + bytes <= cmds[ci].list_end[k]) return 1;
+    return 0;
   endfunction
 
   // Allocator of fresh host pages for lists and data
@@ -407,7 +478,10 @@ module tb_prp;
   assign prp_dma_seg_ready = rst_n && (stall_seg == 0);
 
   always @(posedge clk) begin
-    if (rst_n && dma_prp_req_valid && dma_prp_req_ready) void'(req_q.pop_front());
+    if (rst_n && dma_prp_req_valid && dma_prp_req_ready) begin
+      ctx_err_open[req_q[0].ctx] <= 1'b0;
+      void'(req_q.pop_front());
+    end
     stall_seg <= (rnd(5) == 0) ? 1 : 0;
   end
 
@@ -432,7 +506,36 @@ module tb_prp;
     req_q.push_back(r);
   endtask
 
+  // Walk ends. From the cycle a transfer's error segment is first offered, no list read of its
+  // context may wait at TX or be offered until the context takes its next request.
+  bit seg_held_q = 0;
+  bit ctx_err_open[NUM_XCTX];
+  logic [STATUS_W-1:0] ctx_err_status[NUM_XCTX];
+  longint cmd_end[$];
+  int ctx_cmds[NUM_XCTX][$];
+
+  task automatic seg_offered();
+    int j;
+    int c;
+    c = int'(prp_dma_seg.ctx);
+    j = ctx_job[c];
+    if (j < 0) return;
+    if (prp_dma_seg.err) begin
+      if (prp_tx_valid && prp_tx_hdr.tag == 8'(PRP_TAG_BASE + c))
+        fail($sformatf("list read of context %0d waits at TX as its transfer ends with status %h",
+                       c, prp_dma_seg.status));
+      ctx_err_open[c] <= 1'b1;
+      ctx_err_status[c] <= prp_dma_seg.status;
+      cmd_end[jobs[j].cmd] = $time;
+    end else if (prp_dma_seg.last && jobs[j].sent == jobs[j].xfer_off + jobs[j].xfer_len &&
+                 cmd_xfer_lens[jobs[j].cmd].size() == 0) begin
+      cmd_end[jobs[j].cmd] = $time;
+    end
+  endtask
+
   always @(posedge clk) begin
+    if (rst_n && prp_dma_seg_valid && !seg_held_q) seg_offered();
+    seg_held_q <= prp_dma_seg_valid && !prp_dma_seg_ready;
     if (rst_n && prp_dma_seg_valid && prp_dma_seg_ready) begin
       int j;
       j = ctx_job[prp_dma_seg.ctx];
@@ -506,6 +609,7 @@ module tb_prp;
   int cmd_next_xfer_off[$];
   int cmd_busy[$];
   int cmd_xfer_lens[$][$];
+  int cmd_skip[$];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -534,6 +638,14 @@ module tb_prp;
             jb.ctx = free_ctx;
             jb.xfer_off = cmd_next_xfer_off[i];
             jb.xfer_len = cmd_xfer_lens[i].pop_front();
+            // A skipped stretch makes the transfer start where the command's walk did not stop
+            if (jb.xfer_off != 0 && cmd_skip[i] != 0) begin
+              cmd_next_xfer_off[i] += cmd_skip[i];
+              jb.xfer_off += cmd_skip[i];
+              jb.xfer_len -= cmd_skip[i];
+              cmd_skip[i] = 0;
+            end
+            ctx_cmds[free_ctx].push_back(i);
             jb.pos = jb.xfer_off;
             jb.sent = jb.xfer_off;
             jb.waiting = 0;
@@ -581,8 +693,64 @@ module tb_prp;
     cmd_next_xfer_off.push_back(0);
     cmd_busy.push_back(0);
     cmd_xfer_lens.push_back(lens);
+    cmd_skip.push_back(0);
+    cmd_end.push_back(-1);
     xfers_total += lens.size();
   endtask
+
+  // Two transfers, the second starting skip bytes past the end of the first
+  task automatic add_cmd_skip(int func, int total, int off1, int list_off, int chain_off,
+                              int first_len, int skip);
+    int ci = cmds.size();
+    add_cmd(func, total, off1, list_off, chain_off, 1);
+    cmd_xfer_lens[ci] = {first_len, total - first_len};
+    cmd_skip[ci] = skip;
+    xfers_total++;
+    cmds[ci].expect_err_at = first_len + skip;
+    cmds[ci].expect_status = ST_DATA_XFER_ERROR;
+  endtask
+
+  // Moves the k-th data pointer of a command off its page alignment
+  task automatic corrupt_entry(int ci, int k);
+    longint unsigned want = cmds[ci].ptrs[k];
+    foreach (host_mem[q])
+    if (host_mem[q] == want) begin
+      host_mem[q] = want + 64'h40;
+      break;
+    end
+    ref_walk(ci);
+  endtask
+
+  // List reads of the chosen commands translate slowly, so one is pending when the walk fails
+  task automatic slow_lists(int ci, int cycles);
+    foreach (cmds[ci].list_start[k]) begin
+      slow_page[cmds[ci].list_start[k]>>12] = cycles;
+      slow_page[(cmds[ci].list_end[k]-1)>>12] = cycles;
+    end
+  endtask
+
+  // Walks that fail while a list read of their context is chosen but not yet sent
+  int race_cmds[$];
+  int race_hits[int];
+  int stale_pending = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.s3_valid_q && dut.s3_step_q == 3'd0) begin
+      int c;
+      int j;
+      c = int'(dut.s3_ctx_q);
+      j = ctx_job[c];
+      if (j >= 0 && int'(dut.u_fetch.state_q[c]) inside {1, 2, 3}) begin
+        if (!race_hits.exists(jobs[j].cmd)) race_hits[jobs[j].cmd] = 0;
+        race_hits[jobs[j].cmd]++;
+      end
+    end
+  end
+
+  function automatic bit cmd_failed(int ci);
+    foreach (jobs[j]) if (jobs[j].cmd == ci && jobs[j].err) return 1;
+    return 0;
+  endfunction
 
   function automatic int unsigned hash_seed(string s);
     int unsigned h = 32'h811c9dc5;
@@ -651,7 +819,7 @@ module tb_prp;
       if (cmds[6].expect_err_at < 0) fail("reference missed the chain into the last qword");
       // Refused translation of a list page
       add_cmd(0, 65536, 0, 'h40, 0, 2);
-      refuse_page = cmds[7].prp2 >> 12;
+      refuse_page[cmds[7].prp2>>12] = 1;
       cmds[7].expect_err_at = 4096;
       cmds[7].expect_status = ST_DATA_XFER_ERROR;
       // A good command after the failures
@@ -717,6 +885,78 @@ module tb_prp;
           life_fn_gen[1] <= life_fn_gen[1] + 1'b1;
         end
       join_none
+    end else if (test_name == "prp_err_race" || test_name == "prp_err_race_stall") begin
+      // Each error the walker finds ends a transfer while the list read behind it is pending, in a
+      // list held in one page and in one that chains. Reads of a walk that failed at intake would
+      // leave after its error.
+      tx_stall = (test_name == "prp_err_race_stall");
+      // Invalid PRP Offset from the 20th list entry, no chain and chained
+      add_cmd(0, 64 * 4096, 0, 0, 0, 1);
+      corrupt_entry(0, 20);
+      add_cmd(0, 64 * 4096, 'h10, 'hfa0, 0, 1);
+      corrupt_entry(1, 20);
+      race_cmds = {0, 1};
+      // Chain into the last qword of the next list page, whose qword points back at real entries
+      add_cmd(0, 64 * 4096, 0, 'hfa0, 'h100, 1);
+      begin
+        longint unsigned slot;
+        longint unsigned next;
+        slot = ((cmds[2].prp2 >> 12) << 12) + 'hff8;
+        next = (host_mem[slot>>3] & ~64'hfff) | 64'hff8;
+        host_mem[slot>>3] = next;
+        host_mem[next>>3] = (next & ~64'hfff) + 64'h100;
+      end
+      ref_walk(2);
+      if (cmds[2].expect_err_at < 0) fail("reference missed the chain into the last qword");
+      // Invalid PRP Offset from PRP1 off dword alignment, no chain and chained
+      add_cmd(1, 16 * 4096, 'h100, 0, 0, 1);
+      cmds[3].prp1 += 2;
+      ref_walk(3);
+      add_cmd(1, 16 * 4096, 'h100, 'hfc0, 0, 1);
+      cmds[4].prp1 += 2;
+      ref_walk(4);
+      // Data Transfer Error from a transfer that does not continue the walk, no chain and chained
+      add_cmd_skip(1, 16 * 4096, 0, 0, 0, 8192, 4096);
+      add_cmd_skip(1, 16 * 4096, 0, 'hfe0, 0, 8192, 4096);
+      // Data Transfer Error from a list page whose translation is refused: the chained page, and
+      // the second granule of an 8 KiB list page
+      add_cmd(0, 32 * 4096, 0, 'hfa0, 0, 1);
+      begin
+        longint unsigned second;
+        second = host_mem[(((cmds[7].prp2 >> 12) << 12) + 'hff8)>>3];
+        refuse_page[second>>12] = 1;
+        cmds[7].expect_err_at = 4096 * 12;
+        cmds[7].expect_status = ST_DATA_XFER_ERROR;
+      end
+      add_cmd(3, 40 * 8192, 0, 'h0f00, 0, 1);
+      refuse_page[(cmds[8].prp2>>12)+1] = 1;
+      cmds[8].expect_err_at = 8192 * 33;
+      cmds[8].expect_status = ST_DATA_XFER_ERROR;
+      // Command Abort Requested: function 2 is reset while a list read of its walk is pending
+      add_cmd(2, 256 * 4096, 0, 0, 0, 1);
+      add_cmd(2, 256 * 4096, 'h20, 'hfa0, 0, 1);
+      // The first two fetch slower than they walk, so the walker waits on every block and the next
+      // read is always pending when it reaches the bad entry
+      foreach (cmds[i]) if (i != 7 && i != 8) slow_lists(i, (i < 2) ? 150 : 40);
+      fork
+        begin
+          int c;
+          wait (rst_n);
+          c = -1;
+          for (int cyc = 0; cyc < 20000 && c < 0; cyc++) begin
+            @(posedge clk);
+            foreach (ctx_job[k])
+            if (ctx_job[k] >= 0 && jobs[ctx_job[k]].cmd == 9 && jobs[ctx_job[k]].pos > 4096 &&
+                int'(dut.u_fetch.state_q[k]) == 2)
+              c = k;
+          end
+          if (c >= 0) begin
+            stale_pending = 1;
+            stale_func = 2;
+            life_fn_gen[2] <= life_fn_gen[2] + 1'b1;
+          end
+        end
+      join_none
     end else if (test_name == "prp_quarantine") begin
       // The list read times out and its completion comes long after both transfers have ended
       add_cmd(0, 65536, 0, 'h40, 0, 1);
@@ -773,6 +1013,16 @@ module tb_prp;
     end
     if (test_name == "prp_quarantine" && !quar_checked)
       fail("the transfers did not end while the list read was quarantined");
+    if (race_cmds.size() > 0) begin
+      $display("prp: %0d walks failed with a list read pending", race_hits.num());
+      foreach (race_cmds[k])
+      if (!race_hits.exists(race_cmds[k]))
+        fail($sformatf("command %0d failed with no list read pending", race_cmds[k]));
+      foreach (cmds[i])
+      if (i != 9 && i != 10 && !cmd_failed(i)) fail($sformatf("command %0d did not fail", i));
+      if (!stale_pending) fail("function 2 was not reset while a list read was pending");
+      if (stale_errors == 0) fail("no walk of function 2 ended with Command Abort Requested");
+    end
     if (test_name == "prp_stale" && stale_errors == 0)
       fail("no list walk of the reset function ended with Command Abort Requested");
     if (test_name == "prp_timeout") begin
