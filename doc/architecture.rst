@@ -229,6 +229,12 @@ continues its PRP walk where it stopped. The XFER carries the command's total le
 only the total says whether PRP2 is a data pointer or a list pointer. List pages are prefetched
 in blocks of up to 512 bytes.
 
+A walk can fail while the prefetcher is translating or sending the next block of its list. We
+drop such a block once its walk has ended or its context has taken a new walk, and the walker does
+not pick a context whose list read is ready for TX or waits in the header register. A segment
+that ends the walk therefore never overtakes the walk's own list read, and every list read of a
+failed transfer is on TX ahead of its XFER_DONE. A walk that fails at intake starts no prefetch.
+
 ``bnv_dma`` is the largest unit. Controller-to-host data is read from the AXI buffer and
 realigned to the host address. Host-to-controller data is read from the host with MRd split at
 the function's MRRS, and each read reserves its tag and its completion-buffer space (in 64-byte

@@ -569,6 +569,15 @@ Offset, and the rest of the block is unaffected.
 List entries are read in blocks of up to 512 bytes that never cross the end of a list page, and
 the next block is requested when half of the current one is used.
 
+When the PRP engine ends a transfer with an error (Invalid PRP Offset, Data Transfer Error or
+Command Abort Requested), no further list read is sent for that transfer. A list block that was
+chosen but not yet sent is dropped, and a list read that was already sent leaves on the TX stream
+ahead of the command's CQE. A transfer that fails at its start (PRP1 not dword aligned, or an XFER
+that does not begin where the command's previous XFER stopped) reads no list at all. For example,
+when the 20th entry of a command's list is not page aligned and the translation of the next list
+block is still pending as the walk reaches it, the command completes with Invalid PRP Offset and
+no read of its list follows the CQE.
+
 Controller-to-host transfers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

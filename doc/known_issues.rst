@@ -71,15 +71,14 @@ Failing tests
   transfer wait more often for one of the flooding function's. Whether the rest comes from sharing TX with the missing
   function's data or from fills taking lookup slots has not been separated. It is a breach of
   latency isolation between functions.
-* ``long:top:random_err``: seed_sandy_cove of ``make test-long`` fails at cycle 20,044. The
-  reference model sees a PRP list read of function 41 (MRd of 56 bytes at 0x3900044000) that lies
-  outside every list page of that function's commands. The seed passed on the design before this
-  release, whose timing gave it other stimulus. The same kind of failure showed on the CI seed
-  seed_lone_heron with a translation cache version that is not in this release: a 72-byte list
-  read of function 33 right after the CQE of its command, which had ended with Invalid PRP Offset
-  (4013h). The PRP engine's list fetcher most likely does not cancel a context's next read when its
-  command ends in error. This has not been analysed further. The other 23 seeds of ``make
-  test-long`` and the 6 CI seeds pass.
+* ``long:top:random_err``: seed_late_autumn of ``make test-long`` fails at cycle 76,078. Function
+  46 posts a command just before it writes CC.SHN for a normal shutdown, and the SQE read of that
+  command leaves the block after firmware has taken ``EV_SHUTDOWN``, so SHST reaches 10b with the
+  command fetched and not completed. The shutdown drain waits for the busy flags of the arbiter,
+  the fetch engine and the tracker for the function, and why the read still leaves after that has
+  not been analysed. The seed passed on the design before the PRP engine stopped sending list
+  reads of ended walks, which moved its timing. The other 23 seeds pass, seed_sandy_cove included,
+  and so do the 6 CI seeds.
 * ``top:top:window_off_pool``: with ``ADMIT_WINDOW`` 0 and function 9's ``SHARED_CAP`` at
   FFFh, function 9 fills four SQs of 512 entries with 1,768 flush commands that the back end
   holds. The specification says it then holds exactly 1,568 commands (its 32 reserved slots and
@@ -280,6 +279,17 @@ Weaknesses
   reset needs up to two laps, so in the worst case 3,616 cycles of the 20,000-cycle budget are
   left for the queue clear, the host round trip and those lost cycles. The budget is asserted in
   every top-level test (``bnv_top_reset_sva``), but no test drives the sweep to its worst case.
+* A PRP walk that ends without an error stays with its transfer context for the command's next
+  XFER, and its prefetcher keeps reading list blocks until it holds 128 entries ahead of the walk.
+  The PRP engine does not learn when the DMA engine ends the transfer, so when a transfer fails
+  outside the PRP engine (an AXI error, a failed data read or an abort), the back end can complete
+  the command while a read of its list is still to come, and that read can follow the CQE. Such
+  reads stay inside the command's own list pages. No test has shown one. A transfer-end message
+  from the DMA engine that drops the walk would close it, and has not been built.
+* The PRP walk takes a pointer to the next list page that carries an offset, as long as it is
+  qword aligned and does not point at the last qword of a page. The reference model refuses any
+  such pointer that is not page aligned, as the NVMe rule for entries of a PRP list has it, and the
+  interface specification does not say which is meant. No top-level test builds such a list.
 * An XFER of a deleted SQ that is queued in the DMA engine still waits for its function's turn and
   a free transfer context before it is answered, because only a function in reset is flushed ahead
   of the turns. A deletion beside functions that hold every context with long transfers therefore
