@@ -111,10 +111,11 @@ module tb_prp;
   always @(posedge clk) begin
     atc_prp_rsp_valid <= 1'b0;
     if (rst_n) begin
+      bit head_slow;
       if (prp_atc_req_valid && prp_atc_req_ready) atc_q.push_back(prp_atc_req);
       if (prp_atc_rel_valid) atc_open--;
-      if (atc_q.size() > 0 && atc_delay == 0 && !atc_head_slowed &&
-          slow_page.exists(longint'(atc_q[0].page))) begin
+      head_slow = (atc_q.size() > 0) && slow_page.exists(atc_q[0].page);
+      if (head_slow && atc_delay == 0 && !atc_head_slowed) begin
         atc_head_slowed = 1;
         atc_delay = slow_page[longint'(atc_q[0].page)];
       end else if (atc_q.size() > 0 && atc_delay == 0) begin
@@ -183,8 +184,8 @@ module tb_prp;
       cycle_count++;
       if (prp_tx_valid && !tx_held_q && bme_cut_func >= 0 && cycle_count > bme_cut_cycle &&
           prp_tx_hdr.func == FUNC_W'(bme_cut_func))
-        fail($sformatf("list read of function %0d offered after bus mastering went off",
-                       bme_cut_func));
+        fail($sformatf(
+             "list read of function %0d offered after bus mastering went off", bme_cut_func));
       tx_held_q <= prp_tx_valid && !prp_tx_ready;
     end
   end
@@ -229,18 +230,15 @@ module tb_prp;
       bytes = int'(prp_tx_hdr.len_dw) * 4;
       found = 0;
       if (ctx_err_open[c])
-        fail($sformatf("list read of context %0d at %h offered after its transfer ended with %h", c,
-                       a, ctx_err_status[c]));
+        fail($sformatf("list read of context %0d after its error %h", c, ctx_err_status[c]));
       foreach (ctx_cmds[c][k]) begin
         int ci;
-        ci = ctx_cmds[c][k];
-        if (cmds[ci].func == int'(prp_tx_hdr.func) && in_lists(ci, a, bytes) &&
-            (cmd_end[ci] < 0 || cmd_end[ci] >= $time))
-          found = 1;
+        bit live;
+        ci   = ctx_cmds[c][k];
+        live = (cmd_end[ci] < 0) || (cmd_end[ci] >= $time);
+        if (live && cmds[ci].func == int'(prp_tx_hdr.func) && in_lists(ci, a, bytes)) found = 1;
       end
-      if (!found)
-        fail($sformatf("list read of context %0d at %h (%0d bytes) is in no list page of a running command",
-                       c, a, bytes));
+      if (!found) fail($sformatf("list read of context %0d at %h in no running list", c, a));
     end
   end
 
@@ -394,7 +392,7 @@ module tb_prp;
     longint unsigned a = cmds[ci].prp2;
     int left = n - 1;
     cmds[ci].list_start = {};
-    cmds[ci].list_end = {};
+    cmds[ci].list_end   = {};
     if (n <= 2 || a % 8 != 0) return;
     forever begin
       longint unsigned page_end = a - (a % pg) + pg;
@@ -522,9 +520,9 @@ module tb_prp;
     if (j < 0) return;
     if (prp_dma_seg.err) begin
       if (prp_tx_valid && prp_tx_hdr.tag == 8'(PRP_TAG_BASE + c))
-        fail($sformatf("list read of context %0d waits at TX as its transfer ends with status %h",
-                       c, prp_dma_seg.status));
-      ctx_err_open[c] <= 1'b1;
+        fail($sformatf(
+             "list read of context %0d waits as its walk ends with %h", c, prp_dma_seg.status));
+      ctx_err_open[c]   <= 1'b1;
       ctx_err_status[c] <= prp_dma_seg.status;
       cmd_end[jobs[j].cmd] = $time;
     end else if (prp_dma_seg.last && jobs[j].sent == jobs[j].xfer_off + jobs[j].xfer_len &&
@@ -669,8 +667,8 @@ module tb_prp;
       int tot;
       f   = rnd(NUM_FUNC);
       tot = 4 * (1 + rnd(rnd(2) ? 1024 : 20000));
-      add_cmd(f, tot, 4 * rnd(1024 * (f == 3 ? 2 : 1)), 8 * rnd(512 * (f == 3 ? 2 : 1)),
-              8 * rnd(512), 1 + rnd(4));
+      add_cmd(f, tot, 4 * rnd(1024 * (f == 3 ? 2 : 1)), 8 * rnd(512 * (f == 3 ? 2 : 1)), 8 * rnd(512
+              ), 1 + rnd(4));
     end
   endtask
 
@@ -714,17 +712,17 @@ module tb_prp;
   task automatic corrupt_entry(int ci, int k);
     longint unsigned want = cmds[ci].ptrs[k];
     foreach (host_mem[q])
-    if (host_mem[q] == want) begin
-      host_mem[q] = want + 64'h40;
-      break;
-    end
+      if (host_mem[q] == want) begin
+        host_mem[q] = want + 64'h40;
+        break;
+      end
     ref_walk(ci);
   endtask
 
   // List reads of the chosen commands translate slowly, so one is pending when the walk fails
   task automatic slow_lists(int ci, int cycles);
     foreach (cmds[ci].list_start[k]) begin
-      slow_page[cmds[ci].list_start[k]>>12] = cycles;
+      slow_page[cmds[ci].list_start[k]>>12]   = cycles;
       slow_page[(cmds[ci].list_end[k]-1)>>12] = cycles;
     end
   endtask
@@ -849,7 +847,7 @@ module tb_prp;
           fn_bme[1] <= 1'b0;
           @(posedge clk);
           bme_cut_cycle = cycle_count;
-          bme_cut_func = 1;
+          bme_cut_func  = 1;
           // List reads of function 1 not yet answered are cut at TX and reported by tag
           begin
             logic [7:0] cut_tags[$];
@@ -862,7 +860,7 @@ module tb_prp;
             end
             foreach (cut_tags[k]) begin
               tx_rd_drop_valid <= 1'b1;
-              tx_rd_drop_tag <= cut_tags[k];
+              tx_rd_drop_tag   <= cut_tags[k];
               bme_cut_reads++;
               @(posedge clk);
             end
@@ -923,7 +921,7 @@ module tb_prp;
       add_cmd(0, 32 * 4096, 0, 'hfa0, 0, 1);
       begin
         longint unsigned second;
-        second = host_mem[(((cmds[7].prp2 >> 12) << 12) + 'hff8)>>3];
+        second = host_mem[(((cmds[7].prp2>>12)<<12)+'hff8)>>3];
         refuse_page[second>>12] = 1;
         cmds[7].expect_err_at = 4096 * 12;
         cmds[7].expect_status = ST_DATA_XFER_ERROR;
