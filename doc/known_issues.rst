@@ -72,13 +72,14 @@ Failing tests
   function's data or from fills taking lookup slots has not been separated. It is a breach of
   latency isolation between functions.
 * ``long:top:random_err``: seed_late_autumn of ``make test-long`` fails at cycle 76,078. Function
-  46 posts a command just before it writes CC.SHN for a normal shutdown, and the SQE read of that
-  command leaves the block after firmware has taken ``EV_SHUTDOWN``, so SHST reaches 10b with the
-  command fetched and not completed. The shutdown drain waits for the busy flags of the arbiter,
-  the fetch engine and the tracker for the function, and why the read still leaves after that has
-  not been analysed. The seed passed on the design before the PRP engine stopped sending list
-  reads of ended walks, which moved its timing. The other 23 seeds pass, seed_sandy_cove included,
-  and so do the 6 CI seeds.
+  46 rings an SQ tail doorbell at cycle 76,028 and writes CC.SHN for a normal shutdown at 76,034.
+  Firmware takes ``EV_SHUTDOWN`` at 76,048, and only then does the SQE read of the new command
+  leave, so SHST reaches 10b with the command fetched and not completed. The shutdown drain waits
+  for the busy flags of the arbiter, the fetch engine and the tracker, so either the SQ was granted
+  after the shutdown had started, which the specification rules out, or the grant slipped past
+  the drain between two of those flags. This has not been analysed further. The seed passed on the
+  design before the PRP engine stopped sending list reads of ended walks, which moved its timing.
+  The other 23 seeds pass, seed_sandy_cove included, and so do the 6 CI seeds.
 * ``top:top:window_off_pool``: with ``ADMIT_WINDOW`` 0 and function 9's ``SHARED_CAP`` at
   FFFh, function 9 fills four SQs of 512 entries with 1,768 flush commands that the back end
   holds. The specification says it then holds exactly 1,568 commands (its 32 reserved slots and
