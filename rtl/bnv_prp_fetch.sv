@@ -275,8 +275,8 @@ module bnv_prp_fetch
       calc_cap_qw_q <= (fn_mrrs[func_q[pick_ctx]] >= 3'd2) ? (QW_W + 1)'(BLOCK_MAX_QW) :
           (QW_W + 1)'(5'd16 << fn_mrrs[func_q[pick_ctx]]);
       // The walker refuses a chain into the last qword of a list page, so that qword is not read
-      calc_bad_q <= (addr_q[pick_ctx][2:0] != 3'd0) || (chained_q[pick_ctx] &&
-          ((addr_q[pick_ctx][31:0] & ctx_mask[pick_ctx]) == (ctx_mask[pick_ctx] - 32'd7)));
+      calc_bad_q <= (addr_q[pick_ctx][2:0] != 3'd0) ||
+          (chained_q[pick_ctx] && ((~addr_q[pick_ctx][31:0] & ctx_mask[pick_ctx] & ~32'd7) == '0));
     end
   end
 
