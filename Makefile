@@ -15,7 +15,7 @@ YOSYS ?= yosys
 #   simulation still drives a defined value.
 SLANG_WAIVERS := -Wno-useless-cast -Wno-case-redundant-default
 
-.PHONY: all lint elab test test-model test-unit test-top test-long formal coverage model mutants synth synth-unit pnr pnr-unit clean
+.PHONY: all lint elab test test-model test-unit test-top test-long formal coverage model mutants synth synth-unit pnr pnr-unit pnr-report clean
 
 all: lint elab test
 
@@ -87,6 +87,10 @@ pnr:
 
 pnr-unit:
 	syn/run_flow.sh unit-pnr $(BUILD)/unit_pnr/$(UNIT) $(UNIT)
+
+# Figures of a unit layout so far, also printed at the end of pnr-unit
+pnr-report:
+	syn/run_flow.sh unit-report $(BUILD)/unit_pnr/$(UNIT) $(UNIT)
 
 clean:
 	rm -rf $(BUILD)

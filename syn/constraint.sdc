@@ -3,10 +3,10 @@ set clk_period 2500
 create_clock -name clk -period $clk_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
-# Every port is driven or sampled by a flop on the same clock tree, so the port delays are taken
-# from the clock arrival at one of the block's own flops. With ideal clocks that arrival is zero.
-# Once the tree is built it is that corner's insertion delay, which a fixed latency would get
-# wrong for every other unit and corner.
+# A port is driven or sampled by a flop on the same clock tree, so the port delays start from the
+# clock arrival at one of the block's own flops. That arrival is zero with ideal clocks and the
+# corner's insertion delay once the tree is built. A fixed clock latency would fit one unit at one
+# corner only.
 set io_clock [list -clock clk]
 set flops [get_cells -quiet -hierarchical -filter "ref_name =~ DFF*"]
 if {[llength $flops] > 0} {

@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Run the stock OpenROAD flow on bnv_top
 # usage: syn/run_flow.sh synth|link BUILD_DIR UNITS_DIR, syn/run_flow.sh crossings|pnr BUILD_DIR,
-#   or syn/run_flow.sh unit|unit-pnr BUILD_DIR MODULE
+#   or syn/run_flow.sh unit|unit-pnr|unit-report BUILD_DIR MODULE
 set -euo pipefail
 step=$1
 build=$2
@@ -100,8 +100,16 @@ case "$step" in
     unit=$3
     # A unit has far more ports than a chip: its die is sized by UNIT_UTIL (percent) so that the
     # perimeter holds every pin.
+    status=0
     (cd "$FLOW_HOME" && "${flow[@]}" BNV_SIZE=full DESIGN_NAME="$unit" DESIGN_NICKNAME="$unit" \
-      CORE_UTILIZATION="${UNIT_UTIL:-8}")
+      CORE_UTILIZATION="${UNIT_UTIL:-8}") || status=$?
+    "$0" unit-report "$build" "$unit"
+    exit "$status"
+    ;;
+  unit-report)
+    unit=$3
+    UNIT="$unit" LAYOUT_DIR="$build" openroad -no_splash -exit "$root/syn/unit_layout.tcl" |
+      tee "$build/$unit.layout.txt"
     ;;
   *)
     echo "unknown step $step"

@@ -1,0 +1,87 @@
+# Figures of a finished or partial unit layout, read from the flow's own results
+package require json
+set base $::env(LAYOUT_DIR)
+set unit $::env(UNIT)
+set logs $base/logs/asap7/$unit/base
+set results $base/results/asap7/$unit/base
+
+proc metrics {name} {
+  global logs
+  if {![file exists $logs/$name.json]} { return {} }
+  set fh [open $logs/$name.json]
+  set text [read $fh]
+  close $fh
+  return [json::json2dict $text]
+}
+
+proc figure {values key {format %s}} {
+  if {![dict exists $values $key]} { return "not reached" }
+  return [format $format [dict get $values $key]]
+}
+
+# Latest stage with a metrics file
+set stages {1_synth 2_1_floorplan 3_3_place_gp 3_5_place_dp 4_1_cts 5_1_grt 5_2_route 6_report}
+set reached none
+foreach stage $stages {
+  if {[file exists $logs/$stage.json]} { set reached $stage }
+}
+set running [lmap log [glob -nocomplain -tails -directory $logs *.tmp.log] {file rootname [file rootname $log]}]
+puts "unit $unit stage reached $reached[expr {$running eq "" ? "" : ", running $running"}]"
+
+# Cells, area and macros after placement
+set design [metrics $reached]
+set prefix [lindex [split [lindex [dict keys $design] 0] _] 0]
+if {$reached ni {none 1_synth}} {
+  puts "cells [figure $design ${prefix}__design__instance__count]"
+  puts "area [figure $design ${prefix}__design__instance__area %.0f] um2"
+  set utilization [figure $design ${prefix}__design__instance__utilization]
+  if {[string is double $utilization]} { set utilization [format "%.1f%%" [expr {100 * $utilization}]] }
+  puts "utilization $utilization"
+  puts "macros [figure $design ${prefix}__design__instance__count__macros]"
+} else {
+  foreach name {cells area utilization macros} { puts "$name not reached" }
+}
+puts "router DRC [figure [metrics 5_2_route] detailedroute__route__drc_errors]"
+
+# Slack per corner on the latest saved database
+set database {}
+foreach {odb sdc} {3_place.odb 3_place.sdc 4_cts.odb 4_cts.sdc 5_1_grt.odb 5_1_grt.sdc
+    6_final.odb 6_final.sdc} {
+  if {[file exists $results/$odb] && [file exists $results/$sdc]} { set database [list $odb $sdc] }
+}
+if {$database eq ""} {
+  foreach corner {WC BC} { puts "$corner slack not reached" }
+  exit
+}
+set platform $::env(FLOW_HOME)/platforms/asap7
+foreach id {1111 1140 1212} { suppress_message STA $id }
+set corners {WC SS BC FF}
+define_corners {*}[dict keys $corners]
+dict for {corner process} $corners {
+  foreach lib [list AO_RVT_${process}_nldm_211120.lib.gz INVBUF_RVT_${process}_nldm_220122.lib.gz \
+      OA_RVT_${process}_nldm_211120.lib.gz SEQ_RVT_${process}_nldm_220123.lib \
+      SIMPLE_RVT_${process}_nldm_211120.lib.gz] {
+    read_liberty -corner $corner $platform/lib/NLDM/asap7sc7p5t_$lib
+  }
+  foreach lib {fakeregfile_128x64 fakeram7_256x32} {
+    read_liberty -corner $corner $platform/lib/NLDM/$lib.lib
+  }
+}
+read_db $results/[lindex $database 0]
+read_sdc $results/[lindex $database 1]
+source $platform/setRC.tcl
+if {[lindex $database 0] eq "6_final.odb" && [file exists $results/6_final.spef]} {
+  read_spef $results/6_final.spef
+  set parasitics extracted
+} else {
+  estimate_parasitics -placement
+  set parasitics "estimated from placement"
+}
+puts "timing of [lindex $database 0], parasitics $parasitics"
+foreach corner [dict keys $corners] {
+  foreach check {max min} name {setup hold} {
+    set worst [sta::worst_slack -corner $corner -$check]
+    set total [sta::total_negative_slack -corner $corner -$check]
+    puts [format "%s %s worst %.0f ps tns %.1f ns" $corner $name $worst [expr {$total / 1000.0}]]
+  }
+}
