@@ -14,6 +14,10 @@ read_sdc $::env(UNIT_SDC)
 # first, because the flow only builds buffer trees after placement.
 report_design_area
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+# repair_design leaves a net that a port drives as it is, so every input gets a buffer first, as
+# in the layout flow. Its fanout is then buffered like any other net.
+buffer_ports -inputs
 repair_design -pre_placement
 report_checks -path_delay max -group_path_count 3 -format full -fields {fanout} -digits 0
 report_worst_slack -max -digits 0
