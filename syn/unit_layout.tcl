@@ -46,7 +46,7 @@ puts "router DRC [figure [metrics 5_2_route] detailedroute__route__drc_errors]"
 # Slack per corner on the latest saved database
 set database {}
 foreach {odb sdc} {3_place.odb 3_place.sdc 4_cts.odb 4_cts.sdc 5_1_grt.odb 5_1_grt.sdc
-    6_final.odb 6_final.sdc} {
+    5_route.odb 5_route.sdc 6_final.odb 6_final.sdc} {
   if {[file exists $results/$odb] && [file exists $results/$sdc]} { set database [list $odb $sdc] }
 }
 if {$database eq ""} {
@@ -67,21 +67,24 @@ dict for {corner process} $corners {
     read_liberty -corner $corner $platform/lib/NLDM/$lib.lib
   }
 }
-read_db $results/[lindex $database 0]
-read_sdc $results/[lindex $database 1]
+lassign $database odb sdc
+read_db $results/$odb
+read_sdc $results/$sdc
 source $platform/setRC.tcl
-if {[lindex $database 0] eq "6_final.odb" && [file exists $results/6_final.spef]} {
+if {$odb eq "6_final.odb" && [file exists $results/6_final.spef]} {
   read_spef $results/6_final.spef
   set parasitics extracted
+} elseif {$odb ni {3_place.odb 4_cts.odb} && ![catch {estimate_parasitics -global_routing}]} {
+  set parasitics "from global route"
 } else {
   estimate_parasitics -placement
-  set parasitics "estimated from placement"
+  set parasitics "from placement"
 }
-puts "timing of [lindex $database 0], parasitics $parasitics"
+puts "timing of $odb, parasitics $parasitics"
 foreach corner [dict keys $corners] {
   foreach check {max min} name {setup hold} {
     set worst [sta::worst_slack -corner $corner -$check]
     set total [sta::total_negative_slack -corner $corner -$check]
-    puts [format "%s %s worst %.0f ps tns %.1f ns" $corner $name $worst [expr {$total / 1000.0}]]
+    puts [format "%s %s worst %.1f ps tns %.3f ns" $corner $name $worst [expr {$total / 1000.0}]]
   }
 }
