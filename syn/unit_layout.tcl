@@ -25,10 +25,13 @@ set reached none
 foreach stage $stages {
   if {[file exists $logs/$stage.json]} { set reached $stage }
 }
-set running [lmap log [glob -nocomplain -tails -directory $logs *.tmp.log] {file rootname [file rootname $log]}]
+set running {}
+foreach log [glob -nocomplain -tails -directory $logs *.tmp.log] {
+  lappend running [file rootname [file rootname $log]]
+}
 puts "unit $unit stage reached $reached[expr {$running eq "" ? "" : ", running $running"}]"
 
-# Cells, area and macros after placement
+# Cells, area and macros of that stage
 set design [metrics $reached]
 set prefix [lindex [split [lindex [dict keys $design] 0] _] 0]
 if {$reached ni {none 1_synth}} {
