@@ -119,8 +119,14 @@ Targets
   (TNS -5,058 ns), with those two units as black boxes. The worst path runs from a flop of the
   DMA engine's PRP source pick (``prp_rr_q``) through about 1.7 ns of the DMA engine's logic to
   one gate that drives 98 loads inside the PRP engine unbuffered (3.1 ns), and on into a PRP
-  engine input register. Each unit buffers its own nets, and the linked netlist is not buffered
-  again, so a net that fans out inside the unit it enters is timed with no buffer tree at all.
+  engine input register. The unit runs of that link gave every input an ideal driver, so a net
+  that a unit input drives was left without a buffer tree, and the linked netlist is not buffered
+  again. A unit run now drives every input from a BUFx2, gives it a buffer of its own and buffers
+  its fanout, but the link has not been repeated with unit netlists made that way.
+  The other unit figures in this file were taken before that change. On ``bnv_pcie_tx`` it took
+  the worst path, from the ``fetch_tx_valid`` input to the ``dma_tx_rd_ready`` output, from
+  +507 ps to +449 ps on the same netlist, so a unit path that starts at an input or ends at an
+  output can lose about 60 ps.
   The DMA engine and completion engine netlists in that link are from the RTL before their
   outputs gained flops and before the DMA queue's new order of transfer starts, and the fetch
   engine and tracker netlists are of this release. This was the second attempt at the whole-chip
@@ -182,23 +188,28 @@ Targets
 * The route list of the chip timing, which names the units on the worst paths between units,
   took more than 25 minutes over nine linked units and was stopped. It searches through every
   input pin of every unit, and needs a cheaper form before it can run over the whole chip.
-* Layout: there is no routed layout of this design, so no routing DRC figure and no slack after
-  routing. The layouts run so far are of single units with ``make pnr-unit``. ``bnv_qctx``
-  (29,896 cells, 36 macros, 17,333 pins) stopped at pin placement at the default ``UNIT_UTIL`` of
-  8, and at ``UNIT_UTIL=7`` it spent 4,768 seconds in global placement and 1,597 seconds in the
-  resizer and had not reached routing when it was stopped. ``bnv_pcie_tx`` at ``UNIT_UTIL=8`` (die
-  of 19,907 square microns, 10.5% utilization after global route, 19,621 instances) placed in
-  about 80 minutes on two cores, then failed in clock tree synthesis: hold repair inserted 3,926
-  buffers and stopped at the flow's buffer limit with -186 ps left on paths from the unit's input
-  ports into the 512-bit hold register. Those inputs carry a minimum input delay of 20 ps against
-  a clock that reaches the flops about 220 ps late, so every input-to-flop path needs about 200 ps
-  of delay added. The second run of the same unit skipped that repair and the repair after global
-  route (``SKIP_CTS_REPAIR_TIMING=1 SKIP_INCREMENTAL_REPAIR=1`` on the make line) to reach routing.
-  After global route it has +421 ps of setup slack with no negative setup slack, and 856 hold
-  violations (TNS -132.6 ns) at the slow corner. Detailed routing was in its first repair pass,
-  with 5,364 violations at 20% of it and 10.9 GB of memory, when this release was cut, so there is
-  no DRC count, no fast-corner figure and no slack after routing. The reduced-size ``make pnr`` of
-  the whole block is far past the flow's 40,000-cell guide and has not been run on this design.
+* Layout: there is no routed layout of the whole design. The reduced-size ``make pnr`` is far
+  past the flow's 40,000-cell guide and has not been run, and the layouts so far are of single
+  units with ``make pnr-unit``. ``bnv_qctx`` (29,896 cells, 36 macros, 17,333 pins) stopped at pin
+  placement at the default ``UNIT_UTIL`` of 8, and at ``UNIT_UTIL=7`` it spent 4,768 seconds in
+  global placement and 1,597 seconds in the resizer and had not reached routing when it was
+  stopped. ``bnv_pcie_tx`` at ``UNIT_UTIL=8`` (die of 19,907 square microns, 5,575 pins) runs
+  with every repair step of the flow. After global route it has 20,725 cells (2,101 square
+  microns, 10.9% utilization) and, with global-route parasitics, setup slack of +344 ps at the
+  slow corner and +650 ps at the fast one, and hold slack of +34 ps and -0.1 ps (TNS under 1 ps).
+  Hold repair added 486 buffers after the clock tree and 615 after global route, where the worst
+  hold endpoints were in the 512-bit hold register. Placement, the clock tree and global route
+  took about 30 minutes on two cores. Detailed routing left 5,730 violations after its first pass
+  and was at 80% of its first repair pass, with 1,757 violations and 12.4 GB of memory, when this
+  release was cut, so there is no DRC count and no slack after routing.
+  Before the port delays followed the clock tree, the first run of this unit failed in clock tree
+  synthesis, because hold repair inserted 3,926 buffers on its input paths and stopped at the
+  flow's buffer limit with -186 ps left.
+* The port delays follow the clock arrival at one flop of the block, the first D flop that the
+  constraints find. After the clock tree, port paths are therefore off by that flop's skew
+  against the flop at the other end. In ``bnv_pcie_tx`` its clock arrives at 324 ps at the slow
+  corner, where a typical leaf gets it at about 276 ps and the tree's skew is 147 ps, so input
+  hold checks there are up to about 50 ps optimistic and output hold checks as much pessimistic.
 
 Checks
 ------
