@@ -326,7 +326,7 @@ module bnv_dma
       ctx_pos[c] = seg_pos_q[c];
       ctx_to_ctrl[c] = xfer_q[c].to_ctrl;
       offer[c] = busy_q[c] && !stop_q[c] && !err_q[c] && (seg_state_q[c] == SEG_RUN) &&
-          (seg_rem_q[c] != '0) && fn_bme[xfer_q[c].func[FUNC_IDX_W-1:0]];
+          (seg_rem_q[c] != '0);
       chunk_len[c] = ((xfer_q[c].length - req_pos_q[c]) > XFER_LEN_W'(CHUNK_BYTES)) ?
           XFER_LEN_W'(CHUNK_BYTES) : (xfer_q[c].length - req_pos_q[c]);
       want_prp[c] = busy_q[c] && !stop_q[c] && !err_q[c] && !chunk_open_q[c] && !prp_done_q[c] &&
@@ -488,7 +488,7 @@ module bnv_dma
         seg_push = prp_dma_seg_valid && (prp_dma_seg.ctx == CTX_W'(c));
         seg_pop  = 1'b0;
 
-        // Stop conditions, checked before every TLP through offer
+        // Stop conditions, which also bring bus mastering to the offer a cycle late
         if (busy_q[c] && !stop_q[c]) begin
           if (track_dma_abort_valid && (track_dma_abort_tag == xfer_q[c].tag)) begin
             stop_q[c]   <= 1'b1;
@@ -761,6 +761,7 @@ module bnv_dma
       .axi_bvalid(axi_bvalid),
       .axi_bready(axi_bready),
       .h2c_fn_busy(h2c_fn_busy),
+      .fn_bme(fn_bme),
       .fn_mrrs(fn_mrrs),
       .fn_rid(fn_rid),
       .fw_glb_cfg(fw_glb_cfg)

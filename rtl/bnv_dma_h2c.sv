@@ -69,6 +69,7 @@ module bnv_dma_h2c
     input logic axi_bvalid,
     output logic axi_bready,
     output logic [NUM_FUNC-1:0] h2c_fn_busy,
+    input logic [NUM_FUNC-1:0] fn_bme,
     input logic [NUM_FUNC-1:0][2:0] fn_mrrs,
     input logic [NUM_FUNC-1:0][15:0] fn_rid,
     // Only the two read timers are used here
@@ -141,6 +142,9 @@ module bnv_dma_h2c
   logic [NUM_RTAG-1:0] cut_q;
   logic cut_hit;
   logic [RTAG_W-1:0] cut_tag;
+  logic p2_bme;
+  logic self_cut_q;
+  logic [RTAG_W-1:0] self_cut_tag_q;
   logic [STAMP_W-1:0] now_q;
   logic [NUM_FUNC-1:0][HELD_W-1:0] held_q;
 
@@ -454,14 +458,29 @@ module bnv_dma_h2c
     end
   end
 
-  // Read request register
+  // Read request register. The offer sees bus mastering a cycle late, so a read taken in the
+  // cycle it falls is cut here and never offered. Its tag is then ended like a cut at TX.
+  assign p2_bme = fn_bme[p2_func_q[FUNC_IDX_W-1:0]];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mrd_valid_q <= 1'b0;
     end else if (p2_take) begin
-      mrd_valid_q <= 1'b1;
+      mrd_valid_q <= p2_bme;
     end else if (dma_tx_rd_ready) begin
       mrd_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      self_cut_q <= 1'b0;
+      self_cut_tag_q <= '0;
+    end else begin
+      self_cut_q <= p2_take && !p2_bme;
+      if (p2_take) begin
+        self_cut_tag_q <= tag_free;
+      end
     end
   end
 
@@ -852,7 +871,8 @@ module bnv_dma_h2c
       for (int unsigned t = 0; t < NUM_RTAG; t++) begin
         if (!alloc_q[t] || (state_q[t] != TAG_READ)) begin
           cut_q[t] <= 1'b0;
-        end else if (cut_hit && (cut_tag == RTAG_W'(t))) begin
+        end else if ((cut_hit && (cut_tag == RTAG_W'(t))) ||
+                     (self_cut_q && (self_cut_tag_q == RTAG_W'(t)))) begin
           cut_q[t] <= 1'b1;
         end
       end
@@ -887,7 +907,8 @@ module bnv_dma_h2c
 
   // The decision stands aside when the completion path acts on the tag
   always_comb begin
-    sd_cut = cut_q[sd_tag_q] || (cut_hit && (cut_tag == sd_tag_q));
+    sd_cut = cut_q[sd_tag_q] || (cut_hit && (cut_tag == sd_tag_q)) ||
+        (self_cut_q && (self_cut_tag_q == sd_tag_q));
     sweep_timeout = !sd_stale_q && alloc_q[sd_tag_q] && (state_q[sd_tag_q] == TAG_READ) &&
         ((sd_age_q > STAMP_W'(fw_glb_cfg.read_timeout)) || sd_cut) && !c0_err_event &&
         !(c0_hit && (c0_tag == sd_tag_q)) && !(c1_write_q && (c1_tag_q == sd_tag_q));
