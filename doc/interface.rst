@@ -576,6 +576,13 @@ The block reads the buffer over AXI and writes host memory with MWr TLPs. An MWr
 4 KiB boundary or exceeds the function's max payload size. XFER_DONE is sent once the last MWr of
 the transfer has been taken by the TX port's arbiter.
 
+MWr of different transfers leave in the order they are planned. Transfer contexts with a
+translated segment are planned in turn, and a context keeps the turn until its whole segment (at
+most 4 KiB) is planned. Planning runs up to 8 KiB of buffer data ahead of TX, so a transfer whose
+segment becomes ready while other segments fill that space waits for them. For example, when two
+4 KiB segments of one function are planned first, the first MWr of another function's transfer
+leaves after their 32 MWr at an MPS of 256 bytes.
+
 Host-to-controller transfers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
