@@ -61,16 +61,40 @@ Failing tests
   weight-1 function at queue depth 1 the test's guest check and the requirement's latency target
   cannot both hold. The rule was not kept, and the test has not been changed.
 * ``top:top:ats_miss_flood``: beside a function whose reads always miss in the translation cache
-  (64 in flight, answers after 2,000 cycles), a queue-depth-1 function whose translations are all
-  cached keeps its doorbell-to-dispatch p99 within 4 cycles of its run alone (34 and 38), but its
-  COMMAND-to-CQE p99 grows from 169 to 251 cycles, above the test's allowance of 80 (the time of
-  one more 4 KiB transfer on TX). On the design before this release it grew to 224 and the test
-  passed. With only the DMA queue's new order of transfer starts added to that design it grows to
-  249, so that change adds most of the 27 cycles. A function with deficit now keeps the DMA
-  turn while it can take a transfer context, which most likely makes the other function's
-  transfer wait more often for one of the flooding function's. Whether the rest comes from sharing TX with the missing
-  function's data or from fills taking lookup slots has not been separated. It is a breach of
-  latency isolation between functions.
+  (function 0, 64 in flight, answers after 2,000 cycles), a queue-depth-1 function whose
+  translations are all cached (function 1) keeps its doorbell-to-dispatch p99 within 4 cycles of
+  its run alone (34 and 38), but its COMMAND-to-CQE p99 grows from 169 to 251 cycles (worst 302),
+  above the test's allowance of 80. A probe on every transfer of function 1 splits the time as
+  follows (p99 beside function 0, against alone).
+
+  ============================================ ================== =======
+  Step                                         Beside function 0  Alone
+  ============================================ ================== =======
+  XFER waits in the DMA queue                  5 (worst 6)        4
+  Translation request to answer                2                  2
+  Translation answer to first MWr planned      2 (worst 14)       2
+  Last MWr planned to XFER_DONE                148 (worst 191)    80
+  COMPLETE to CQE                              18                 14
+  ============================================ ================== =======
+
+  The growth is the shared controller-to-host mover. MWr leave in plan order, and function 0's
+  segments, which become ready together because its translations come back together, fill the
+  8 KiB of the staging ring while function 1 is idle, so function 1's MWr wait behind up to 36 of
+  function 0's. The DMA queue adds one cycle, and translation fills taking lookup slots add none
+  at the p99. With the DMA queue's order before this release the p99 is 243 (worst 262) and the
+  test passes, because function 0's transfers then start and come back in another pattern, while
+  function 1's own wait in the queue is still 4 cycles. With the translation cache whose fills
+  have a write port of their own, which is not in this release, the p99 is 254 (worst 302) with
+  the same split, so the fills' share is within the spread between runs. Two limits on the mover were
+  built and not kept. A limit of 32 lines planned ahead per function while another function
+  offers left the p99 at 251, because function 0 fills the ring while it is alone, and it moved
+  the DMA bench's byte shares (``dma_share``, weights 1 to 4) to 0.109, 0.215, 0.340 and 0.336.
+  A limit of weight x 32 lines at all times gave a p99 of 254 (worst 257) and shares of 0.092,
+  0.188, 0.311 and 0.410, outside that test's 5%. A flat limit of 64 lines gave 0.105, 0.232,
+  0.336 and 0.326. The ring is where the weights of the transfer order take effect, so a limit has
+  to follow each active function's weighted share of it, and at equal weights a fair share still
+  lets function 0 move 4 KiB while function 1's 4 KiB waits or interleaves, about 80 cycles, the
+  whole allowance. It is a breach of latency isolation between functions.
 * ``long:top:random_err``: seed_sandy_cove of ``make test-long`` fails at cycle 20,044. The
   reference model sees a PRP list read of function 41 (MRd of 56 bytes at 0x3900044000) that lies
   outside every list page of that function's commands. The seed passed on the design before this
@@ -156,16 +180,18 @@ Targets
   entry RAM read row to the list pointer, and ``bnv_fetch`` at +432 ps (was +495 ps), worst from
   the finished-slot register through the release pick to the picked function's one-hot copy.
   The tracker's margin is small.
-* ``bnv_dma`` misses 400 MHz in its own unit run. ``make synth-unit UNIT=bnv_dma`` on the RTL
-  before its outputs gained flops gives -617 ps at the slow corner (TNS -97.2 ns, 280,385 cells,
-  97,674 square microns, 229 register-file macros), and all of the 200 worst endpoints are bits of
-  a context's byte position. The path runs from the ``fn_bme`` input at its 750 ps budget through
-  the context's offer, the host-to-controller mover's take and its length into the position add.
-  The outputs that now leave flops are not on that path, and the unit has not been timed again
-  since they were added. The run does not show what fails behind those 200 endpoints. A change
-  that samples bus mastering per context, which takes the input off the path, was built but not
-  timed and is not in this release.
-  ``bnv_dma_c2h`` has not been timed on its own ports, and none of its paths is among the 200.
+* ``bnv_dma`` misses 400 MHz in its last finished unit run. ``make synth-unit UNIT=bnv_dma`` on
+  the RTL before its outputs gained flops gave -617 ps at the slow corner (TNS -97.2 ns, 280,385
+  cells, 97,674 square microns, 229 register-file macros), and all of the 200 worst endpoints were
+  bits of a context's byte position, on the path from the ``fn_bme`` input at its 750 ps budget
+  through the context's offer and the host-to-controller mover's take into the position add. Bus
+  mastering now reaches the offer only through the context's stop flag, a cycle after it falls,
+  and the host-to-controller mover cuts a read that it takes in that cycle instead of offering
+  it, so the input is off that path. The unit run of this RTL had not finished when this release
+  was cut. ``make synth-unit UNIT=bnv_dma_c2h`` times the controller-to-host mover on its own
+  ports at +280 ps (TNS 0, 43,286 cells, 10,402 square microns after repair, 19 register-file
+  macros), worst from the ``offer`` input at its 750 ps budget through the planner's pick to its
+  stage 1 registers. Inside ``bnv_dma`` the offer now comes from flops.
 * ``bnv_cpl`` has no whole-unit figure on its current RTL. ``make synth-unit UNIT=bnv_cpl`` on
   the RTL before its tag free gained a flop gives -3 ps at the slow corner (185,484 cells, 51,204
   square microns, 99 macros), on the path from the ``life_fn_gen`` input to the
@@ -284,6 +310,12 @@ Weaknesses
   a free transfer context before it is answered, because only a function in reset is flushed ahead
   of the turns. A deletion beside functions that hold every context with long transfers therefore
   takes longer than one that is alone. It is not charged to the function's deficit.
+* A transfer context keeps its context while it waits for its segment's translation, and a
+  function below its context limit keeps the DMA turn and starts more transfers while earlier ones
+  wait. Four functions whose translations miss, at the reset ``XCTX_LIMIT`` of 4, can therefore
+  hold all 16 contexts for a translation round trip, and every other function's ready transfer
+  waits that long for a context. ``ats_miss_flood`` has one such function and does not reach this
+  case, and no test does.
 * Hardware admin commands wait while function resets or enables use the queue context store, so a
   stream of resets of other functions delays a Create or Delete by one queue clear per reset. The
   length of such a delay has not been measured.
