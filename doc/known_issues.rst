@@ -180,18 +180,19 @@ Targets
   entry RAM read row to the list pointer, and ``bnv_fetch`` at +432 ps (was +495 ps), worst from
   the finished-slot register through the release pick to the picked function's one-hot copy.
   The tracker's margin is small.
-* ``bnv_dma`` misses 400 MHz in its last finished unit run. ``make synth-unit UNIT=bnv_dma`` on
-  the RTL before its outputs gained flops gave -617 ps at the slow corner (TNS -97.2 ns, 280,385
-  cells, 97,674 square microns, 229 register-file macros), and all of the 200 worst endpoints were
-  bits of a context's byte position, on the path from the ``fn_bme`` input at its 750 ps budget
-  through the context's offer and the host-to-controller mover's take into the position add. Bus
-  mastering now reaches the offer only through the context's stop flag, a cycle after it falls,
-  and the host-to-controller mover cuts a read that it takes in that cycle instead of offering
-  it, so the input is off that path. The unit run of this RTL had not finished when this release
-  was cut. ``make synth-unit UNIT=bnv_dma_c2h`` times the controller-to-host mover on its own
-  ports at +280 ps (TNS 0, 43,286 cells, 10,402 square microns after repair, 19 register-file
-  macros), worst from the ``offer`` input at its 750 ps budget through the planner's pick to its
-  stage 1 registers. Inside ``bnv_dma`` the offer now comes from flops.
+* ``bnv_dma`` meets 400 MHz in its own unit run with a small margin. ``make synth-unit
+  UNIT=bnv_dma`` gives +4 ps at the slow corner (TNS 0, 282,551 cells, 99,198 square microns after
+  repair, 229 register-file macros), worst from the PRP source pick (``prp_rr_q``) to the
+  ``dma_prp_req`` output at its 750 ps budget, and +37 ps on its worst register path, the write
+  enable of the DMA queue's link RAM. Before this release it failed by 617 ps (TNS -97.2 ns) on
+  the path from the ``fn_bme`` input through a context's offer and the host-to-controller mover's
+  take into the context's byte position. Bus mastering now reaches the offer only through the
+  context's stop flag, a cycle after it falls, and the host-to-controller mover cuts a read that
+  it takes in that cycle instead of offering it. ``make synth-unit UNIT=bnv_dma_c2h`` times the
+  controller-to-host mover on its own ports at +280 ps (TNS 0, 43,286 cells, 10,402 square microns
+  after repair, 19 register-file macros), worst from the ``offer`` input at its 750 ps budget
+  through the planner's pick to its stage 1 registers. Inside ``bnv_dma`` the offer comes from
+  flops.
 * ``bnv_cpl`` has no whole-unit figure on its current RTL. ``make synth-unit UNIT=bnv_cpl`` on
   the RTL before its tag free gained a flop gives -3 ps at the slow corner (185,484 cells, 51,204
   square microns, 99 macros), on the path from the ``life_fn_gen`` input to the
