@@ -805,12 +805,15 @@ class tb_tests_rules extends tb_tests_window;
     check_backlog(g, 1, "window_off_pool");
     tb_check(held_of(f) == want_f, $sformatf("f%0d count moved to %0d", f, held_of(f)));
 
+    // The back-end model holds every command of a function with a latency of its own, admin
+    // commands included, so g's latency goes before its admin command. Its I/O commands stay held.
+    env.be.latency_of.delete(g);
     host.admin(g, 8'h09, 0, 32'h0000_0007, 32'h000f_000f, st, dw0, SUCCESS);
+    tb_check(held_of(g) == RESERVED_SLOTS, $sformatf("f%0d count moved to %0d", g, held_of(g)));
 
     flr_wait(f, 200000);
     flr_wait(g, 200000);
     env.be.latency_of.delete(f);
-    env.be.latency_of.delete(g);
     set_window(WINDOW_RESET);
     env.be.apb_write(fn_reg(f, 'h0c), 32'd32);
     setup_fn(f, 1);

@@ -7,7 +7,8 @@ module bnv_fetch_sva
     localparam int unsigned NUM_QUEUE = NUM_FUNC + NUM_POOL,
     localparam int unsigned QADDR_W = $clog2(NUM_QUEUE),
     localparam int unsigned NUM_SLOT = FETCH_TAG_NUM,
-    localparam int unsigned SLOT_W = $clog2(NUM_SLOT)
+    localparam int unsigned SLOT_W = $clog2(NUM_SLOT),
+    localparam int unsigned BUSY_MAX = NUM_SLOT + 6
 ) (
     input logic clk,
     input logic rst_n,
@@ -188,10 +189,14 @@ module bnv_fetch_sva
   assert property (@(posedge clk) disable iff (!rst_n)
                    rel_finish_valid |-> rel_finish_func == rel_finish_slot_func);
 
-  // A busy count never passes the number of slots, which an unmatched decrement would do
+  // A slot is freed once its last SQE is read out of the buffer, but it leaves the busy count
+  // only one cycle after the tracker takes that SQE. Up to three normal and two express SQEs
+  // and the leave register can each still count a freed slot, so one function that holds every
+  // slot may count six more. An unmatched decrement wraps far past this bound.
   for (genvar f = 0; f < NUM_FUNC; f++) begin : g_busy
     a_busy_count_range :
-    assert property (@(posedge clk) disable iff (!rst_n) fn_busy_count[f] <= (SLOT_W + 1)'(NUM_SLOT));
+    assert property (@(posedge clk) disable iff (!rst_n) fn_busy_count[f] <= BUSY_MAX)
+    else $error("fetch busy count of function %0d is %0d", f, fn_busy_count[f]);
   end
 
 endmodule
