@@ -907,8 +907,6 @@ however many normal fetches are in flight.
 
 For example, when a slow back end keeps 60 slots full of normal SQEs, further normal grants wait
 in the arbiter, while the express grant of a queue-depth-1 function still takes a slot at once.
-Its MRd then goes ahead of the normal MRds that wait for TX, and leaves right after the one TX
-has already been offered.
 
 The kept slots are shared by express and admin grants. When every function posts an admin command
 at once, the admin fetches can take all 64 slots for a host round trip, and an express grant
