@@ -179,7 +179,6 @@ module bnv_fetch
   logic [FUNC_W-1:0] rsp_func_q;
   logic [GRANT_W-1:0] rsp_count_q;
   logic [PAGE_LINES_W-1:0] rsp_offset_q;
-  logic rsp_express_q;
   logic rsp_en;
   logic [SLOT_W-1:0] rsp_slot;
   logic rsp_stale;
@@ -191,13 +190,6 @@ module bnv_fetch
   logic [SLOT_W:0] iq_count_q;
   issue_entry_t iq_wr_data;
   issue_entry_t iq_rd_data;
-  logic iq_push;
-  logic xq_push;
-  logic xq_load;
-  logic xq_valid_q;
-  issue_entry_t xq_entry_q;
-  logic ld_valid;
-  issue_entry_t ld_entry;
   logic [FUNC_W-1:0] iq_func;
   logic iq_load_ok;
   logic iq_load_drop;
@@ -426,7 +418,6 @@ module bnv_fetch
       rsp_func_q <= slot_func_q[rsp_in_slot];
       rsp_count_q <= slot_count_q[rsp_in_slot];
       rsp_offset_q <= slot_offset_q[rsp_in_slot];
-      rsp_express_q <= slot_express_q[rsp_in_slot];
       for (int f = 0; f < NUM_FUNC; f++) begin
         rsp_func_sel_q[f] <= (slot_func_q[rsp_in_slot] == FUNC_W'(f));
       end
@@ -453,8 +444,7 @@ module bnv_fetch
   assign iq_wr_data.epoch = rsp_q.epoch;
   assign iq_wr_data.page = rsp_q.page;
   assign iq_wr_data.at = rsp_q.at;
-  assign iq_rd_en = (iq_count_q != '0) && !iq_pend_q && !xq_valid_q &&
-      (!tx_valid_q || fetch_tx_ready);
+  assign iq_rd_en = (iq_count_q != '0) && !iq_pend_q && (!tx_valid_q || fetch_tx_ready);
 
   bnv_ram_1r1w #(
       .DEPTH(NUM_SLOT),
@@ -464,7 +454,7 @@ module bnv_fetch
       .rd_en(iq_rd_en),
       .rd_addr(iq_rd_ptr_q),
       .rd_data(iq_rd_data),
-      .wr_en(iq_push),
+      .wr_en(rsp_issue),
       .wr_addr(iq_wr_ptr_q),
       .wr_data(iq_wr_data)
   );
@@ -477,46 +467,24 @@ module bnv_fetch
       iq_pend_q   <= 1'b0;
     end else begin
       iq_pend_q <= iq_rd_en;
-      if (iq_push) begin
+      if (rsp_issue) begin
         iq_wr_ptr_q <= iq_wr_ptr_q + 1'b1;
       end
       if (iq_rd_en) begin
         iq_rd_ptr_q <= iq_rd_ptr_q + 1'b1;
       end
-      if (iq_push != iq_rd_en) begin
-        iq_count_q <= iq_push ? iq_count_q + 1'b1 : iq_count_q - 1'b1;
+      if (rsp_issue != iq_rd_en) begin
+        iq_count_q <= rsp_issue ? iq_count_q + 1'b1 : iq_count_q - 1'b1;
       end
     end
   end
 
-  // Express issue register. An express slot's MRd goes ahead of the issue queue, where normal
-  // MRds can wait for TX far longer than the express latency allows. MRds may leave in any order.
-  assign xq_load = xq_valid_q && !iq_pend_q && (!tx_valid_q || fetch_tx_ready);
-  assign xq_push = rsp_issue && rsp_express_q && (!xq_valid_q || xq_load);
-  assign iq_push = rsp_issue && !xq_push;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      xq_valid_q <= 1'b0;
-    end else if (xq_push || xq_load) begin
-      xq_valid_q <= xq_push;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (xq_push) begin
-      xq_entry_q <= iq_wr_data;
-    end
-  end
-
   // MRd output stage. A read of a function without bus mastering is never offered to TX.
-  assign ld_valid = iq_pend_q || xq_load;
-  assign ld_entry = iq_pend_q ? iq_rd_data : xq_entry_q;
-  assign iq_func = ld_entry.func;
-  assign iq_load_cut = ld_valid && !fn_bme[iq_func];
-  assign iq_load_ok = ld_valid && fn_bme[iq_func] &&
+  assign iq_func = iq_rd_data.func;
+  assign iq_load_cut = iq_pend_q && !fn_bme[iq_func];
+  assign iq_load_ok = iq_pend_q && fn_bme[iq_func] &&
       ((life_fn_state[iq_func] == FN_RUN) || (life_fn_state[iq_func] == FN_DRAIN));
-  assign iq_load_drop = ld_valid && !iq_load_ok;
+  assign iq_load_drop = iq_pend_q && !iq_load_ok;
   assign tx_fire = tx_valid_q && fetch_tx_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -533,22 +501,22 @@ module bnv_fetch
 
   always_ff @(posedge clk) begin
     if (iq_load_ok) begin
-      tx_slot_q <= ld_entry.slot;
-      tx_count_q <= ld_entry.count;
+      tx_slot_q <= iq_rd_data.slot;
+      tx_count_q <= iq_rd_data.count;
       tx_hdr_q.kind <= TX_MRD;
       tx_hdr_q.func <= iq_func;
-      tx_hdr_q.addr <= {ld_entry.page, ld_entry.offset, LINE_BYTES_LOG2'(0)};
-      tx_hdr_q.at <= ld_entry.at;
-      tx_hdr_q.len_dw <= 10'({ld_entry.count, 4'b0000});
+      tx_hdr_q.addr <= {iq_rd_data.page, iq_rd_data.offset, LINE_BYTES_LOG2'(0)};
+      tx_hdr_q.at <= iq_rd_data.at;
+      tx_hdr_q.len_dw <= 10'({iq_rd_data.count, 4'b0000});
       tx_hdr_q.first_be <= 4'hf;
       tx_hdr_q.last_be <= 4'hf;
-      tx_hdr_q.tag <= RD_TAG_W'(FETCH_TAG_BASE) + RD_TAG_W'(ld_entry.slot);
+      tx_hdr_q.tag <= RD_TAG_W'(FETCH_TAG_BASE) + RD_TAG_W'(iq_rd_data.slot);
       tx_hdr_q.req_id <= fn_rid[iq_func];
       tx_hdr_q.byte_count <= '0;
       tx_hdr_q.lower_addr <= '0;
       tx_hdr_q.cpl_status <= CPL_SC;
       tx_hdr_q.epoch_release <= 1'b0;
-      tx_hdr_q.epoch <= ld_entry.epoch;
+      tx_hdr_q.epoch <= iq_rd_data.epoch;
     end
   end
 
@@ -724,8 +692,8 @@ module bnv_fetch
     end
 
     if (iq_load_drop) begin
-      slot_state_d[ld_entry.slot] = SLOT_DONE;
-      slot_cut_d[ld_entry.slot] = iq_load_cut;
+      slot_state_d[iq_rd_data.slot] = SLOT_DONE;
+      slot_cut_d[iq_rd_data.slot] = iq_load_cut;
     end
 
     if (tx_fire) begin

@@ -235,7 +235,7 @@ bind bnv_fetch bnv_fetch_sva #(
     .tx_slot_issue(slot_state_q[tx_slot_q] == SLOT_ISSUE),
     .x_wr_en(x_wr_en),
     .x_slot_read(slot_state_q[x_cur_slot] == SLOT_READ),
-    .rsp_issue(iq_push),
+    .rsp_issue(rsp_issue),
     .iq_count(iq_count_q),
     .rel_finish_valid(rel_finish_valid),
     .rel_finish_slot(rel_finish_slot),

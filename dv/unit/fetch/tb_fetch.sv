@@ -179,8 +179,6 @@ module tb_fetch;
   int unsigned delivered_total;
   int unsigned done_total;
   int unsigned mrd_total;
-  int unsigned express_mrd_at;
-  bit tx_stall;
   int unsigned bme_cut_cycle;
   int unsigned bme_cut_func;
 
@@ -369,7 +367,7 @@ module tb_fetch;
   // TX sink, turns each MRd into completions
   always @(posedge clk) begin
     if (rst_n) begin
-      fetch_tx_ready <= !tx_stall && ($urandom_range(99) < ready_pct);
+      fetch_tx_ready <= ($urandom_range(99) < ready_pct);
       if (fetch_tx_valid && fetch_tx_ready) begin
         int unsigned tag;
         int unsigned id;
@@ -379,7 +377,6 @@ module tb_fetch;
         tag = fetch_tx_hdr.tag;
         mrd_total++;
         if (tag >= 64) fail("read tag outside the fetch range");
-        if (recs[slot_rec[tag]].express && (express_mrd_at == 0)) express_mrd_at = mrd_total;
         if (slot_busy[tag]) fail($sformatf("read tag %0d reused before its completion", tag));
         slot_busy[tag] = 1;
         id = slot_rec[tag];
@@ -858,35 +855,6 @@ module tb_fetch;
         $display("fetch: %0d express SQEs carried, %0d of them on the normal stream", express_taken,
                  express_on_normal);
         if (express_taken < 50) fail("too few express grants");
-      end
-      "fetch_express_mrd": begin
-        // Six normal MRds wait for a stalled TX, then an express slot is translated. Its MRd must
-        // leave right after the one already offered.
-        int unsigned base;
-        ready_pct = 100;
-        tx_stall = 1;
-        repeat (4) @(posedge clk);
-        base = mrd_total;
-        express_mrd_at = 0;
-        for (int k = 0; k < 6; k++) void'(make_grant(k % 3, NUM_FUNC + (k % 3) * 4 + k / 3, 4));
-        repeat (200) @(posedge clk);
-        express_pct = 100;
-        void'(make_grant(3, NUM_FUNC + 12, 1));
-        express_pct = 0;
-        repeat (200) @(posedge clk);
-        tx_stall = 0;
-        wait_idle(5000);
-        $display("fetch: express MRd left %0d of %0d", express_mrd_at - base, mrd_total - base);
-        if (express_mrd_at == 0) fail("no express MRd");
-        if ((express_mrd_at - base) > 2) begin
-          fail($sformatf("express MRd left %0d after the TX stall", express_mrd_at - base));
-        end
-
-        // Express slots back to back, and the register taken while a queue read is loading
-        ready_pct = 60;
-        express_pct = 30;
-        run_traffic(600);
-        wait_idle(100000);
       end
       "fetch_order4": begin
         // Four fetches of one SQ, completions in reverse issue order
