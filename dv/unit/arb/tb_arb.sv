@@ -148,6 +148,7 @@ module tb_arb;
   bit hold_func[NUM_FUNC];
   int fetch_held;
   int fetch_held_peak;
+  bit admin_fetching[NUM_FUNC];
   int check_cap;
   longint fn_cmds[NUM_FUNC];
   longint total_cmds;
@@ -226,6 +227,7 @@ module tb_arb;
       fn_io_grants[f] = 0;
       fn_admin_grants[f] = 0;
       hold_func[f] = 1'b0;
+      admin_fetching[f] = 1'b0;
       fn_cmds[f] = 0;
     end
     fetch_held = 0;
@@ -516,9 +518,16 @@ module tb_arb;
         end
         if (sq_fetching[s] >= SQ_FETCH_LIMIT) fail($sformatf("SQ %0d granted at the fetch limit", s));
 
-        // Fetch slots: a normal grant leaves 4 free for express and admin grants
+        // Fetch slots: a normal grant leaves 4 free, an admin grant 2, and a function has one
+        // admin fetch at a time
         if (fetch_held >= FETCH_TAG_NUM) fail("grant with every fetch slot held");
-        if ((s >= NUM_FUNC) && !g.express && (fetch_held >= FETCH_TAG_NUM - 4)) begin
+        if (s < NUM_FUNC) begin
+          if (fetch_held >= FETCH_TAG_NUM - 2) begin
+            fail($sformatf("admin grant with %0d fetch slots held", fetch_held));
+          end
+          if (admin_fetching[s]) fail($sformatf("second admin fetch of function %0d", s));
+          admin_fetching[s] = 1'b1;
+        end else if (!g.express && (fetch_held >= FETCH_TAG_NUM - 4)) begin
           fail($sformatf("normal grant with %0d fetch slots held", fetch_held));
         end
         fetch_held++;
@@ -627,6 +636,7 @@ module tb_arb;
         d = done_queue.pop_front();
         sq_fetching[d.sqid] -= d.count;
         fetch_held--;
+        if (d.sqid < NUM_FUNC) admin_fetching[d.sqid] = 1'b0;
         if (lines_per_cmd != 0) begin
           dma_queue.push_back(d.func);
           dma_count_queue.push_back(d.count * lines_per_cmd);
@@ -1912,15 +1922,14 @@ module tb_arb;
     end
   endtask
 
-  // Slow fetches fill the slots that normal grants may take. An express grant and an admin grant
-  // still take a kept slot at once.
+  // Slow fetches fill the slots that normal grants may take. An express grant still takes a
+  // kept slot at once, and admin grants of every function take theirs one at a time.
   task automatic test_fetch_reserve();
     int lat;
     int worst;
-    int admin_worst;
     int qd1;
     int qsq;
-    int adm;
+    int admin_worst;
     qd1 = NUM_FUNC - 1;
     qsq = NUM_FUNC + 2 * qd1 + 1;
     for (int f = 0; f < NUM_FUNC; f++) begin
@@ -1946,6 +1955,10 @@ module tb_arb;
       longint grants_before;
       // Grants on their way through the arbiter's pipeline and grant queue are not counted here
       if (fetch_held < FETCH_TAG_NUM - 10) fail($sformatf("only %0d fetch slots held", fetch_held));
+      for (int f = 0; f < NUM_FUNC; f++) begin
+        post_sq(f, 2);
+      end
+      repeat (100) @(negedge clk);
       seen = grant_seen_cycle[qsq];
       grants_before = fn_express_grants[qd1];
       post_sq(qsq, 1);
@@ -1953,22 +1966,24 @@ module tb_arb;
       if (fn_express_grants[qd1] != grants_before + 1) fail("queue-depth-1 grant not express");
       lat = int'(grant_seen_cycle[qsq] - db_accept_cycle[qsq]);
       if (lat > worst) worst = lat;
-
-      adm = i % NUM_FUNC;
-      seen = grant_seen_cycle[adm];
-      post_sq(adm, 1);
-      while (grant_seen_cycle[adm] == seen) @(negedge clk);
-      lat = int'(grant_seen_cycle[adm] - db_accept_cycle[adm]);
-      if (lat > admin_worst) admin_worst = lat;
-
+      for (int f = 0; f < NUM_FUNC; f++) begin
+        int waited;
+        waited = 0;
+        while (sq_head[f] != sq_tail[f]) begin
+          @(negedge clk);
+          if (++waited > 4 * done_latency) fail($sformatf("admin commands of function %0d not granted", f));
+        end
+        if (int'(grant_seen_cycle[f] - db_accept_cycle[f]) > admin_worst) begin
+          admin_worst = int'(grant_seen_cycle[f] - db_accept_cycle[f]);
+        end
+      end
       while ((fn_credits[qd1] - fn_admin_credits[qd1]) != 0) @(negedge clk);
       repeat (30 + 7 * i) @(negedge clk);
     end
     auto_topup = 1'b0;
-    $display("fetch slots held at most %0d, doorbell to grant worst %0d cycles express and %0d admin",
+    $display("fetch slots held at most %0d, express doorbell to grant worst %0d cycles, second admin grant %0d cycles after its doorbell at worst",
              fetch_held_peak, worst, admin_worst);
     if (worst > 24) fail($sformatf("express latency %0d cycles with the fetch slots full", worst));
-    if (admin_worst > 24) fail($sformatf("admin latency %0d cycles with the fetch slots full", admin_worst));
   endtask
 
   // A function whose commands never complete stops at its share of the window plus a quantum,
