@@ -895,21 +895,6 @@ command and is brought back to -Q at the next round, when it has nothing waiting
 rings its doorbell each time its last command completes takes one express grant each time, and
 the rest of its commands by the deficit, so over time it is charged for all of them.
 
-Fetch slots
-~~~~~~~~~~~
-
-Every grant holds one of the fetch engine's 64 slots from the grant until its fetch is done (its
-last SQE taken by the tracker, or the slot discarded). The arbiter keeps the last slots for
-express and admin grants. A normal I/O grant is made only while it leaves at least 4 slots free,
-an admin grant only while it leaves at least 2 free, and an express grant while any slot is free.
-A function has at most one admin fetch in flight. A grant therefore never waits for a slot once
-it is made, and neither normal grants nor an admin flood can hold an express grant behind them.
-Two express grants at once are always served without waiting for a slot, and further ones wait
-only while all 64 slots are held.
-
-For example, when a slow back end keeps 60 slots full of normal SQEs, further normal grants wait
-in the arbiter, while the express grant of a queue-depth-1 function still takes a slot at once.
-
 Per-function cap
 ~~~~~~~~~~~~~~~~
 
@@ -950,14 +935,12 @@ Admin SQs are served round robin across functions in their own lane. An admin gr
 command and needs only a free admin slot of its function (and, as for every SQ, a free slot of
 its CQ). The lane is outside the weights, the deficit, the buckets, the window, the cap and
 ``SHARED_CAP``, and admin commands never take I/O slots. A function's ninth admin command waits
-until one of its admin commands completes. A function's next admin grant also waits until the
-fetch of its previous admin grant is done, and every admin grant waits while fewer than 3 fetch
-slots are free (see `Fetch slots`_). Firmware keeps at most 4 Asynchronous Event Requests
+until one of its admin commands completes. Firmware keeps at most 4 Asynchronous Event Requests
 outstanding per function and advertises AERL = 3 in Identify Controller to match, so at least 4
 admin slots stay free for other admin commands.
 
-An admin command at the head of its admin SQ, whose function has a free admin slot, no admin
-fetch in flight and an admin CQ with a free slot, is granted within 2 x NUM_FUNC grants of the arbiter after its doorbell event reaches the arbiter,
+An admin command at the head of its admin SQ, whose function has a free admin slot and whose
+admin CQ has a free slot, is granted within 2 x NUM_FUNC grants of the arbiter after its doorbell event reaches the arbiter,
 whatever the I/O load, the window and other functions' admin commands. At the default sizes, and
 while the fetch engine takes grants, that is within 272 cycles of the doorbell write being taken
 on RX (16 cycles until the arbiter can pick the SQ, then at most 64 admin grants at one every 4

@@ -189,76 +189,13 @@ module bnv_arb
   logic sel_aer;
   logic sel_src;
 
-  // Fetch slots kept for express and admin grants
-  // A normal I/O grant is made only while EXPRESS_SLOTS + ADMIN_SLOTS fetch slots stay free, and
-  // an admin grant only while EXPRESS_SLOTS stay free, so no grant ever waits for a slot at the
-  // head of the grant FIFO. A grant holds its slot from the pop to its fetch done. The room flags
-  // are a cycle old, which is safe because a pop is never followed by a pop in the next cycle.
-  localparam int unsigned EXPRESS_SLOTS = 2;
-  localparam int unsigned ADMIN_SLOTS = 2;
-  localparam int unsigned SLOT_CNT_W = $clog2(FETCH_TAG_NUM + GRANT_FIFO_DEPTH + 3);
-
-  logic [SLOT_CNT_W-1:0] fetch_slots_q;
-  logic [SLOT_CNT_W-1:0] slots_committed;
-  logic slot_room_q;
-  logic slot_room_admin_q;
-  logic slot_room_normal_q;
-  logic slot_ok;
-  logic admin_grant_out;
-  logic admin_done;
-  logic [NUM_FUNC-1:0] admin_fetch_q;
-  logic [NUM_FUNC-1:0] admin_hold;
-
-  assign slots_committed = fetch_slots_q + SLOT_CNT_W'(gfifo_count) + SLOT_CNT_W'(grants_in_flight);
-  assign slot_ok = fn_pop_express ? slot_room_q :
-      ((fn_pop_class == CLASS_ADMIN) ? slot_room_admin_q : slot_room_normal_q);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fetch_slots_q <= '0;
-      slot_room_q <= 1'b0;
-      slot_room_admin_q <= 1'b0;
-      slot_room_normal_q <= 1'b0;
-    end else begin
-      fetch_slots_q <= fetch_slots_q + SLOT_CNT_W'(arb_fetch_grant_valid && arb_fetch_grant_ready) -
-          SLOT_CNT_W'(done_fire);
-      slot_room_q <= 32'(slots_committed) < FETCH_TAG_NUM;
-      slot_room_admin_q <= 32'(slots_committed) < (FETCH_TAG_NUM - EXPRESS_SLOTS);
-      slot_room_normal_q <= 32'(slots_committed) < (FETCH_TAG_NUM - EXPRESS_SLOTS - ADMIN_SLOTS);
-    end
-  end
-
-  // One admin fetch per function, from the grant leaving the pipeline to its fetch done. Admin SQ
-  // f is queue f. While the flag is set, or no admin slot is free, the function's admin list
-  // reads as pending, so the scheduler picks no admin grant that would then be refused and hold
-  // the I/O lane's turn.
-  assign admin_grant_out = sq_grant_valid && (sq_grant.sqid < QID_W'(NUM_FUNC));
-  assign admin_done = done_fire && (fetch_arb_done.sqid < QID_W'(NUM_FUNC));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      admin_fetch_q <= '0;
-    end else begin
-      for (int unsigned f = 0; f < NUM_FUNC; f++) begin
-        if (admin_grant_out && (sq_grant.sqid == QID_W'(f))) begin
-          admin_fetch_q[f] <= 1'b1;
-        end else if (admin_done && (fetch_arb_done.sqid == QID_W'(f))) begin
-          admin_fetch_q[f] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  assign admin_hold = admin_fetch_q | {NUM_FUNC{!slot_room_admin_q}};
-
   for (genvar f = 0; f < NUM_FUNC; f++) begin : g_fn_lists
     assign fn_nonempty[f] = list_nonempty[f*NUM_CLASS+:NUM_CLASS];
     for (genvar k = 0; k < NUM_CLASS; k++) begin : g_class
       assign fn_pending[f][k] = (b_valid && (b_op.kind == OP_GRANT) &&
                                  (b_op.func == FUNC_W'(unsigned'(f))) && (b_op.list_class == CLASS_W'(unsigned'(k)))) ||
           (c_valid && (c_op.kind == OP_GRANT) && (c_op.func == FUNC_W'(unsigned'(f))) &&
-           (c_op.list_class == CLASS_W'(unsigned'(k)))) ||
-          ((CLASS_W'(unsigned'(k)) == CLASS_ADMIN) && admin_hold[f]);
+           (c_op.list_class == CLASS_W'(unsigned'(k))));
     end
     assign fn_block[f] = (b_valid && (b_op.kind == OP_FLUSH) && (b_op.func == FUNC_W'(unsigned'(f)))) ||
         (c_valid && (c_op.kind == OP_FLUSH) && (c_op.func == FUNC_W'(unsigned'(f))));
@@ -294,7 +231,7 @@ module bnv_arb
   // a flush entering the pipeline behind it is dropped and made again.
   assign fn_pop_blocked = (b_valid && (b_op.kind == OP_FLUSH) && (b_op.func == fn_pop_func)) ||
       (c_valid && (c_op.kind == OP_FLUSH) && (c_op.func == fn_pop_func));
-  assign sel_grant = fn_pop_req && !fn_pop_blocked && slot_ok &&
+  assign sel_grant = fn_pop_req && !fn_pop_blocked &&
       ((32'(gfifo_count) + 32'(grants_in_flight)) < GRANT_FIFO_DEPTH);
 
   // Round robin over rare work, wake pops, relist checks, doorbells and slot requests

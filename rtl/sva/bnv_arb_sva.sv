@@ -297,42 +297,6 @@ module bnv_arb_sva
   assert property (@(posedge clk) disable iff (!rst_n) lost_wakeup == '0)
   else $error("SQ %0d has entries but no wake-up", lost_wakeup_sqid);
 
-  // Fetch slots and admin fetches held from the grant to its fetch done
-  logic [$clog2(FETCH_TAG_NUM + 1)-1:0] slots_held_q;
-  logic [NUM_FUNC-1:0] admin_held_q;
-  logic grant_take;
-  logic done_take;
-
-  assign grant_take = arb_fetch_grant_valid && arb_fetch_grant_ready;
-  assign done_take  = fetch_arb_done_valid && fetch_arb_done_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slots_held_q <= '0;
-      admin_held_q <= '0;
-    end else begin
-      slots_held_q <= slots_held_q + grant_take - done_take;
-      for (int unsigned f = 0; f < NUM_FUNC; f++) begin
-        if (c_grant_valid && (c_grant.sqid == QID_W'(f))) begin
-          admin_held_q[f] <= 1'b1;
-        end else if (done_take && (fetch_arb_done.sqid == QID_W'(f))) begin
-          admin_held_q[f] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // The fetch engine always has a free slot for the grants it takes
-  a_fetch_slot_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   grant_take |-> (32'(slots_held_q) < FETCH_TAG_NUM));
-
-  // At most one admin fetch per function
-  a_admin_one_fetch :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   (c_grant_valid && (c_grant.sqid < QID_W'(NUM_FUNC))) |->
-                   !admin_held_q[c_grant.sqid[FUNC_W-1:0]]);
-
 endmodule
 
 bind bnv_arb bnv_arb_sva #(

@@ -146,9 +146,6 @@ module tb_arb;
   longint fn_admin_grants[NUM_FUNC];
   longint fn_admin_grant_total[NUM_FUNC];
   bit hold_func[NUM_FUNC];
-  int fetch_held;
-  int fetch_held_peak;
-  bit admin_fetching[NUM_FUNC];
   int check_cap;
   longint fn_cmds[NUM_FUNC];
   longint total_cmds;
@@ -227,11 +224,8 @@ module tb_arb;
       fn_io_grants[f] = 0;
       fn_admin_grants[f] = 0;
       hold_func[f] = 1'b0;
-      admin_fetching[f] = 1'b0;
       fn_cmds[f] = 0;
     end
-    fetch_held = 0;
-    fetch_held_peak = 0;
     for (int q = 0; q < NUM_QUEUE; q++) begin
       sq_exists[q] = 0;
       sq_fetching[q] = 0;
@@ -517,21 +511,6 @@ module tb_arb;
           fail("grant above arbitration burst");
         end
         if (sq_fetching[s] >= SQ_FETCH_LIMIT) fail($sformatf("SQ %0d granted at the fetch limit", s));
-
-        // Fetch slots: a normal grant leaves 4 free, an admin grant 2, and a function has one
-        // admin fetch at a time
-        if (fetch_held >= FETCH_TAG_NUM) fail("grant with every fetch slot held");
-        if (s < NUM_FUNC) begin
-          if (fetch_held >= FETCH_TAG_NUM - 2) begin
-            fail($sformatf("admin grant with %0d fetch slots held", fetch_held));
-          end
-          if (admin_fetching[s]) fail($sformatf("second admin fetch of function %0d", s));
-          admin_fetching[s] = 1'b1;
-        end else if (!g.express && (fetch_held >= FETCH_TAG_NUM - 4)) begin
-          fail($sformatf("normal grant with %0d fetch slots held", fetch_held));
-        end
-        fetch_held++;
-        if (fetch_held > fetch_held_peak) fetch_held_peak = fetch_held;
         sq_fetching[s] += int'(g.count);
         if (sq_fetching[s] > fetch_peak) fetch_peak = sq_fetching[s];
         sq_head[s] = (sq_head[s] + g.count) % (sq_size[s] + 1);
@@ -635,8 +614,6 @@ module tb_arb;
         credit_rec_t c;
         d = done_queue.pop_front();
         sq_fetching[d.sqid] -= d.count;
-        fetch_held--;
-        if (d.sqid < NUM_FUNC) admin_fetching[d.sqid] = 1'b0;
         if (lines_per_cmd != 0) begin
           dma_queue.push_back(d.func);
           dma_count_queue.push_back(d.count * lines_per_cmd);
@@ -1309,7 +1286,6 @@ module tb_arb;
     grants_at_reset = total_grants;
     db_queue.delete();
     done_queue.delete();
-    fetch_held = 0;
     credit_queue.delete();
     regs_arb_db_valid = 1'b1;
     fetch_arb_done_valid = 1'b1;
@@ -1922,70 +1898,6 @@ module tb_arb;
     end
   endtask
 
-  // Slow fetches fill the slots that normal grants may take. An express grant still takes a
-  // kept slot at once, and admin grants of every function take theirs one at a time.
-  task automatic test_fetch_reserve();
-    int lat;
-    int worst;
-    int qd1;
-    int qsq;
-    int admin_worst;
-    qd1 = NUM_FUNC - 1;
-    qsq = NUM_FUNC + 2 * qd1 + 1;
-    for (int f = 0; f < NUM_FUNC; f++) begin
-      create_cq(f, f, 63);
-      create_sq(f, f, f, 63, 0);
-      create_cq(NUM_FUNC + 2 * f, f, 255);
-      create_sq(NUM_FUNC + 2 * f + 1, f, NUM_FUNC + 2 * f, 255, 2);
-      if (f != qd1) topup_sq[NUM_FUNC+2*f+1] = 1'b1;
-    end
-    done_latency = 800;
-    credit_latency = 20;
-    topup_level = 64;
-    auto_topup = 1'b1;
-    repeat (1500) @(negedge clk);
-    if (fetch_held_peak < FETCH_TAG_NUM - 4) begin
-      fail($sformatf("fetch slots never filled, peak %0d", fetch_held_peak));
-    end
-
-    worst = 0;
-    admin_worst = 0;
-    for (int i = 0; i < 8; i++) begin
-      longint seen;
-      longint grants_before;
-      // Grants on their way through the arbiter's pipeline and grant queue are not counted here
-      if (fetch_held < FETCH_TAG_NUM - 10) fail($sformatf("only %0d fetch slots held", fetch_held));
-      for (int f = 0; f < NUM_FUNC; f++) begin
-        post_sq(f, 2);
-      end
-      repeat (100) @(negedge clk);
-      seen = grant_seen_cycle[qsq];
-      grants_before = fn_express_grants[qd1];
-      post_sq(qsq, 1);
-      while (grant_seen_cycle[qsq] == seen) @(negedge clk);
-      if (fn_express_grants[qd1] != grants_before + 1) fail("queue-depth-1 grant not express");
-      lat = int'(grant_seen_cycle[qsq] - db_accept_cycle[qsq]);
-      if (lat > worst) worst = lat;
-      for (int f = 0; f < NUM_FUNC; f++) begin
-        int waited;
-        waited = 0;
-        while (sq_head[f] != sq_tail[f]) begin
-          @(negedge clk);
-          if (++waited > 4 * done_latency) fail($sformatf("admin commands of function %0d not granted", f));
-        end
-        if (int'(grant_seen_cycle[f] - db_accept_cycle[f]) > admin_worst) begin
-          admin_worst = int'(grant_seen_cycle[f] - db_accept_cycle[f]);
-        end
-      end
-      while ((fn_credits[qd1] - fn_admin_credits[qd1]) != 0) @(negedge clk);
-      repeat (30 + 7 * i) @(negedge clk);
-    end
-    auto_topup = 1'b0;
-    $display("fetch slots held at most %0d, express doorbell to grant worst %0d cycles, second admin grant %0d cycles after its doorbell at worst",
-             fetch_held_peak, worst, admin_worst);
-    if (worst > 24) fail($sformatf("express latency %0d cycles with the fetch slots full", worst));
-  endtask
-
   // A function whose commands never complete stops at its share of the window plus a quantum,
   // and the others keep the rest
   task automatic test_cap();
@@ -2233,7 +2145,6 @@ module tb_arb;
       "admin_hold": test_admin_hold();
       "window_full": test_window_full();
       "express": test_express();
-      "fetch_reserve": test_fetch_reserve();
       "cap": test_cap();
       "admin_lane": test_admin_lane();
       "win_reset": test_win_return(1'b0);
