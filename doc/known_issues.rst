@@ -29,23 +29,32 @@ Failing tests
   has not been built. This is a small breach of latency isolation between functions.
 * ``top:top:latency_loaded_backend``: with the back end taking one COMMAND every 160 cycles
   beside 63 loaded functions, the queue-depth-1 function's doorbell-to-dispatch latency is above
-  the 400-cycle p99 target: p99 615 controller cycles over 6 commands (p50 219) in the CI twin,
-  which also counts too few commands for a p99. Its grants are express. Since normal grants leave
-  4 fetch slots for express and admin grants, the doorbell-to-SQE-read time is p50 26 and p99 341
-  (p50 775 and p99 796 before, when a normal grant waiting for a fetch slot held the express grant
-  behind it, and the whole p99 was 1,019). The SQE-to-COMMAND time is p50 194, p99 327. That is
-  the wait at the back-end port. The testbench's back-end model holds ``be_cmd_ready`` low for 159
-  of every 160 cycles while a COMMAND is offered, so the express COMMAND waits for the one already
-  offered and then for its own turn, up to 320 cycles, which the port rule allows. The interface
-  specification has the back end deassert ready only briefly, so the test is harder than the
-  specification requires. ``latency_loaded_backend_hold`` runs the same load with a back end that
-  takes every COMMAND at once and meets the target (p99 35). The queue-depth-1 function gets only
-  one command per 33,333 cycles in this test, against one per 760 in that one, and the cause of
-  that and of the one slow SQE read (341 cycles) has not been analysed.
+  the 400-cycle p99 target: p99 1,019 controller cycles over 5 commands (p50 994) in the CI twin,
+  which also counts too few commands for a p99. Its grants are express. The fetch engine sends
+  express SQEs to the tracker's express lane on a stream of their own, and the SQE-to-COMMAND
+  time is p50 223, p99 224. The doorbell-to-SQE-read time is p50 775, p99 796, because a normal
+  grant that waits for a fetch slot holds the express grant behind it. Two changes were built and
+  measured on this design and have not landed. With an arbiter whose normal grants leave 4 fetch
+  slots for express and admin grants, the doorbell-to-SQE-read time was p50 26 and p99 341 and the
+  whole p99 615, but ``fairness`` failed (5.08% off in its arbiter-bound window 2, against 3.71%
+  on this design), and ``bnv_arb`` cannot yet be timed. The slow reads then waited in the fetch
+  engine's issue queue behind up to 37 normal MRds held by TX. With an express slot's MRd also
+  sent ahead of that queue, the doorbell-to-SQE-read p99 was 43 and the whole p99 354 over the 6
+  commands, but its unit timing run did not finish within 30 minutes on the loaded machine. Keeping
+  separate slots for admin grants with one admin fetch in flight per function, as the architecture
+  has it, broke ``aer_isolation`` (481 cycles against 272) and ``admin_lane_full`` (333 against
+  272). The rest is the wait at the back-end port. The
+  testbench's back-end model holds ``be_cmd_ready`` low for 159 of every 160 cycles while a
+  COMMAND is offered, so the express COMMAND waits for the one already offered and then for its
+  own turn, up to 320 cycles, which the port rule allows. The interface specification has the back
+  end deassert ready only briefly, so the test is harder than the specification requires.
+  ``latency_loaded_backend_hold`` runs the same load with a back end that takes every COMMAND at
+  once and meets the target. The queue-depth-1 function gets only one command per 33,333 cycles
+  in this test, against one per 769 in that one, and the cause of that and of the one slow SQE
+  read (297 cycles) has not been analysed.
 * ``long:top:latency_loaded_backend``: the full-length run of the test above, p99 1,019
   controller cycles over 57 commands (p50 628), with the doorbell-to-SQE-read time at p99 798 and
-  the SQE-to-COMMAND time at p99 310, measured before normal grants left fetch slots for express
-  and admin grants. It has not been run since.
+  the SQE-to-COMMAND time at p99 310 (1,659 over 58 commands before the express SQE stream).
 * ``top:top:share_drain_guest``: every backlogged function stays within 2% of its share, but the
   guest (function 0, weight 1), which rings one command each time its in-flight count reaches
   zero, dispatched 191 commands against a share of 56.9. The interface specification gives such a
@@ -123,8 +132,8 @@ Targets
   the share proofs and 12 of the arbiter's top-level tests. Its per-function state module alone
   times at +275 ps (6,613 cells, 762 square microns), but the flow maps each of the 64 copies on
   its own, about 2 minutes each on the loaded machine, and the run of the whole scheduler was
-  stopped after 15 minutes. The fetch slots kept for express and admin grants are in this release
-  without that timing run.
+  stopped after 15 minutes. The two fetch slots kept for express and admin grants wait for the same
+  timing run.
 * The translation cache has no unit timing figure at its current RTL. A version with a fill port
   of its own, which removes ``unit:atc:isolate``, was timed by ``make synth-unit UNIT=bnv_atc`` at
   -722 ps (TNS -699 ns), 218,680 cells, 35,236 square microns and 26 macros, worst from the miss
@@ -244,17 +253,6 @@ Weaknesses
   debt is kept down to one quantum whenever its lists are empty, so a guest that rings one command
   each time its last one completes gets more than its weighted share. The specification accepts
   this because the queue-depth-1 latency target needs it.
-* Normal grants leave 4 of the 64 fetch slots free, and express and admin grants share them. An
-  admin command posted by every function at once can therefore take every slot for a host round
-  trip, and an express grant then waits for the first of those fetches to end. Keeping separate
-  slots for admin grants (2 for express, 2 for admin, admin grants never in the express slots) with
-  one admin fetch in flight per function was built and measured. It broke two tests that pass
-  today. ``admin_lane_full`` read the last of 64 simultaneous Delete I/O SQ commands 333 cycles
-  after its doorbell against the specification's 272, because 62 admin fetches fill the slots
-  they may use and the last two wait a round trip. ``aer_isolation`` read the second of two admin
-  commands rung together 481 cycles after the doorbell against the same 272, because the second
-  fetch waits for the first. Its ``latency_loaded_backend`` figures were about the same (p99 597,
-  doorbell-to-SQE-read p99 338). It was not kept.
 * The tracker's express lane holds two COMMANDs, so a third express SQE waits on the fetch
   engine's express stream until the first leaves. Normal SQEs are not held by it.
 * An express SQE whose SQ still has SQEs on the fetch engine's normal stream follows them on that
