@@ -33,10 +33,17 @@ Failing tests
   which also counts too few commands for a p99. Its grants are express. The fetch engine sends
   express SQEs to the tracker's express lane on a stream of their own, and the SQE-to-COMMAND
   time is p50 223, p99 224. The doorbell-to-SQE-read time is p50 775, p99 796, because a normal
-  grant that waits for a fetch slot holds the express grant behind it. On a branch whose arbiter
-  also kept two fetch slots for express and admin grants, the doorbell-to-SQE-read time was p50 28,
-  p99 297 cycles and the whole p99 538. That arbiter change has not landed, because ``bnv_arb``
-  cannot yet be timed. The rest is the wait at the back-end port. The
+  grant that waits for a fetch slot holds the express grant behind it. Two changes were built and
+  measured on this design and have not landed. With an arbiter whose normal grants leave 4 fetch
+  slots for express and admin grants, the doorbell-to-SQE-read time was p50 26 and p99 341 and the
+  whole p99 615, but ``fairness`` failed (5.08% off in its arbiter-bound window 2, against 3.71%
+  on this design), and ``bnv_arb`` cannot yet be timed. The slow reads then waited in the fetch
+  engine's issue queue behind up to 37 normal MRds held by TX. With an express slot's MRd also
+  sent ahead of that queue, the doorbell-to-SQE-read p99 was 43 and the whole p99 354 over the 6
+  commands, but its unit timing run did not finish within 30 minutes on the loaded machine. Keeping
+  separate slots for admin grants with one admin fetch in flight per function, as the architecture
+  has it, broke ``aer_isolation`` (481 cycles against 272) and ``admin_lane_full`` (333 against
+  272). The rest is the wait at the back-end port. The
   testbench's back-end model holds ``be_cmd_ready`` low for 159 of every 160 cycles while a
   COMMAND is offered, so the express COMMAND waits for the one already offered and then for its
   own turn, up to 320 cycles, which the port rule allows. The interface specification has the back
@@ -117,19 +124,6 @@ Failing tests
   the XFER_DONE with Invalid PRP Offset (cycle 7,285 on seed_gentle_rain), which the test allows.
   The cycle watchdog of 130,000 comes from the nine-case runs (88,965 and 89,420 cycles) and an
   estimate of about 10,000 cycles for the tenth case.
-* ``top:top:window_off_pool``: with ``ADMIT_WINDOW`` 0 and function 9's ``SHARED_CAP`` at
-  FFFh, function 9 fills four SQs of 512 entries with 1,768 flush commands that the back end
-  holds. The specification says it then holds exactly 1,568 commands (its 32 reserved slots and
-  the shared pool of NUM_TAG - 40 x NUM_FUNC). The fetch engine's bound assertion
-  ``a_busy_count_range`` for index 9 fails at cycle 17,897 (17,945 on the second seed) while the
-  function fills, so the count is never reached. The window at its reset value would hold the
-  function to at most 519, so this is the first test that takes one function past that. The cause
-  has not been analysed. Its cycle watchdog of 200,000 is an estimate, because the test has not
-  yet run to its end.
-
-Targets
--------
-
 * Fair share within 5% over every 16,384-command window is met in all three regimes (see the
   README), in the link-bound regime only by ``make test-long``. The CI twin of ``fairness_link``
   checks the pairwise share bound over 800,000 cycles, and each weight class's summed COMMANDs
