@@ -61,6 +61,7 @@ module bnv_arb
   localparam int unsigned GFIFO_CNT_W = $clog2(GRANT_FIFO_DEPTH + 1);
   localparam int unsigned RELIST_DEPTH = 8;
   localparam int unsigned RELIST_CNT_W = $clog2(RELIST_DEPTH + 1);
+  localparam int unsigned RELIST_AHEAD = 1;
   localparam int unsigned NUM_QUEUE = NUM_FUNC + NUM_POOL;
   localparam int unsigned BUSY_W = 3;
 
@@ -271,8 +272,9 @@ module bnv_arb
   // A queue init drops the doorbells of that queue still in the store
   assign db_kill_valid = sel_init;
 
-  // Fetch done is taken while the relist queue has room
-  assign fetch_arb_done_ready = run_q && (32'(relist_count) < RELIST_DEPTH);
+  // Fetch done is taken while the relist queue has room for it and for the done still held in
+  // bnv_arb_sq, which pushes its relist check a cycle after it was taken.
+  assign fetch_arb_done_ready = run_q && (32'(relist_count) < RELIST_DEPTH - RELIST_AHEAD);
   assign done_fire = fetch_arb_done_valid && fetch_arb_done_ready;
 
   // Operation entering stage A

@@ -166,6 +166,11 @@ module bnv_arb_sq
   logic [FCOUNT_W-1:0] fcount_eff;
   logic [FCOUNT_W-1:0] done_fcount;
 
+  // Fetch done, registered before its SQ's count is read
+  logic done_valid_s1;
+  logic [QID_W-1:0] done_sqid_s1;
+  logic [GRANT_W-1:0] done_count_s1;
+
   logic d_ptr_we;
   sq_ptr_t d_ptr;
   logic d_cfg_we;
@@ -244,6 +249,21 @@ module bnv_arb_sq
       .wr_data(c_cq_q)
   );
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_valid_s1 <= 1'b0;
+    end else begin
+      done_valid_s1 <= done_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (done_valid) begin
+      done_sqid_s1  <= done_sqid;
+      done_count_s1 <= done_count;
+    end
+  end
+
   // Forwarding into stage B
   always_comb begin
     ptr_eff = ptr_rd;
@@ -278,20 +298,20 @@ module bnv_arb_sq
     end else if (c_grant_valid_q && (c_op_q.sqid == b_op_q.sqid)) begin
       fcount_eff = fcount_eff + FCOUNT_W'(c_grant_q.count);
     end
-    if (done_valid && (done_sqid == b_op_q.sqid)) begin
-      fcount_eff = (fcount_eff > FCOUNT_W'(done_count)) ? fcount_eff - FCOUNT_W'(done_count) : '0;
+    if (done_valid_s1 && (done_sqid_s1 == b_op_q.sqid)) begin
+      fcount_eff = (fcount_eff > FCOUNT_W'(done_count_s1)) ? fcount_eff - FCOUNT_W'(done_count_s1) : '0;
     end
   end
 
   // A done that brings the SQ down from the fetch limit sends it back for a relist check, because
   // the pipeline left it off every list while it was at the limit.
   always_comb begin
-    done_fcount = sq_fcount_q[done_sqid];
-    if (c_grant_valid_q && (c_op_q.sqid == done_sqid)) begin
+    done_fcount = sq_fcount_q[done_sqid_s1];
+    if (c_grant_valid_q && (c_op_q.sqid == done_sqid_s1)) begin
       done_fcount = done_fcount + FCOUNT_W'(c_grant_q.count);
     end
-    relist_valid = done_valid && (done_fcount >= FCOUNT_W'(SQ_FETCH_LIMIT)) &&
-        ((done_fcount - FCOUNT_W'(done_count)) < FCOUNT_W'(SQ_FETCH_LIMIT));
+    relist_valid = done_valid_s1 && (done_fcount >= FCOUNT_W'(SQ_FETCH_LIMIT)) &&
+        ((done_fcount - FCOUNT_W'(done_count_s1)) < FCOUNT_W'(SQ_FETCH_LIMIT));
   end
 
   // Stage B decisions
@@ -689,14 +709,14 @@ module bnv_arb_sq
         sq_linked_q[c_op_q.sqid] <= 1'b1;
       end
 
-      if (done_valid) begin
-        sq_fcount_q[done_sqid] <= done_fcount - FCOUNT_W'(done_count);
+      if (done_valid_s1) begin
+        sq_fcount_q[done_sqid_s1] <= done_fcount - FCOUNT_W'(done_count_s1);
       end
       if (c_fcount_clr_q) begin
         sq_fcount_q[c_op_q.sqid] <= '0;
       end else if (c_grant_valid_q) begin
         sq_fcount_q[c_op_q.sqid] <= sq_fcount_q[c_op_q.sqid] + FCOUNT_W'(c_grant_q.count) -
-            ((done_valid && (done_sqid == c_op_q.sqid)) ? FCOUNT_W'(done_count) : '0);
+            ((done_valid_s1 && (done_sqid_s1 == c_op_q.sqid)) ? FCOUNT_W'(done_count_s1) : '0);
       end
       if (c_valid_we_q) begin
         sq_valid_q[c_op_q.sqid] <= c_valid_bit_q;
