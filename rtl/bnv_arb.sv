@@ -148,6 +148,7 @@ module bnv_arb
   // Fetch done and the SQs to check again after it
   logic done_fire;
   logic relist_push;
+  logic [QID_W-1:0] relist_push_sqid;
   /* verilator lint_off UNUSEDSIGNAL */
   logic relist_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -406,7 +407,7 @@ module bnv_arb
       .rst_n(rst_n),
       .push_valid(relist_push),
       .push_ready(relist_push_ready),
-      .push_data(fetch_arb_done.sqid),
+      .push_data(relist_push_sqid),
       .pop_valid(relist_pop_valid),
       .pop_ready(relist_pop_ready),
       .pop_data(relist_pop_sqid),
@@ -536,6 +537,7 @@ module bnv_arb
       .done_sqid(fetch_arb_done.sqid),
       .done_count(fetch_arb_done.count),
       .relist_valid(relist_push),
+      .relist_sqid(relist_push_sqid),
       .del_start_valid(del_start_valid),
       .del_start_func(del_start_func),
       .fn_gone(fn_gone),

@@ -68,6 +68,7 @@ module bnv_arb_sq
     input logic [QID_W-1:0] done_sqid,
     input logic [GRANT_W-1:0] done_count,
     output logic relist_valid,
+    output logic [QID_W-1:0] relist_sqid,
 
     // SQ deletion taken, which returns the function's window places
     output logic del_start_valid,
@@ -313,6 +314,8 @@ module bnv_arb_sq
     relist_valid = done_valid_s1 && (done_fcount >= FCOUNT_W'(SQ_FETCH_LIMIT)) &&
         ((done_fcount - FCOUNT_W'(done_count_s1)) < FCOUNT_W'(SQ_FETCH_LIMIT));
   end
+
+  assign relist_sqid = done_sqid_s1;
 
   // Stage B decisions
   always_comb begin

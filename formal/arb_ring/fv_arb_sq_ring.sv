@@ -72,6 +72,7 @@ module fv_arb_sq_ring
       .done_sqid(done_sqid),
       .done_count(done_count),
       .relist_valid(),
+      .relist_sqid(),
       .fn_gone(fn_gone[NUM_FUNC-1:0]),
       .fn_reset(fn_reset[NUM_FUNC-1:0]),
       .life_fn_gen(life_fn_gen),
