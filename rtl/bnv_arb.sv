@@ -3,7 +3,7 @@
 // always goes first, and the scheduler offers one at most every other cycle. The cycles left are
 // shared by round robin among queue init and list moves, wake-list pops, relist checks after fetch
 // done, doorbells and slot requests. Doorbells are taken every cycle into a store that keeps the
-// latest value per queue, and fetch done counts in flops, so neither waits for the pipeline. A
+// latest value per queue, and fetch done is counted on a path of its own, so neither waits for the pipeline. A
 // doorbell to an idle SQ reaches the fetch engine 6 cycles after it is accepted.
 module bnv_arb
   import bnv_pkg::*;
@@ -59,9 +59,8 @@ module bnv_arb
   localparam logic [LIST_W-1:0] WAKE_LIST = LIST_W'(NUM_FUNC * NUM_CLASS);
   localparam int unsigned GRANT_FIFO_DEPTH = 4;
   localparam int unsigned GFIFO_CNT_W = $clog2(GRANT_FIFO_DEPTH + 1);
-  localparam int unsigned RELIST_DEPTH = 8;
+  localparam int unsigned RELIST_DEPTH = 8 + RELIST_AHEAD;
   localparam int unsigned RELIST_CNT_W = $clog2(RELIST_DEPTH + 1);
-  localparam int unsigned RELIST_AHEAD = 1;
   localparam int unsigned NUM_QUEUE = NUM_FUNC + NUM_POOL;
   localparam int unsigned BUSY_W = 3;
 
@@ -141,6 +140,7 @@ module bnv_arb
   logic db_pop_ready;
   db_event_t db_pop;
   logic db_kill_valid;
+  logic db_kill_busy;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [1:0][$clog2(NUM_QUEUE + 1)-1:0] db_queued_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -267,15 +267,18 @@ module bnv_arb
   assign relist_pop_ready = sel_src && (src_pick == SRC_RELIST);
   assign track_arb_slot_ready = sel_src && (src_pick == SRC_SLOT);
 
-  // Doorbells are never refused once running
-  assign regs_arb_db_ready = run_q;
+  // Doorbells are refused only in the cycle after a queue init is taken, when the store writes
+  // that queue's dead word
+  assign regs_arb_db_ready = run_q && !db_kill_busy;
 
   // A queue init drops the doorbells of that queue still in the store
   assign db_kill_valid = sel_init;
 
-  // Fetch done is taken while the relist queue has room for it and for the done still held in
-  // bnv_arb_sq, which pushes its relist check a cycle after it was taken.
-  assign fetch_arb_done_ready = run_q && (32'(relist_count) < RELIST_DEPTH - RELIST_AHEAD);
+  // Fetch done is taken while the relist queue has room for it and for the dones still in
+  // bnv_arb_sq, whose relist checks leave RELIST_AHEAD cycles after they were taken. It is also
+  // held off while an SQ create waits, so the create finds the fetched-count write port free.
+  assign fetch_arb_done_ready = run_q && (32'(relist_count) < RELIST_DEPTH - RELIST_AHEAD) &&
+      !(init_pend_q && !init_q.is_cq && !init_q.del);
   assign done_fire = fetch_arb_done_valid && fetch_arb_done_ready;
 
   // Operation entering stage A
@@ -396,7 +399,8 @@ module bnv_arb
       .kill_valid(db_kill_valid),
       .kill_is_cq(init_q.is_cq),
       .kill_qid(init_q.qid),
-      .queued_count(db_queued_count)
+      .queued_count(db_queued_count),
+      .kill_busy(db_kill_busy)
   );
 
   bnv_fifo #(

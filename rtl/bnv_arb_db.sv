@@ -28,7 +28,10 @@ module bnv_arb_db
     input logic kill_is_cq,
     input logic [QID_W-1:0] kill_qid,
 
-    output logic [1:0][FIFO_CNT_W-1:0] queued_count
+    output logic [1:0][FIFO_CNT_W-1:0] queued_count,
+
+    // The kill writes in this cycle, and no doorbell may be pushed
+    output logic kill_busy
 );
 
   localparam int unsigned SKID_DEPTH = 4;
@@ -42,17 +45,17 @@ module bnv_arb_db
     logic [QADDR_W-1:0] qaddr;
   } db_slot_t;
 
-  // Value word per queue
+  // Value word per queue. A queue init clears live, so a value written before it is dropped.
   typedef struct packed {
+    logic live;
     logic [FUNC_W-1:0] func;
     logic [QPTR_W-1:0] value;
   } db_word_t;
 
-  // Per-queue state: in the FIFO, and holding a value not yet drained
+  // Queues waiting in the FIFOs. These flags stay in flops because they must be clear from reset,
+  // and a doorbell may arrive in the second cycle after it.
   logic [NUM_QUEUE-1:0] sq_queued_q;
   logic [NUM_QUEUE-1:0] cq_queued_q;
-  logic [NUM_QUEUE-1:0] sq_live_q;
-  logic [NUM_QUEUE-1:0] cq_live_q;
 
   // FIFOs of queue numbers, SQ tails in 0 and CQ heads in 1
   logic [1:0][FIFO_W-1:0] fifo_wr_q;
@@ -69,7 +72,7 @@ module bnv_arb_db
   // Drain stage 1 (queue number out of the FIFO RAM) and stage 2 (value out of the value RAM)
   logic s1_valid_q;
   db_slot_t s1_slot;
-  logic s1_live;
+  logic s1_kill;
   logic s1_hit_in;
   logic s2_valid_q;
   db_slot_t s2_slot_q;
@@ -105,6 +108,7 @@ module bnv_arb_db
 
   assign in_slot.is_cq = push_data.is_cq;
   assign in_slot.qaddr = QADDR_W'(push_data.qid);
+  assign in_word.live = 1'b1;
   assign in_word.func = push_data.func;
   assign in_word.value = push_data.value;
   assign in_queued = push_data.is_cq ? cq_queued_q[in_slot.qaddr] : sq_queued_q[in_slot.qaddr];
@@ -177,6 +181,17 @@ module bnv_arb_db
     end
   end
 
+  // Value RAMs. The arbiter takes no doorbell in the cycle after a queue init, and the kill
+  // writes the dead word in that free write cycle.
+  logic [1:0] word_we;
+  logic [QADDR_W-1:0] word_wr_addr;
+  db_word_t word_wr_data;
+
+  assign word_wr_addr = kill_q ? kill_slot_q.qaddr : in_slot.qaddr;
+  assign word_wr_data = kill_q ? '0 : in_word;
+  assign word_we[0] = (in_store && !in_slot.is_cq) || (kill_q && !kill_slot_q.is_cq);
+  assign word_we[1] = (in_store && in_slot.is_cq) || (kill_q && kill_slot_q.is_cq);
+
   bnv_ram_1r1w #(
       .DEPTH(NUM_QUEUE),
       .WIDTH($bits(db_word_t))
@@ -185,9 +200,9 @@ module bnv_arb_db
       .rd_en(s1_valid_q),
       .rd_addr(s1_slot.qaddr),
       .rd_data(sq_word_rd),
-      .wr_en(in_store && !push_data.is_cq),
-      .wr_addr(in_slot.qaddr),
-      .wr_data(in_word)
+      .wr_en(word_we[0]),
+      .wr_addr(word_wr_addr),
+      .wr_data(word_wr_data)
   );
 
   bnv_ram_1r1w #(
@@ -198,16 +213,15 @@ module bnv_arb_db
       .rd_en(s1_valid_q),
       .rd_addr(s1_slot.qaddr),
       .rd_data(cq_word_rd),
-      .wr_en(in_store && push_data.is_cq),
-      .wr_addr(in_slot.qaddr),
-      .wr_data(in_word)
+      .wr_en(word_we[1]),
+      .wr_addr(word_wr_addr),
+      .wr_data(word_wr_data)
   );
 
   // Stage 1: the queue leaves the FIFO and its value is read
   assign s1_slot.is_cq = s1_cq_q;
   assign s1_slot.qaddr = fifo_rd_data[s1_cq_q];
-  assign s1_live = (s1_slot.is_cq ? cq_live_q[s1_slot.qaddr] : sq_live_q[s1_slot.qaddr]) &&
-      !(kill_q && (kill_slot_q == s1_slot));
+  assign s1_kill = kill_q && (kill_slot_q == s1_slot);
 
   // Stage 2: the event, unless a queue init killed it
   always_comb begin
@@ -217,7 +231,7 @@ module bnv_arb_db
     s2_event.is_cq = s2_slot_q.is_cq;
     s2_event.qid = QID_W'(s2_slot_q.qaddr);
     s2_event.value = word.value;
-    s2_keep = s2_valid_q && !(kill_q && (kill_slot_q == s2_slot_q));
+    s2_keep = s2_valid_q && word.live && !(kill_q && (kill_slot_q == s2_slot_q));
   end
 
   assign skid_push = s2_keep && !(use_s2 && pop_ready);
@@ -244,45 +258,30 @@ module bnv_arb_db
         s1_cq_q   <= launch_cq;
       end
       s1_valid_q <= launch;
-      s2_valid_q <= s1_valid_q && s1_live;
+      s2_valid_q <= s1_valid_q && !s1_kill;
       if (s1_valid_q) begin
         s2_slot_q <= s1_slot;
       end
     end
   end
 
-  // Per-queue flags, written only at the queues named by the intake, stage 1 and the kill. The
-  // intake writes last, so a new event sets them after stage 1 clears them in the same cycle.
+  // Queue flags, cleared by stage 1 and set by the intake, which writes last
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sq_queued_q <= '0;
       cq_queued_q <= '0;
-      sq_live_q   <= '0;
-      cq_live_q   <= '0;
     end else begin
       if (s1_valid_q && !s1_slot.is_cq) begin
         sq_queued_q[s1_slot.qaddr] <= 1'b0;
-        sq_live_q[s1_slot.qaddr]   <= 1'b0;
       end
       if (s1_valid_q && s1_slot.is_cq) begin
         cq_queued_q[s1_slot.qaddr] <= 1'b0;
-        cq_live_q[s1_slot.qaddr]   <= 1'b0;
       end
-
-      if (kill_q && !kill_slot_q.is_cq) begin
-        sq_live_q[kill_slot_q.qaddr] <= 1'b0;
-      end
-      if (kill_q && kill_slot_q.is_cq) begin
-        cq_live_q[kill_slot_q.qaddr] <= 1'b0;
-      end
-
-      if (in_store && !in_slot.is_cq) begin
+      if (in_enqueue && !in_slot.is_cq) begin
         sq_queued_q[in_slot.qaddr] <= 1'b1;
-        sq_live_q[in_slot.qaddr]   <= 1'b1;
       end
-      if (in_store && in_slot.is_cq) begin
+      if (in_enqueue && in_slot.is_cq) begin
         cq_queued_q[in_slot.qaddr] <= 1'b1;
-        cq_live_q[in_slot.qaddr]   <= 1'b1;
       end
     end
   end
@@ -323,5 +322,6 @@ module bnv_arb_db
   end
 
   assign queued_count = fifo_count_q;
+  assign kill_busy = kill_q;
 
 endmodule

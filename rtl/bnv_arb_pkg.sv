@@ -12,6 +12,9 @@ package bnv_arb_pkg;
   // Room for the limit plus one whole grant
   localparam int unsigned FCOUNT_W = 6;
   localparam int unsigned BUDGET_W = 4;
+
+  // Cycles from a fetch done taken to its relist check leaving bnv_arb_sq
+  localparam int unsigned RELIST_AHEAD = 3;
   localparam logic [2:0] AMS_WRR = 3'b001;
 
   // One element of a linked list, with the CQ of that SQ carried along
@@ -52,7 +55,11 @@ package bnv_arb_pkg;
     logic [TAG_W-1:0] tag;
   } arb_op_t;
 
+  // Pointers of one SQ, its list flag and its granted SQE count. SQEs in fetch are the granted
+  // count less the fetched count, which the fetch-done path keeps in RAMs of its own.
   typedef struct packed {
+    logic linked;
+    logic [FCOUNT_W-1:0] granted;
     logic [QPTR_W-1:0] tail;
     logic [QPTR_W-1:0] head;
   } sq_ptr_t;

@@ -1,10 +1,10 @@
 // Arbiter read-modify-write pipeline for SQ and CQ state
-// Every event that touches an SQ or CQ (doorbell, grant, fetch done, CQ head, slot service, queue
-// init, list moves) passes stage A (RAM read), stage B (compute on forwarded state) and stage C
-// (write back, list update, grant out) in order, one per cycle. Stage B forwards the writes of the
-// op in C and of the op that left C a cycle earlier, so each op sees every older op and no wake-up
-// is lost between doorbell and grant. Fetch done only lowers the per-SQ count of SQEs in fetch, kept
-// in flops, and an SQ that stopped at the fetch limit is sent back by the done that frees it.
+// Every event that touches an SQ or CQ (doorbell, grant, CQ head, slot service, queue init, list
+// moves) passes stage A (RAM read), stage B (compute on forwarded state) and stage C (write back,
+// list update, grant out) in order, one per cycle. Stage B forwards the writes of the op in C and of
+// the op that left C a cycle earlier, so each op sees every older op and no wake-up is lost. Fetch
+// done runs beside it in a short path of its own that counts fetched SQEs per SQ, and a done that
+// takes an SQ below the fetch limit sends it back for a relist check.
 module bnv_arb_sq
   import bnv_pkg::*;
   import bnv_arb_pkg::*;
@@ -82,11 +82,9 @@ module bnv_arb_sq
 );
 
   localparam logic [LIST_W-1:0] WAKE_LIST = LIST_W'(NUM_FUNC * NUM_CLASS);
+  localparam int unsigned COUNT_LANES = 16;
 
-  // Per-SQ flops
   logic [NUM_QUEUE-1:0] sq_valid_q;
-  logic [NUM_QUEUE-1:0] sq_linked_q;
-  logic [NUM_QUEUE-1:0][FCOUNT_W-1:0] sq_fcount_q;
 
   // Slot request waiting for an admin CQ slot, at most one per function
   logic [NUM_FUNC-1:0] aer_wait_q;
@@ -112,9 +110,10 @@ module bnv_arb_sq
   logic c_cq_we_q;
   cq_rec_t c_cq_q;
   logic c_linked_set_q;
-  logic c_fcount_clr_q;
+  logic [FCOUNT_W-1:0] c_fcount_q;
   logic c_valid_we_q;
   logic c_valid_bit_q;
+  logic c_create_q;
   logic c_app_valid_q;
   logic [LIST_W-1:0] c_app_list_q;
   list_node_t c_app_first_q;
@@ -153,9 +152,12 @@ module bnv_arb_sq
   logic [QID_W-1:0] wb_cq_addr_q;
   cq_rec_t wb_cq_q;
 
-  // SQ delete waiting for its lists and fetches to drain
+  // SQ delete waiting for its lists and fetches to drain, with its own copy of that SQ's flag and
+  // count
   logic del_wait_q;
   logic [QID_W-1:0] del_sqid_q;
+  logic del_linked_q;
+  logic [FCOUNT_W-1:0] del_fcount_q;
   logic del_done;
 
   // Stage B results
@@ -164,13 +166,33 @@ module bnv_arb_sq
   cq_rec_t cq_eff;
   logic valid_eff;
   logic linked_eff;
+  logic b_pop;
+  logic [FCOUNT_W-1:0] fetched_op_rd;
+  logic [FCOUNT_W-1:0] fetched_eff;
   logic [FCOUNT_W-1:0] fcount_eff;
-  logic [FCOUNT_W-1:0] done_fcount;
 
-  // Fetch done, registered before its SQ's count is read
+  // Fetch done: registered and read in s1, counted in s2, relist check out of a flop
   logic done_valid_s1;
   logic [QID_W-1:0] done_sqid_s1;
   logic [GRANT_W-1:0] done_count_s1;
+  logic done_valid_s2;
+  logic [QID_W-1:0] done_sqid_s2;
+  logic [GRANT_W-1:0] done_count_s2;
+  logic [FCOUNT_W-1:0] granted_rd;
+  logic [FCOUNT_W-1:0] fetched_done_rd;
+  logic [FCOUNT_W-1:0] granted_s2;
+  logic [FCOUNT_W-1:0] fetched_s2;
+  logic [FCOUNT_W-1:0] fetched_new_s2;
+  logic [FCOUNT_W-1:0] done_fcount_s2;
+  logic relist_s2;
+  logic fetched_we;
+  logic [QID_W-1:0] fetched_wr_addr;
+  logic [FCOUNT_W-1:0] fetched_wr_data;
+  logic fetched_wb_we_q;
+  logic [QID_W-1:0] fetched_wb_addr_q;
+  logic [FCOUNT_W-1:0] fetched_wb_q;
+  logic relist_valid_q;
+  logic [QID_W-1:0] relist_sqid_q;
 
   logic d_ptr_we;
   sq_ptr_t d_ptr;
@@ -179,7 +201,6 @@ module bnv_arb_sq
   logic d_cq_we;
   cq_rec_t d_cq;
   logic d_linked_set;
-  logic d_fcount_clr;
   logic d_valid_we;
   logic d_valid_bit;
   logic d_app_valid;
@@ -265,6 +286,52 @@ module bnv_arb_sq
     end
   end
 
+  // Fetched counts, one copy for stage A and one for the done path. Both are written by s2, and
+  // zeroed by a create in stage C, which bnv_arb keeps apart from any done in s2 by holding fetch
+  // done off while an SQ create waits.
+  bnv_ram_1r1w_lane #(
+      .DEPTH(NUM_QUEUE),
+      .WIDTH(FCOUNT_W),
+      .LANES(COUNT_LANES)
+  ) u_fetched_op_ram (
+      .clk(clk),
+      .rd_en(op_valid),
+      .rd_addr(QADDR_W'(op.sqid)),
+      .rd_data(fetched_op_rd),
+      .wr_en(fetched_we),
+      .wr_addr(QADDR_W'(fetched_wr_addr)),
+      .wr_data(fetched_wr_data)
+  );
+
+  bnv_ram_1r1w_lane #(
+      .DEPTH(NUM_QUEUE),
+      .WIDTH(FCOUNT_W),
+      .LANES(COUNT_LANES)
+  ) u_fetched_done_ram (
+      .clk(clk),
+      .rd_en(done_valid_s1),
+      .rd_addr(QADDR_W'(done_sqid_s1)),
+      .rd_data(fetched_done_rd),
+      .wr_en(fetched_we),
+      .wr_addr(QADDR_W'(fetched_wr_addr)),
+      .wr_data(fetched_wr_data)
+  );
+
+  // Copy of the granted counts in the pointer RAM, for the done path
+  bnv_ram_1r1w_lane #(
+      .DEPTH(NUM_QUEUE),
+      .WIDTH(FCOUNT_W),
+      .LANES(COUNT_LANES)
+  ) u_granted_ram (
+      .clk(clk),
+      .rd_en(done_valid_s1),
+      .rd_addr(QADDR_W'(done_sqid_s1)),
+      .rd_data(granted_rd),
+      .wr_en(c_ptr_we_q),
+      .wr_addr(QADDR_W'(c_op_q.sqid)),
+      .wr_data(c_ptr_q.granted)
+  );
+
   // Forwarding into stage B
   always_comb begin
     ptr_eff = ptr_rd;
@@ -289,33 +356,72 @@ module bnv_arb_sq
     if (c_valid_we_q && (c_op_q.sqid == b_op_q.sqid)) begin
       valid_eff = c_valid_bit_q;
     end
-    linked_eff = sq_linked_q[b_op_q.sqid] || (c_linked_set_q && (c_op_q.sqid == b_op_q.sqid));
 
-    // SQEs in fetch after this cycle: the grant in C adds its count, a done arriving now takes
-    // its count away
-    fcount_eff = sq_fcount_q[b_op_q.sqid];
-    if (c_fcount_clr_q && (c_op_q.sqid == b_op_q.sqid)) begin
-      fcount_eff = '0;
-    end else if (c_grant_valid_q && (c_op_q.sqid == b_op_q.sqid)) begin
-      fcount_eff = fcount_eff + FCOUNT_W'(c_grant_q.count);
+    // A pop took the SQ off its list when it entered stage A, so its stored flag is stale
+    b_pop = (b_op_q.kind == OP_GRANT) || (b_op_q.kind == OP_RELIST);
+    linked_eff = b_pop ? (c_linked_set_q && (c_op_q.sqid == b_op_q.sqid)) : ptr_eff.linked;
+
+    // The done counted in s2 this cycle is ordered after the op in C and before the op in B
+    fetched_eff = fetched_op_rd;
+    if (fetched_we && (fetched_wr_addr == b_op_q.sqid)) begin
+      fetched_eff = fetched_wr_data;
+    end else if (fetched_wb_we_q && (fetched_wb_addr_q == b_op_q.sqid)) begin
+      fetched_eff = fetched_wb_q;
     end
-    if (done_valid_s1 && (done_sqid_s1 == b_op_q.sqid)) begin
-      fcount_eff = (fcount_eff > FCOUNT_W'(done_count_s1)) ? fcount_eff - FCOUNT_W'(done_count_s1) : '0;
-    end
+    fcount_eff = ptr_eff.granted - fetched_eff;
   end
 
-  // A done that brings the SQ down from the fetch limit sends it back for a relist check, because
-  // the pipeline left it off every list while it was at the limit.
+  // Done path. A done that brings the SQ down from the fetch limit sends it back for a relist
+  // check, because the pipeline left it off every list while it was at the limit.
   always_comb begin
-    done_fcount = sq_fcount_q[done_sqid_s1];
-    if (c_grant_valid_q && (c_op_q.sqid == done_sqid_s1)) begin
-      done_fcount = done_fcount + FCOUNT_W'(c_grant_q.count);
+    granted_s2 = granted_rd;
+    if (c_ptr_we_q && (c_op_q.sqid == done_sqid_s2)) begin
+      granted_s2 = c_ptr_q.granted;
+    end else if (wb_ptr_we_q && (wb_ptr_addr_q == done_sqid_s2)) begin
+      granted_s2 = wb_ptr_q.granted;
     end
-    relist_valid = done_valid_s1 && (done_fcount >= FCOUNT_W'(SQ_FETCH_LIMIT)) &&
-        ((done_fcount - FCOUNT_W'(done_count_s1)) < FCOUNT_W'(SQ_FETCH_LIMIT));
+    fetched_s2 = fetched_done_rd;
+    if (fetched_wb_we_q && (fetched_wb_addr_q == done_sqid_s2)) begin
+      fetched_s2 = fetched_wb_q;
+    end
+    fetched_new_s2 = fetched_s2 + FCOUNT_W'(done_count_s2);
+    done_fcount_s2 = granted_s2 - fetched_s2;
+    relist_s2 = done_valid_s2 && (done_fcount_s2 >= FCOUNT_W'(SQ_FETCH_LIMIT)) &&
+        ((done_fcount_s2 - FCOUNT_W'(done_count_s2)) < FCOUNT_W'(SQ_FETCH_LIMIT));
   end
 
-  assign relist_sqid = done_sqid_s1;
+  assign fetched_we = done_valid_s2 || c_create_q;
+  assign fetched_wr_addr = done_valid_s2 ? done_sqid_s2 : c_op_q.sqid;
+  assign fetched_wr_data = done_valid_s2 ? fetched_new_s2 : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_valid_s2   <= 1'b0;
+      fetched_wb_we_q <= 1'b0;
+      relist_valid_q  <= 1'b0;
+    end else begin
+      done_valid_s2   <= done_valid_s1;
+      fetched_wb_we_q <= fetched_we;
+      relist_valid_q  <= relist_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (done_valid_s1) begin
+      done_sqid_s2  <= done_sqid_s1;
+      done_count_s2 <= done_count_s1;
+    end
+    if (fetched_we) begin
+      fetched_wb_addr_q <= fetched_wr_addr;
+      fetched_wb_q <= fetched_wr_data;
+    end
+    if (relist_s2) begin
+      relist_sqid_q <= done_sqid_s2;
+    end
+  end
+
+  assign relist_valid = relist_valid_q;
+  assign relist_sqid  = relist_sqid_q;
 
   // Stage B decisions
   always_comb begin
@@ -373,7 +479,6 @@ module bnv_arb_sq
     d_cfg = cfg_eff;
     d_cq_we = 1'b0;
     d_linked_set = 1'b0;
-    d_fcount_clr = 1'b0;
     d_valid_we = 1'b0;
     d_valid_bit = 1'b0;
     d_app_valid = 1'b0;
@@ -442,6 +547,7 @@ module bnv_arb_sq
               d_res_refund = b_op_q.budget - count;
               d_ptr_we = 1'b1;
               d_ptr.head = ((QPTR_W + 1)'(count) == to_wrap) ? '0 : ptr_eff.head + QPTR_W'(count);
+              d_ptr.granted = ptr_eff.granted + FCOUNT_W'(count);
               d_cq_we = 1'b1;
               cq_new.used = cq_eff.used + QPTR_W'(count);
               if ((entries > (QPTR_W + 1)'(count)) &&
@@ -547,7 +653,6 @@ module bnv_arb_sq
           d_cfg.gen = life_fn_gen[b_op_q.func];
           d_valid_we = 1'b1;
           d_valid_bit = 1'b1;
-          d_fcount_clr = 1'b1;
           d_init_done = 1'b1;
         end
 
@@ -602,6 +707,15 @@ module bnv_arb_sq
       end
     end
     d_cq = cq_new;
+
+    // A pop or a new list entry always writes the flag back. A new SQ starts off every list.
+    d_ptr.linked = linked_eff || d_linked_set;
+    if ((b_op_q.kind == OP_SQ_CREATE) || ((b_op_q.kind == OP_SQ_DELETE) && !valid_eff)) begin
+      d_ptr.linked = 1'b0;
+    end
+    if (b_valid_q && (b_pop || d_linked_set)) begin
+      d_ptr_we = 1'b1;
+    end
   end
 
   // Stage registers
@@ -613,8 +727,8 @@ module bnv_arb_sq
       c_cfg_we_q <= 1'b0;
       c_cq_we_q <= 1'b0;
       c_linked_set_q <= 1'b0;
-      c_fcount_clr_q <= 1'b0;
       c_valid_we_q <= 1'b0;
+      c_create_q <= 1'b0;
       c_app_valid_q <= 1'b0;
       c_flush_valid_q <= 1'b0;
       c_link_wr_valid_q <= 1'b0;
@@ -640,8 +754,8 @@ module bnv_arb_sq
       c_cfg_we_q <= d_cfg_we;
       c_cq_we_q <= d_cq_we;
       c_linked_set_q <= d_linked_set;
-      c_fcount_clr_q <= d_fcount_clr;
       c_valid_we_q <= d_valid_we;
+      c_create_q <= b_valid_q && (b_op_q.kind == OP_SQ_CREATE);
       c_app_valid_q <= d_app_valid;
       c_flush_valid_q <= d_flush_valid;
       c_link_wr_valid_q <= d_link_wr_valid;
@@ -674,6 +788,7 @@ module bnv_arb_sq
       c_cfg_q <= d_cfg;
       c_cq_q <= d_cq;
       c_valid_bit_q <= d_valid_bit;
+      c_fcount_q <= (valid_eff && (b_op_q.kind == OP_SQ_DELETE)) ? fcount_eff : '0;
       c_app_list_q <= d_app_list;
       c_app_first_q <= d_app_first;
       c_app_last_q <= d_app_last;
@@ -697,49 +812,43 @@ module bnv_arb_sq
     end
   end
 
-  // Per-SQ flops: popped in stage A, listed and counted in stage C, fetch done at any cycle. Only
-  // the SQs named on those ports are written, and stage C writes last, so its value wins.
+  // SQ valid flags stay in flops, because they are reset and a RAM would need a clear sweep
+  // after reset that holds off queue creation
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sq_valid_q  <= '0;
-      sq_linked_q <= '0;
-      sq_fcount_q <= '0;
-    end else begin
-      if (op_valid && ((op.kind == OP_GRANT) || (op.kind == OP_RELIST))) begin
-        sq_linked_q[op.sqid] <= 1'b0;
-      end
-      if (c_linked_set_q) begin
-        sq_linked_q[c_op_q.sqid] <= 1'b1;
-      end
-
-      if (done_valid_s1) begin
-        sq_fcount_q[done_sqid_s1] <= done_fcount - FCOUNT_W'(done_count_s1);
-      end
-      if (c_fcount_clr_q) begin
-        sq_fcount_q[c_op_q.sqid] <= '0;
-      end else if (c_grant_valid_q) begin
-        sq_fcount_q[c_op_q.sqid] <= sq_fcount_q[c_op_q.sqid] + FCOUNT_W'(c_grant_q.count) -
-            ((done_valid_s1 && (done_sqid_s1 == c_op_q.sqid)) ? FCOUNT_W'(done_count_s1) : '0);
-      end
-      if (c_valid_we_q) begin
-        sq_valid_q[c_op_q.sqid] <= c_valid_bit_q;
-      end
+      sq_valid_q <= '0;
+    end else if (c_valid_we_q) begin
+      sq_valid_q[c_op_q.sqid] <= c_valid_bit_q;
     end
   end
 
-  // Delete completes once the SQ is on no list and has no fetch in flight
-  assign del_done = del_wait_q && !sq_linked_q[del_sqid_q] && (sq_fcount_q[del_sqid_q] == '0);
+  // Delete completes once the SQ is on no list and has no fetch in flight. The waiting delete
+  // follows its SQ's flag through stage C and its count through the done path.
+  assign del_done = del_wait_q && !del_linked_q && (del_fcount_q == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       del_wait_q <= 1'b0;
       del_sqid_q <= '0;
+      del_linked_q <= 1'b0;
+      del_fcount_q <= '0;
     end else begin
       if (c_del_start_q) begin
         del_wait_q <= 1'b1;
         del_sqid_q <= c_op_q.sqid;
-      end else if (del_done) begin
-        del_wait_q <= 1'b0;
+        del_linked_q <= c_ptr_q.linked;
+        del_fcount_q <= c_fcount_q -
+            ((done_valid_s2 && (done_sqid_s2 == c_op_q.sqid)) ? FCOUNT_W'(done_count_s2) : '0);
+      end else if (del_wait_q) begin
+        if (c_ptr_we_q && (c_op_q.sqid == del_sqid_q)) begin
+          del_linked_q <= c_ptr_q.linked;
+        end
+        if (done_valid_s2 && (done_sqid_s2 == del_sqid_q)) begin
+          del_fcount_q <= del_fcount_q - FCOUNT_W'(done_count_s2);
+        end
+        if (del_done) begin
+          del_wait_q <= 1'b0;
+        end
       end
     end
   end

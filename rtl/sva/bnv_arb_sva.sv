@@ -7,6 +7,8 @@ module bnv_arb_sva
     parameter int unsigned NUM_POOL = bnv_pkg::FULL_NUM_POOL,
     parameter int unsigned NUM_TAG = bnv_pkg::FULL_NUM_TAG,
     localparam int unsigned NUM_QUEUE = NUM_FUNC + NUM_POOL,
+    localparam int unsigned RELIST_DEPTH = 8 + RELIST_AHEAD,
+    localparam int unsigned RELIST_PTR_W = $clog2(RELIST_DEPTH),
     localparam int unsigned SHARED_TAGS = NUM_TAG - (TAG_RSV_PER_FUNC + TAG_ADMIN_PER_FUNC) * NUM_FUNC
 ) (
     input logic clk,
@@ -30,8 +32,14 @@ module bnv_arb_sva
     // Pipeline internals. The checker reads a few fields of each struct.
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [NUM_QUEUE-1:0] sq_valid,
-    input logic [NUM_QUEUE-1:0] sq_linked,
-    input logic [NUM_QUEUE*FCOUNT_W-1:0] sq_fcount_flat,
+    input logic op_valid,
+    input arb_op_t op,
+    input logic done_valid_s1,
+    input logic [QID_W-1:0] done_sqid_s1,
+    input logic done_valid_s2,
+    input logic [QID_W-1:0] done_sqid_s2,
+    input logic relist_valid,
+    input logic [QID_W-1:0] relist_sqid,
     input logic b_valid,
     input arb_op_t b_op,
     input logic c_valid,
@@ -48,9 +56,10 @@ module bnv_arb_sva
     input logic [NUM_FUNC-1:0] aer_wait,
     input logic c_aer_push,
     input logic [FUNC_W-1:0] c_aer_func,
-    input logic [QID_W-1:0] relist_entry[8],
-    input logic [2:0] relist_rd,
-    input logic [3:0] relist_count,
+    input logic [QID_W-1:0] relist_entry[RELIST_DEPTH],
+    input logic [RELIST_PTR_W-1:0] relist_rd,
+    input logic [$clog2(RELIST_DEPTH+1)-1:0] relist_count,
+    input logic db_kill,
     input logic [1:0] db_enqueue,
     input logic [1:0][$clog2(NUM_QUEUE+1)-1:0] db_queued,
     input logic [2:0] db_skid_count,
@@ -95,6 +104,48 @@ module bnv_arb_sva
     end
   end
 
+  // Reference of the per-SQ list flags and SQEs in fetch, which the design keeps in RAM. A pop
+  // clears the flag as it enters stage A, and a fetch done lowers the count when it is taken.
+  logic [NUM_QUEUE-1:0] ref_linked;
+  logic [NUM_QUEUE-1:0][FCOUNT_W-1:0] ref_fcount;
+  logic done_fire;
+  logic c_create;
+
+  assign done_fire = fetch_arb_done_valid && fetch_arb_done_ready;
+  assign c_create  = c_valid && (c_op.kind == OP_SQ_CREATE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_linked <= '0;
+      ref_fcount <= '0;
+    end else begin
+      if (op_valid && ((op.kind == OP_GRANT) || (op.kind == OP_RELIST))) begin
+        ref_linked[op.sqid] <= 1'b0;
+      end
+      if (c_linked_set) begin
+        ref_linked[c_op.sqid] <= 1'b1;
+      end else if (c_create) begin
+        ref_linked[c_op.sqid] <= 1'b0;
+      end
+
+      if (c_grant_valid && done_fire && (c_grant.sqid == fetch_arb_done.sqid)) begin
+        ref_fcount[c_grant.sqid] <= ref_fcount[c_grant.sqid] + FCOUNT_W'(c_grant.count) -
+            FCOUNT_W'(fetch_arb_done.count);
+      end else begin
+        if (c_grant_valid) begin
+          ref_fcount[c_grant.sqid] <= ref_fcount[c_grant.sqid] + FCOUNT_W'(c_grant.count);
+        end
+        if (done_fire) begin
+          ref_fcount[fetch_arb_done.sqid] <= ref_fcount[fetch_arb_done.sqid] -
+              FCOUNT_W'(fetch_arb_done.count);
+        end
+      end
+      if (c_create) begin
+        ref_fcount[c_op.sqid] <= '0;
+      end
+    end
+  end
+
   // Handshakes
   a_grant_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -122,13 +173,15 @@ module bnv_arb_sva
   a_init_one_at_a_time :
   assert property (@(posedge clk) disable iff (!rst_n) qctx_init_valid |-> !init_pend);
 
-  // Nothing is taken in reset, doorbells are taken from the second cycle after it, and the store
-  // holds each queue at most once
+  // Nothing is taken in reset, doorbells are taken from the second cycle after it except in the
+  // cycle after a queue init, and the store holds each queue at most once
   a_ready_low_in_reset :
   assert property (@(posedge clk)
     !rst_n |-> !regs_arb_db_ready && !fetch_arb_done_ready && !track_arb_slot_ready);
-  a_db_always_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> regs_arb_db_ready);
+  a_db_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) !db_kill |=> regs_arb_db_ready);
+  a_db_refused_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n) db_kill |=> !regs_arb_db_ready);
   a_db_store_room :
   assert property (@(posedge clk) disable iff (!rst_n)
     (db_enqueue[0] |-> (32'(db_queued[0]) < NUM_QUEUE)) and
@@ -171,9 +224,13 @@ module bnv_arb_sva
   a_cq_slots :
   assert property (@(posedge clk) disable iff (!rst_n) c_cq_we |-> c_cq.used <= c_cq.size);
 
+  // A create in stage C and a fetch done in s2 share the fetched-count write port
+  a_create_apart_from_done :
+  assert property (@(posedge clk) disable iff (!rst_n) c_create |-> !done_valid_s2);
+
   // An SQ joins a list only when it is on none
   a_single_list :
-  assert property (@(posedge clk) disable iff (!rst_n) c_linked_set |-> !sq_linked[c_op.sqid]);
+  assert property (@(posedge clk) disable iff (!rst_n) c_linked_set |-> !ref_linked[c_op.sqid]);
 
   // The tracker keeps at most one event slot request per function waiting
   a_aer_one_per_function :
@@ -242,9 +299,11 @@ module bnv_arb_sva
 
   always_comb begin
     relist_member = '0;
-    for (int unsigned i = 0; i < 8; i++) begin
-      if ((i < 32'(relist_count)) && (32'(relist_entry[3'(32'(relist_rd)+i)]) < NUM_QUEUE)) begin
-        relist_member[relist_entry[3'(32'(relist_rd)+i)]] = 1'b1;
+    for (int unsigned i = 0; i < RELIST_DEPTH; i++) begin
+      int unsigned slot;
+      slot = (32'(relist_rd) + i) % RELIST_DEPTH;
+      if ((i < 32'(relist_count)) && (32'(relist_entry[slot]) < NUM_QUEUE)) begin
+        relist_member[relist_entry[slot]] = 1'b1;
       end
     end
   end
@@ -259,14 +318,18 @@ module bnv_arb_sva
   logic [QID_W-1:0] lost_wakeup_sqid;
 
   always_comb begin
+    // SQs whose fetch done is still on its way to the relist check are busy too
     sq_busy = relist_member;
+    if (done_valid_s1) sq_busy[done_sqid_s1] = 1'b1;
+    if (done_valid_s2) sq_busy[done_sqid_s2] = 1'b1;
+    if (relist_valid) sq_busy[relist_sqid] = 1'b1;
     if (b_valid && (32'(b_op.sqid) < NUM_QUEUE)) begin
       sq_busy[b_op.sqid] = 1'b1;
     end
     if (c_valid && (32'(c_op.sqid) < NUM_QUEUE)) begin
       sq_busy[c_op.sqid] = 1'b1;
     end
-    sq_idle = sq_valid & ~sq_linked & ~sq_busy;
+    sq_idle = sq_valid & ~ref_linked & ~sq_busy;
 
     fetch_over = '0;
     lost_wakeup = '0;
@@ -274,7 +337,7 @@ module bnv_arb_sva
     lost_wakeup_sqid = '0;
     for (int unsigned q = 0; q < NUM_QUEUE; q++) begin
       logic [FCOUNT_W-1:0] fcount;
-      fcount = sq_fcount_flat[q*FCOUNT_W+:FCOUNT_W];
+      fcount = ref_fcount[q];
       if (fcount >= FCOUNT_W'(SQ_FETCH_LIMIT + MAX_GRANT)) begin
         fetch_over[q]   = 1'b1;
         fetch_over_sqid = QID_W'(q);
@@ -322,8 +385,14 @@ bind bnv_arb bnv_arb_sva #(
     .init_pend(init_pend_q),
     .life_fn_gen(life_fn_gen),
     .sq_valid(u_sq.sq_valid_q),
-    .sq_linked(u_sq.sq_linked_q),
-    .sq_fcount_flat(u_sq.sq_fcount_q),
+    .op_valid(op_valid),
+    .op(op),
+    .done_valid_s1(u_sq.done_valid_s1),
+    .done_sqid_s1(u_sq.done_sqid_s1),
+    .done_valid_s2(u_sq.done_valid_s2),
+    .done_sqid_s2(u_sq.done_sqid_s2),
+    .relist_valid(relist_push),
+    .relist_sqid(relist_push_sqid),
     .b_valid(b_valid),
     .b_op(b_op),
     .c_valid(c_valid),
@@ -343,6 +412,7 @@ bind bnv_arb bnv_arb_sva #(
     .relist_entry(u_relist_fifo.entry_q),
     .relist_rd(u_relist_fifo.rd_ptr_q),
     .relist_count(u_relist_fifo.count_q),
+    .db_kill(db_kill_valid),
     .db_enqueue(u_db.fifo_push),
     .db_queued(u_db.fifo_count_q),
     .db_skid_count(u_db.skid_count_q),

@@ -1,6 +1,8 @@
 rtl/bnv_pkg.sv
 rtl/bnv_arb_pkg.sv
 rtl/common/bnv_ram_1r1w.sv
+rtl/common/bnv_ram_1r1w_mask.sv
+rtl/common/bnv_ram_1r1w_lane.sv
 rtl/common/bnv_fifo.sv
 rtl/bnv_arb_db.sv
 rtl/bnv_arb_fn.sv
