@@ -18,7 +18,7 @@ multiclock off
 smtbmc bitwuzla
 
 [script]
-read_slang --top fv_arb_ring bnv_pkg.sv bnv_arb_pkg.sv bnv_ram_1r1w.sv bnv_fifo.sv bnv_arb_db.sv bnv_arb_fn.sv bnv_arb_list.sv bnv_arb_sq.sv bnv_arb.sv fv_arb_ring.sv
+read_slang --top fv_arb_ring bnv_pkg.sv bnv_arb_pkg.sv bnv_ram_1r1w.sv bnv_ram_1r1w_mask.sv bnv_ram_1r1w_lane.sv bnv_fifo.sv bnv_arb_db.sv bnv_arb_fn.sv bnv_arb_list.sv bnv_arb_sq.sv bnv_arb.sv fv_arb_ring.sv
 prep -top fv_arb_ring
 memory_map
 
@@ -26,6 +26,8 @@ memory_map
 ../../rtl/bnv_pkg.sv
 ../../rtl/bnv_arb_pkg.sv
 ../../rtl/common/bnv_ram_1r1w.sv
+../../rtl/common/bnv_ram_1r1w_mask.sv
+../../rtl/common/bnv_ram_1r1w_lane.sv
 ../../rtl/common/bnv_fifo.sv
 ../../rtl/bnv_arb_db.sv
 ../../rtl/bnv_arb_fn.sv

@@ -19,13 +19,15 @@ multiclock off
 smtbmc bitwuzla
 
 [script]
-sq2: read_slang -DFV_SQ_SIZE=1 -DFV_LEMMAS --top fv_arb_sq_ring bnv_pkg.sv bnv_arb_pkg.sv bnv_ram_1r1w.sv bnv_arb_sq.sv fv_arb_sq_ring.sv
-sq4: read_slang -DFV_SQ_SIZE=3 -DFV_LEMMAS --top fv_arb_sq_ring bnv_pkg.sv bnv_arb_pkg.sv bnv_ram_1r1w.sv bnv_arb_sq.sv fv_arb_sq_ring.sv
+sq2: read_slang -DFV_SQ_SIZE=1 -DFV_LEMMAS --top fv_arb_sq_ring bnv_pkg.sv bnv_arb_pkg.sv bnv_ram_1r1w.sv bnv_ram_1r1w_mask.sv bnv_ram_1r1w_lane.sv bnv_arb_sq.sv fv_arb_sq_ring.sv
+sq4: read_slang -DFV_SQ_SIZE=3 -DFV_LEMMAS --top fv_arb_sq_ring bnv_pkg.sv bnv_arb_pkg.sv bnv_ram_1r1w.sv bnv_ram_1r1w_mask.sv bnv_ram_1r1w_lane.sv bnv_arb_sq.sv fv_arb_sq_ring.sv
 prep -top fv_arb_sq_ring
 
 [files]
 ../../rtl/bnv_pkg.sv
 ../../rtl/bnv_arb_pkg.sv
 ../../rtl/common/bnv_ram_1r1w.sv
+../../rtl/common/bnv_ram_1r1w_mask.sv
+../../rtl/common/bnv_ram_1r1w_lane.sv
 ../../rtl/bnv_arb_sq.sv
 fv_arb_sq_ring.sv

@@ -196,7 +196,8 @@ module fv_arb_sq_ring
         assert (ahead(ref_tail_q[q], ref_head_q[q]) == ref_count_q[q]);
         assert (dut.sq_valid_q[q] == ref_valid_q[q]);
         if (ref_valid_q[q]) begin
-          assert (dut.u_ptr_ram.g_flops.mem_array[q] == {ref_tail_q[q], ref_head_q[q]});
+          assert (sq_ptr_t'(dut.u_ptr_ram.g_flops.mem_array[q]).tail == ref_tail_q[q]);
+          assert (sq_ptr_t'(dut.u_ptr_ram.g_flops.mem_array[q]).head == ref_head_q[q]);
           assert (sq_cfg_t'(dut.u_cfg_ram.g_flops.mem_array[q]).size == SIZE);
         end
       end
@@ -236,12 +237,20 @@ module fv_arb_sq_ring
         if (c_op.kind == OP_SQ_CREATE) assert (dut.c_ptr_q == '0);
         else if (c_op.kind == OP_DB_SQ) begin
           assert (c_live && !db_range && !db_passes);
-          assert (dut.c_ptr_q == {c_op.value, ref_head_q[c_q[0]]});
-        end else begin
-          assert ((c_op.kind == OP_GRANT) && grant_valid);
+          assert (dut.c_ptr_q.tail == c_op.value);
+          assert (dut.c_ptr_q.head == ref_head_q[c_q[0]]);
+        end else if (grant_valid) begin
+          assert (c_op.kind == OP_GRANT);
           assert (dut.c_ptr_q.tail == ref_tail_q[c_q[0]]);
           assert (dut.c_ptr_q.head ==
                   ((head_sum == {1'b0, SIZE} + 1'b1) ? '0 : head_sum[QPTR_W-1:0]));
+        end else begin
+          // A pop or a relist check writes back only its list flag
+          assert ((c_op.kind == OP_GRANT) || (c_op.kind == OP_RELIST) || (c_op.kind == OP_DONE));
+          if (c_live) begin
+            assert (dut.c_ptr_q.tail == ref_tail_q[c_q[0]]);
+            assert (dut.c_ptr_q.head == ref_head_q[c_q[0]]);
+          end
         end
       end
       if (dut.c_valid_we_q) begin
