@@ -6,6 +6,8 @@ module tb_arb;
   localparam int unsigned NUM_POOL = 24;
   localparam int unsigned NUM_TAG = 512;
   localparam int unsigned NUM_QUEUE = NUM_FUNC + NUM_POOL;
+  // From the fetch done that frees an SQ at the fetch limit to its next grant, arbiter idle
+  localparam int unsigned RELIST_GRANT_CYCLES = 12;
   localparam int unsigned SHARED_TAGS = NUM_TAG - (TAG_RSV_PER_FUNC + TAG_ADMIN_PER_FUNC) * NUM_FUNC;
 
   logic clk;
@@ -99,6 +101,13 @@ module tb_arb;
   int done_latency;
   int credit_latency;
   int done_jitter;
+  // Fetch dones wait while held and then leave one per cycle
+  bit done_hold;
+  // Doorbells refused while running, counted while enabled
+  bit count_refusals;
+  int refusals;
+  int done_refusals;
+  bit flood_on;
 
   // Named seeds hash to a number, a number is taken as is
   function automatic int unsigned seed_from_text(input string text);
@@ -627,7 +636,9 @@ module tb_arb;
         if (hold_func[d.func] && !c.admin) c.due = cycle + 64'd1_000_000_000;
         credit_queue.push_back(c);
       end
-      if ((done_queue.size() != 0) && (done_queue[0].due <= cycle) &&
+      if (count_refusals && regs_arb_db_valid && !regs_arb_db_ready) refusals++;
+      if (fetch_arb_done_valid && !fetch_arb_done_ready) done_refusals++;
+      if (!done_hold && (done_queue.size() != 0) && (done_queue[0].due <= cycle) &&
           !(fetch_arb_done_valid && !fetch_arb_done_ready)) begin
         fetch_arb_done_valid <= 1'b1;
         fetch_arb_done.sqid  <= QID_W'(done_queue[0].sqid);
@@ -2065,6 +2076,134 @@ module tb_arb;
     end
   endtask
 
+  // Twelve SQs of eight functions stop at the fetch limit while their fetch dones are held. The
+  // dones then arrive one per cycle while a doorbell flood takes pipeline cycles, so relist checks
+  // pile up in the relist queue and fetch done is refused while it is full. Every SQ must be
+  // listed again by the done that frees it.
+  task automatic test_done_burst();
+    db_event_t ev;
+    int sq_count;
+    sq_count = 12;
+    for (int f = 0; f < NUM_FUNC; f++) create_cq(NUM_FUNC + 13 + f, f, 255);
+    for (int i = 0; i < sq_count; i++) begin
+      create_sq(NUM_FUNC + 1 + i, i % NUM_FUNC, NUM_FUNC + 13 + (i % NUM_FUNC), 255, 2);
+    end
+    for (int f = 0; f < 4; f++) fw_fn_cfg[f].shared_cap = 12'd40;
+    create_cq(NUM_FUNC + 21, 0, 15);
+    ev = '0;
+    ev.is_cq = 1'b1;
+    ev.qid = QID_W'(NUM_FUNC + 21);
+    fw_glb_cfg.quantum_scale = 8'd8;
+    done_latency = 0;
+    for (int round = 0; round < 4; round++) begin
+      int waited;
+      bit all_full;
+      done_hold = 1'b1;
+      for (int i = 0; i < sq_count; i++) post_sq(NUM_FUNC + 1 + i, 60);
+      waited = 0;
+      do begin
+        @(negedge clk);
+        all_full = 1'b1;
+        for (int i = 0; i < sq_count; i++) begin
+          if (sq_fetching[NUM_FUNC+1+i] < SQ_FETCH_LIMIT) all_full = 1'b0;
+        end
+        if (++waited > 3000) fail($sformatf("round %0d: SQs did not reach the fetch limit", round));
+      end while (!all_full);
+      repeat (30) @(negedge clk);
+      flood_on = 1'b1;
+      fork
+        while (flood_on) begin
+          @(negedge clk);
+          while (db_queue.size() < 2) db_queue.push_back(ev);
+        end
+      join_none
+      done_hold = 1'b0;
+      while (done_queue.size() != 0) @(negedge clk);
+      flood_on = 1'b0;
+      wait_idle(5000);
+      check_all_granted($sformatf("done burst round %0d", round));
+    end
+    $display("fetch done refused in %0d cycles", done_refusals);
+    if (done_refusals == 0) fail("the relist queue never filled");
+  endtask
+
+  // An SQ at the fetch limit is granted again within a fixed number of cycles of the fetch done
+  // that frees it, with the arbiter otherwise idle. Its four dones arrive in consecutive cycles,
+  // so the done path reads each SQ count right after writing it.
+  task automatic test_relist_latency();
+    int worst;
+    int sq;
+    sq = NUM_FUNC + 1;
+    create_cq(NUM_FUNC, 0, 255);
+    create_sq(sq, 0, NUM_FUNC, 255, 2);
+    fw_glb_cfg.quantum_scale = 8'd8;
+    done_latency = 0;
+    worst = 0;
+    for (int round = 0; round < 10; round++) begin
+      longint seen;
+      longint taken;
+      int lat;
+      done_hold = 1'b1;
+      post_sq(sq, 40);
+      while (sq_fetching[sq] < SQ_FETCH_LIMIT) @(negedge clk);
+      repeat (20 + round) @(negedge clk);
+      seen = grant_seen_cycle[sq];
+      done_hold = 1'b0;
+      @(posedge clk);
+      while (!(fetch_arb_done_valid && fetch_arb_done_ready)) @(posedge clk);
+      taken = cycle;
+      while (grant_seen_cycle[sq] == seen) @(negedge clk);
+      lat = int'(grant_seen_cycle[sq] - taken);
+      if (lat > worst) worst = lat;
+      wait_idle(3000);
+      check_all_granted($sformatf("relist latency round %0d", round));
+    end
+    $display("fetch done to the next grant of an SQ at the fetch limit: %0d cycles", worst);
+    if (worst > RELIST_GRANT_CYCLES) begin
+      fail($sformatf("next grant %0d cycles after the freeing fetch done", worst));
+    end
+  endtask
+
+  // Queue inits meet a flood of doorbells, two waiting in every cycle. A doorbell is refused only in
+  // the cycle after each init is taken, and every queue is served afterwards.
+  task automatic test_init_refusal();
+    db_event_t ev;
+    int inits;
+    create_cq(NUM_FUNC, 0, 15);
+    ev = '0;
+    ev.is_cq = 1'b1;
+    ev.qid = QID_W'(NUM_FUNC);
+    flood_on = 1'b1;
+    fork
+      while (flood_on) begin
+        @(negedge clk);
+        while (db_queue.size() < 2) db_queue.push_back(ev);
+      end
+    join_none
+    repeat (10) @(negedge clk);
+    refusals = 0;
+    count_refusals = 1'b1;
+    inits = 0;
+    for (int i = 0; i < 6; i++) begin
+      create_cq(NUM_FUNC + 1 + 2 * i, 1, 15);
+      create_sq(NUM_FUNC + 2 + 2 * i, 1, NUM_FUNC + 1 + 2 * i, 15, 2);
+      post_sq(NUM_FUNC + 2 + 2 * i, 5);
+      inits += 2;
+    end
+    for (int i = 0; i < 6; i++) begin
+      while (sq_head[NUM_FUNC+2+2*i] != sq_tail[NUM_FUNC+2+2*i]) @(negedge clk);
+      while (sq_fetching[NUM_FUNC+2+2*i] != 0) @(negedge clk);
+      delete_sq(NUM_FUNC + 2 + 2 * i);
+      inits++;
+    end
+    count_refusals = 1'b0;
+    flood_on = 1'b0;
+    $display("%0d queue inits, %0d doorbells refused", inits, refusals);
+    if (refusals != inits) fail($sformatf("%0d refusals for %0d inits", refusals, inits));
+    wait_idle(3000);
+    check_all_granted("after the inits");
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "race";
     if ($value$plusargs("seed=%s", seed_text)) seed = seed_from_text(seed_text);
@@ -2072,11 +2211,17 @@ module tb_arb;
     void'($urandom(seed));
     watchdog_limit = 400000;
     cycle = 0;
-    rst_n = 1'b0;
+    // Reset falls at power-up, so it acts before the first clock edge whatever the flops held
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     grant_ready_pct = 100;
     done_latency = 2;
     credit_latency = 5;
     done_jitter = 0;
+    done_hold = 1'b0;
+    count_refusals = 1'b0;
+    refusals = 0;
+    done_refusals = 0;
     lines_per_cmd = 0;
     measure = 1'b0;
     db_accepted = 0;
@@ -2150,6 +2295,9 @@ module tb_arb;
       "win_reset": test_win_return(1'b0);
       "win_delete": test_win_return(1'b1);
       "first_access": test_first_access();
+      "done_burst": test_done_burst();
+      "relist_latency": test_relist_latency();
+      "init_refusal": test_init_refusal();
       default: fail("unknown test");
     endcase
     if (baddb_count != 0) fail("unexpected invalid doorbell report");
