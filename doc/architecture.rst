@@ -66,7 +66,13 @@ completions for an SQ all pass one read-modify-write stage with forwarding, so a
 never be lost between them. An SQ that has entries, is not already listed and has fewer than 32
 SQEs in fetch is appended to its function's ready list for its priority class. The limit counts
 SQEs rather than reads, so an SQ that only gets small grants (a low weight, or a function short
-of tracker credits) can still keep up with its share. The lists are
+of tracker credits) can still keep up with its share. We keep each SQ's listed flag and its count
+of granted SQEs in the pointer RAM beside the tail and head. Fetch done counts the SQEs fetched in
+RAMs of its own, two cycles after it is taken, and the SQEs in fetch are the difference. The
+pipeline forwards the done counted in the same cycle, so both paths see one order: the grant in
+stage C, then the done, then the op in stage B. A done that takes an SQ below the limit sends it
+back through the pipeline for a relist check. Only the SQ valid flags stay in flops, because they
+must be clear from reset. The lists are
 linked lists in RAM, so picking the next SQ is a pop. The function-level scheduler then picks an
 eligible function by deficit round robin, the function's own NVMe arbitration pops an SQ, and a
 grant of up to eight SQEs goes to the fetch engine. Before granting, the arbiter reserves

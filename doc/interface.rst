@@ -458,7 +458,9 @@ An SQ is granted again only while fewer than 32 of its SQEs are being fetched, s
 several fetch reads outstanding (up to 32), and their MRds may leave in any order. For
 example, when several fetches of one SQ wait for the same page translation, the cache may hand
 the translation to them in any order, and the fetch of SQ slots 8 to 15 can be sent before that
-of slots 0 to 7. The SQEs still reach the back end in SQ order.
+of slots 0 to 7. The SQEs still reach the back end in SQ order. An SQ held at the limit is granted
+again at most 12 cycles after the arbiter takes the fetch done that brings it below the limit,
+when the arbiter has no other work.
 Completions of different commands may be posted in any order, and the block posts a CQE only
 after every XFER_DONE of that command has been sent, so the data of a command always precedes
 its CQE on the TX stream.
@@ -949,7 +951,9 @@ and the window is therefore fetched within that bound and completes after its SQ
 aborted.
 
 Doorbell writes to one queue that arrive while an earlier one still waits in the arbiter are
-merged, and only the last value is checked against the fetch head.
+merged, and only the last value is checked against the fetch head. The arbiter takes a doorbell
+event from the register target in every cycle but one: in the cycle after it takes a queue init
+it takes none, because it uses that cycle to drop the doorbell still waiting for that queue.
 
 Share bound
 ~~~~~~~~~~~
@@ -1196,12 +1200,17 @@ Owner       Array              Words x bits    Content
 regs        SQ and CQ sizes    2 x 1,088 x 17  Size-and-valid copy per queue
 qctx        SQ and CQ config   1,088 x 115,    Queue configuration
                                1,088 x 119
-arb         SQ pointers        1,088 x 32      Tail copy and fetch head
+arb         SQ pointers        1,088 x 39      Tail copy, fetch head, listed flag and SQEs
+                                               granted
+arb         SQEs fetched       2 x 1,088 x 6   SQEs whose fetch is done per SQ, one copy for
+                                               the pipeline and one for fetch done, in lanes
+arb         SQEs granted       1,088 x 6       Copy of the granted count for fetch done, in
+                                               lanes
 arb         SQ config          1,088 x 59      Size, class, CQ, function
 arb         CQ record          1,088 x 87      Head copy, granted and consumed counts
 arb         List links         1,088 x 22      Next pointer of the ready and parked lists
-arb         Doorbell store     2 x 1,088 x 22, Latest waiting SQ tail and CQ head per queue,
-                               2 x 1,088 x 11  and the queues waiting
+arb         Doorbell store     2 x 1,088 x 23, Latest waiting SQ tail and CQ head per queue
+                               2 x 1,088 x 11  with a live flag, and the queues waiting
 fetch       SQ base            1,088 x 52      SQ page
 fetch       SQ last slot       1,088 x 6       Youngest fetch slot per SQ
 fetch       SQHD               1,088 x 16      Consumed head per SQ
