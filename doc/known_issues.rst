@@ -302,5 +302,8 @@ Weaknesses
   per-context burst queues (16 x 16 x 14 bits), the translation cache's MSHR array (32 x 123
   bits), invalidation table (32 x 73), waiter table (256 entries), epoch counters (3,328 bits), the MSI-X
   unit's five per-vector arrays (2,048 bits each, whose per-function summaries are read every
-  cycle), and the queue context store's SQ and CQ valid bits (1,088 each). The valid bits would need a
-  clear pass of 1,088 cycles after reset to move into the context words.
+  cycle), the queue context store's SQ and CQ valid bits (1,088 each), the arbiter's SQ valid bits
+  (1,088) and the doorbell store's queued flags (2 x 1,088). These valid bits and flags must be
+  clear from reset, and in a RAM they would need a clear pass of 1,088 cycles after reset, which
+  would hold off queue creation and, for the queued flags, the doorbells that the arbiter takes
+  from the second cycle after reset.
