@@ -83,6 +83,7 @@ module bnv_arb_sq
 
   localparam logic [LIST_W-1:0] WAKE_LIST = LIST_W'(NUM_FUNC * NUM_CLASS);
   localparam int unsigned COUNT_LANES = 16;
+  localparam int unsigned NUM_GRANT_LIMITS = 5;
 
   logic [NUM_QUEUE-1:0] sq_valid_q;
 
@@ -432,6 +433,11 @@ module bnv_arb_sq
     logic [QPTR_W:0] to_page;
     logic [QPTR_W:0] freed;
     logic [BUDGET_W-1:0] count;
+    logic [NUM_GRANT_LIMITS-1:0][BUDGET_W-1:0] grant_limits;
+    logic [FCOUNT_W-1:0] fetch_room;
+    logic below_entries;
+    logic below_room;
+    logic [QPTR_W-1:0] freed_used;
     logic stale;
     logic [CLASS_W-1:0] sq_class;
     logic [LIST_W-1:0] sq_list;
@@ -450,6 +456,26 @@ module bnv_arb_sq
     to_wrap = {1'b0, cfg_eff.size} + 1'b1 - {1'b0, ptr_eff.head};
     to_page = (QPTR_W + 1)'(64) - (QPTR_W + 1)'(ptr_eff.head[5:0]);
     freed = ring_dist(b_op_q.value, cq_eff.head, cq_eff.size);
+
+    // The grant is the least of its limits, so it is below a bound exactly when one limit is.
+    // Testing the limits keeps the relist decision beside the grant count instead of after it.
+    grant_limits[0] = b_op_q.budget;
+    grant_limits[1] = sat_grant(entries);
+    grant_limits[2] = sat_grant(cq_free);
+    grant_limits[3] = sat_grant(to_wrap);
+    grant_limits[4] = sat_grant(to_page);
+    fetch_room = (fcount_eff < FCOUNT_W'(SQ_FETCH_LIMIT)) ?
+        FCOUNT_W'(SQ_FETCH_LIMIT) - fcount_eff : '0;
+    below_entries = 1'b0;
+    below_room = 1'b0;
+    for (int i = 0; i < NUM_GRANT_LIMITS; i++) begin
+      below_entries = below_entries || ((QPTR_W + 1)'(grant_limits[i]) < entries);
+      below_room = below_room || (FCOUNT_W'(grant_limits[i]) < fetch_room);
+    end
+
+    // Slots in use after a CQ head doorbell or a slot return, kept apart from the grant's count
+    freed_used = (b_op_q.kind == OP_DB_CQ) ? cq_eff.used - freed[QPTR_W-1:0] :
+        ((cq_eff.used != '0) ? cq_eff.used - 1'b1 : '0);
     stale = (cfg_eff.gen != life_fn_gen[cfg_eff.func]);
     sq_class = (b_op_q.sqid < QID_W'(NUM_FUNC)) ? CLASS_ADMIN :
         (CLASS_URGENT + CLASS_W'(cfg_eff.prio));
@@ -538,10 +564,10 @@ module bnv_arb_sq
               cq_new.park_tail = b_op_q.sqid;
               cq_new.park_nonempty = 1'b1;
             end else begin
-              count = min_grant(b_op_q.budget, sat_grant(entries));
-              count = min_grant(count, sat_grant(cq_free));
-              count = min_grant(count, sat_grant(to_wrap));
-              count = min_grant(count, sat_grant(to_page));
+              count = min_grant(grant_limits[0], grant_limits[1]);
+              count = min_grant(count, grant_limits[2]);
+              count = min_grant(count, grant_limits[3]);
+              count = min_grant(count, grant_limits[4]);
               d_grant_valid = 1'b1;
               d_grant.count = count;
               d_res_refund = b_op_q.budget - count;
@@ -550,8 +576,7 @@ module bnv_arb_sq
               d_ptr.granted = ptr_eff.granted + FCOUNT_W'(count);
               d_cq_we = 1'b1;
               cq_new.used = cq_eff.used + QPTR_W'(count);
-              if ((entries > (QPTR_W + 1)'(count)) &&
-                  ((fcount_eff + FCOUNT_W'(count)) < FCOUNT_W'(SQ_FETCH_LIMIT)) && !linked_eff) begin
+              if (below_entries && below_room && !linked_eff) begin
                 d_app_valid  = 1'b1;
                 d_linked_set = 1'b1;
               end
@@ -691,13 +716,13 @@ module bnv_arb_sq
 
       // Slots freed on this CQ: wake its parked SQs and waiting event requests. A deleted SQ or
       // CQ moves the parked list even when the CQ is full, so the deleted SQ can leave it.
-      if ((post_free && (cq_new.size > cq_new.used)) || force_splice) begin
-        if (cq_new.park_nonempty) begin
+      if ((post_free && (cq_eff.size > freed_used)) || force_splice) begin
+        if (cq_eff.park_nonempty) begin
           d_app_valid = 1'b1;
           d_app_list = WAKE_LIST;
-          d_app_first.sqid = cq_new.park_head;
+          d_app_first.sqid = cq_eff.park_head;
           d_app_first.cqid = b_op_q.cqid;
-          d_app_last = cq_new.park_tail;
+          d_app_last = cq_eff.park_tail;
           d_cq_we = 1'b1;
           cq_new.park_nonempty = 1'b0;
         end
