@@ -144,14 +144,19 @@ Targets
   the request pick and registers the invalidation pick and the epoch releases. It passes the atc
   bench, isolate included, and the ATS top-level tests, but its unit run had not finished, so it is
   not in this release.
-* ``make synth-unit UNIT=bnv_arb_sq`` fails by 272 ps at the slow corner (116,691 cells, 23,576
-  square microns, 36 macros). The failing path runs from the fetch-done SQ number
+* ``bnv_arb_sq`` has no passing unit timing figure yet. Its first run failed by 272 ps (116,691
+  cells, 23,576 square microns, 36 macros) on a path from the fetch-done SQ number
   (``done_sqid``) through the 1,088-way read of that SQ's count of SQEs in fetch to the
-  ``relist_valid`` output, and a unit run gives an input-to-output path 950 ps. Its logic is the
-  same as before the per-SQ flags were written by index. Every flop-to-flop path meets timing
-  with +98 ps. The planned fix registers the fetch done in ``bnv_arb_sq`` before the count is
-  read, which needs the relist FIFO in ``bnv_arb`` to keep room for one more entry. It has not
-  been built or timed.
+  ``relist_valid`` output. With the fetch done registered before the count is read, and the flags
+  and counts still in flops, ``make synth-unit UNIT=bnv_arb_sq`` gives -147 ps at the slow corner
+  (TNS -4.5 ns, 116,587 cells, 23,505 square microns, 36 macros), and that path is gone. The
+  worst paths then ran from the pointer RAM's read row through stage B's grant count to the list
+  append registers (``app_first``, ``app_last``, ``app_list``, ``app_valid``) and ``c_cq_we_q``.
+  The first run had reported every flop-to-flop path at +98 ps. Stage B compared the CQ's slots
+  in use after the op, which for a grant includes its count, to decide whether a freed slot wakes
+  the parked SQs, and it tested the relist of a granted SQ on the count itself. It now takes the
+  wake test from the freed count alone and the relist test from the grant's limits. The present
+  version, with that change and the list flags and SQE counts in RAM, has not been timed.
 * With the express SQE stream ``bnv_track`` times at +68 ps (was +133 ps), still worst from the
   entry RAM read row to the list pointer, and ``bnv_fetch`` at +432 ps (was +495 ps), worst from
   the finished-slot register through the release pick to the picked function's one-hot copy.
