@@ -144,19 +144,17 @@ Targets
   the request pick and registers the invalidation pick and the epoch releases. It passes the atc
   bench, isolate included, and the ATS top-level tests, but its unit run had not finished, so it is
   not in this release.
-* ``bnv_arb_sq`` has no passing unit timing figure yet. Its first run failed by 272 ps (116,691
-  cells, 23,576 square microns, 36 macros) on a path from the fetch-done SQ number
-  (``done_sqid``) through the 1,088-way read of that SQ's count of SQEs in fetch to the
-  ``relist_valid`` output. With the fetch done registered before the count is read, and the flags
-  and counts still in flops, ``make synth-unit UNIT=bnv_arb_sq`` gives -147 ps at the slow corner
-  (TNS -4.5 ns, 116,587 cells, 23,505 square microns, 36 macros), and that path is gone. The
-  worst paths then ran from the pointer RAM's read row through stage B's grant count to the list
-  append registers (``app_first``, ``app_last``, ``app_list``, ``app_valid``) and ``c_cq_we_q``.
-  The first run had reported every flop-to-flop path at +98 ps. Stage B compared the CQ's slots
-  in use after the op, which for a grant includes its count, to decide whether a freed slot wakes
-  the parked SQs, and it tested the relist of a granted SQ on the count itself. It now takes the
-  wake test from the freed count alone and the relist test from the grant's limits. The present
-  version, with that change and the list flags and SQE counts in RAM, has not been timed.
+* ``make synth-unit UNIT=bnv_arb_sq`` now meets timing with +416 ps at the slow corner (26,306
+  cells, 14,764 square microns, 42 macros), worst from the pointer RAM's read data through stage
+  B to the pointer write-back register. Its first run failed by 272 ps (116,691 cells, 23,576
+  square microns, 36 macros) on a path from the fetch-done SQ number (``done_sqid``) through the
+  1,088-way read of that SQ's count of SQEs in fetch to the ``relist_valid`` output. With only the
+  fetch done registered it gave -147 ps (116,587 cells, 23,505 square microns), worst from the
+  pointer RAM's read row through the grant count to the list append registers, because stage B
+  tested the wake of parked SQs on the CQ's slots in use after the grant. Stage B now takes that
+  test from the freed count alone and the relist of a granted SQ from the grant's limits, and the
+  list flags and SQE counts are in RAM. ``bnv_arb_db`` with its live flags in the value words has
+  not been timed.
 * With the express SQE stream ``bnv_track`` times at +68 ps (was +133 ps), still worst from the
   entry RAM read row to the list pointer, and ``bnv_fetch`` at +432 ps (was +495 ps), worst from
   the finished-slot register through the release pick to the picked function's one-hot copy.
