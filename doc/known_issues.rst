@@ -153,8 +153,9 @@ Targets
   pointer RAM's read row through the grant count to the list append registers, because stage B
   tested the wake of parked SQs on the CQ's slots in use after the grant. Stage B now takes that
   test from the freed count alone and the relist of a granted SQ from the grant's limits, and the
-  list flags and SQE counts are in RAM. ``bnv_arb_db`` with its live flags in the value words has
-  not been timed.
+  list flags and SQE counts are in RAM. ``bnv_arb_db``, with its live flags in the value words,
+  times at +490 ps (14,661 cells, 11,952 square microns, 36 macros), worst from ``push_data``
+  through the bypass to ``pop_data``, against +618 ps and 27,029 cells before.
 * With the express SQE stream ``bnv_track`` times at +68 ps (was +133 ps), still worst from the
   entry RAM read row to the list pointer, and ``bnv_fetch`` at +432 ps (was +495 ps), worst from
   the finished-slot register through the release pick to the picked function's one-hot copy.
