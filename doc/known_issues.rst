@@ -183,14 +183,18 @@ Failing tests
   the request pick and registers the invalidation pick and the epoch releases. It passes the atc
   bench, isolate included, and the ATS top-level tests, but its unit run had not finished, so it is
   not in this release.
-* ``make synth-unit UNIT=bnv_arb_sq`` fails by 272 ps at the slow corner (116,691 cells, 23,576
-  square microns, 36 macros). The failing path runs from the fetch-done SQ number
-  (``done_sqid``) through the 1,088-way read of that SQ's count of SQEs in fetch to the
-  ``relist_valid`` output, and a unit run gives an input-to-output path 950 ps. Its logic is the
-  same as before the per-SQ flags were written by index. Every flop-to-flop path meets timing
-  with +98 ps. The planned fix registers the fetch done in ``bnv_arb_sq`` before the count is
-  read, which needs the relist FIFO in ``bnv_arb`` to keep room for one more entry. It has not
-  been built or timed.
+* ``make synth-unit UNIT=bnv_arb_sq`` now meets timing with +416 ps at the slow corner (26,306
+  cells, 14,764 square microns, 42 macros), worst from the pointer RAM's read data through stage
+  B to the pointer write-back register. Its first run failed by 272 ps (116,691 cells, 23,576
+  square microns, 36 macros) on a path from the fetch-done SQ number (``done_sqid``) through the
+  1,088-way read of that SQ's count of SQEs in fetch to the ``relist_valid`` output. With only the
+  fetch done registered it gave -147 ps (116,587 cells, 23,505 square microns), worst from the
+  pointer RAM's read row through the grant count to the list append registers, because stage B
+  tested the wake of parked SQs on the CQ's slots in use after the grant. Stage B now takes that
+  test from the freed count alone and the relist of a granted SQ from the grant's limits, and the
+  list flags and SQE counts are in RAM. ``bnv_arb_db``, with its live flags in the value words,
+  times at +490 ps (14,661 cells, 11,952 square microns, 36 macros), worst from ``push_data``
+  through the bypass to ``pop_data``, against +618 ps and 27,029 cells before.
 * With the express SQE stream ``bnv_track`` times at +68 ps (was +133 ps), still worst from the
   entry RAM read row to the list pointer, and ``bnv_fetch`` at +432 ps (was +495 ps), worst from
   the finished-slot register through the release pick to the picked function's one-hot copy.
@@ -366,5 +370,8 @@ Weaknesses
   per-context burst queues (16 x 16 x 14 bits), the translation cache's MSHR array (32 x 123
   bits), invalidation table (32 x 73), waiter table (256 entries), epoch counters (3,328 bits), the MSI-X
   unit's five per-vector arrays (2,048 bits each, whose per-function summaries are read every
-  cycle), and the queue context store's SQ and CQ valid bits (1,088 each). The valid bits would need a
-  clear pass of 1,088 cycles after reset to move into the context words.
+  cycle), the queue context store's SQ and CQ valid bits (1,088 each), the arbiter's SQ valid bits
+  (1,088) and the doorbell store's queued flags (2 x 1,088). These valid bits and flags must be
+  clear from reset, and in a RAM they would need a clear pass of 1,088 cycles after reset, which
+  would hold off queue creation and, for the queued flags, the doorbells that the arbiter takes
+  from the second cycle after reset.

@@ -3,7 +3,7 @@
 // always goes first, and the scheduler offers one at most every other cycle. The cycles left are
 // shared by round robin among queue init and list moves, wake-list pops, relist checks after fetch
 // done, doorbells and slot requests. Doorbells are taken every cycle into a store that keeps the
-// latest value per queue, and fetch done counts in flops, so neither waits for the pipeline. A
+// latest value per queue, and fetch done is counted on a path of its own, so neither waits for the pipeline. A
 // doorbell to an idle SQ reaches the fetch engine 6 cycles after it is accepted.
 module bnv_arb
   import bnv_pkg::*;
@@ -59,7 +59,7 @@ module bnv_arb
   localparam logic [LIST_W-1:0] WAKE_LIST = LIST_W'(NUM_FUNC * NUM_CLASS);
   localparam int unsigned GRANT_FIFO_DEPTH = 4;
   localparam int unsigned GFIFO_CNT_W = $clog2(GRANT_FIFO_DEPTH + 1);
-  localparam int unsigned RELIST_DEPTH = 8;
+  localparam int unsigned RELIST_DEPTH = 8 + RELIST_AHEAD;
   localparam int unsigned RELIST_CNT_W = $clog2(RELIST_DEPTH + 1);
   localparam int unsigned NUM_QUEUE = NUM_FUNC + NUM_POOL;
   localparam int unsigned BUSY_W = 3;
@@ -140,6 +140,7 @@ module bnv_arb
   logic db_pop_ready;
   db_event_t db_pop;
   logic db_kill_valid;
+  logic db_kill_busy;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [1:0][$clog2(NUM_QUEUE + 1)-1:0] db_queued_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -147,6 +148,7 @@ module bnv_arb
   // Fetch done and the SQs to check again after it
   logic done_fire;
   logic relist_push;
+  logic [QID_W-1:0] relist_push_sqid;
   /* verilator lint_off UNUSEDSIGNAL */
   logic relist_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -265,14 +267,18 @@ module bnv_arb
   assign relist_pop_ready = sel_src && (src_pick == SRC_RELIST);
   assign track_arb_slot_ready = sel_src && (src_pick == SRC_SLOT);
 
-  // Doorbells are never refused once running
-  assign regs_arb_db_ready = run_q;
+  // Doorbells are refused only in the cycle after a queue init is taken, when the store writes
+  // that queue's dead word
+  assign regs_arb_db_ready = run_q && !db_kill_busy;
 
   // A queue init drops the doorbells of that queue still in the store
   assign db_kill_valid = sel_init;
 
-  // Fetch done is taken while the relist queue has room
-  assign fetch_arb_done_ready = run_q && (32'(relist_count) < RELIST_DEPTH);
+  // Fetch done is taken while the relist queue has room for it and for the dones still in
+  // bnv_arb_sq, whose relist checks leave RELIST_AHEAD cycles after they were taken. It is also
+  // held off while an SQ create waits, so the create finds the fetched-count write port free.
+  assign fetch_arb_done_ready = run_q && (32'(relist_count) < RELIST_DEPTH - RELIST_AHEAD) &&
+      !(init_pend_q && !init_q.is_cq && !init_q.del);
   assign done_fire = fetch_arb_done_valid && fetch_arb_done_ready;
 
   // Operation entering stage A
@@ -393,7 +399,8 @@ module bnv_arb
       .kill_valid(db_kill_valid),
       .kill_is_cq(init_q.is_cq),
       .kill_qid(init_q.qid),
-      .queued_count(db_queued_count)
+      .queued_count(db_queued_count),
+      .kill_busy(db_kill_busy)
   );
 
   bnv_fifo #(
@@ -404,7 +411,7 @@ module bnv_arb
       .rst_n(rst_n),
       .push_valid(relist_push),
       .push_ready(relist_push_ready),
-      .push_data(fetch_arb_done.sqid),
+      .push_data(relist_push_sqid),
       .pop_valid(relist_pop_valid),
       .pop_ready(relist_pop_ready),
       .pop_data(relist_pop_sqid),
@@ -534,6 +541,7 @@ module bnv_arb
       .done_sqid(fetch_arb_done.sqid),
       .done_count(fetch_arb_done.count),
       .relist_valid(relist_push),
+      .relist_sqid(relist_push_sqid),
       .del_start_valid(del_start_valid),
       .del_start_func(del_start_func),
       .fn_gone(fn_gone),
