@@ -26,6 +26,7 @@ module bnv_dma
     input logic prp_dma_seg_valid,
     output logic prp_dma_seg_ready,
     input prp_seg_t prp_dma_seg,
+    output logic [NUM_XCTX-1:0] dma_prp_ctx_live,
     output logic dma_atc_req_valid,
     input logic dma_atc_req_ready,
     output atc_req_t dma_atc_req,
@@ -363,6 +364,9 @@ module bnv_dma
       run_q <= 1'b1;
     end
   end
+
+  // Contexts whose transfer has neither ended nor stopped, so the PRP engine may read their lists
+  assign dma_prp_ctx_live = busy_q & ~stop_q & ~err_q;
 
   // Each context asks for a chunk only with both queue slots free, so segments are always taken
   assign prp_dma_seg_ready = run_q;

@@ -17,6 +17,7 @@ module bnv_prp
     output logic prp_dma_seg_valid,
     input logic prp_dma_seg_ready,
     output prp_seg_t prp_dma_seg,
+    input logic [NUM_XCTX-1:0] dma_prp_ctx_live,
     output logic prp_atc_req_valid,
     input logic prp_atc_req_ready,
     output atc_req_t prp_atc_req,
@@ -303,7 +304,8 @@ module bnv_prp
       .start_left(start_left),
       .start_func(start_func),
       .start_gen(start_gen),
-      .ctx_run(active_q | keep_q),
+      .ctx_run(active_q | (keep_q & dma_prp_ctx_live)),
+      .ctx_live(dma_prp_ctx_live),
       .ctx_busy(busy_q),
       .ring_rp(rp_q),
       .ctx_mask(mask_q),
@@ -435,12 +437,10 @@ module bnv_prp
       s1_bad = 1'b1;
       s1_bad_status = fetch_err_status[s1_ctx_q];
     end else if (chain_slot) begin
-      // A chain into the last qword of a page would hold no data entry and could chain forever,
-      // so it is refused like a misaligned one
+      // The pointer to the next list page is a list entry, so it must be page aligned too
       s1_step = STEP_CHAIN;
-      s1_ptr = ring_rd_data;
-      s1_bad  = (ring_rd_data[2:0] != 3'd0) ||
-          ((ring_rd_data[31:0] & mask_q[s1_ctx_q]) == (mask_q[s1_ctx_q] - 32'd7));
+      s1_ptr  = ring_rd_data;
+      s1_bad  = (ring_rd_data[31:0] & mask_q[s1_ctx_q]) != '0;
     end else begin
       s1_step = STEP_ENTRY;
       s1_ptr  = ring_rd_data;
@@ -612,6 +612,12 @@ module bnv_prp
               end
             end
           endcase
+        end
+
+        // A walk kept for the next chunk is dropped once the DMA engine ends or stops its transfer,
+        // because the host may free the list after the XFER_DONE
+        if (!dma_prp_ctx_live[c]) begin
+          keep_q[c] <= 1'b0;
         end
 
         // Another context taking over the tag makes this walk stale

@@ -25,6 +25,7 @@ module bnv_prp_fetch
     input logic [FUNC_W-1:0] start_func,
     input logic [GEN_W-1:0] start_gen,
     input logic [NUM_CTX-1:0] ctx_run,
+    input logic [NUM_CTX-1:0] ctx_live,
     input logic [NUM_CTX-1:0] ctx_busy,
     input logic [NUM_CTX-1:0][RING_PTR_W-1:0] ring_rp,
     input logic [NUM_CTX-1:0][31:0] ctx_mask,
@@ -198,12 +199,15 @@ module bnv_prp_fetch
   // Selection of a context that needs a block. Without bus mastering, or once the function has
   // been reset, no list read is started and the walk fails once it runs out of entries, so its
   // transfer can end. A reset walk must fail rather than wait, because its DMA context holds the
-  // function's reset until the chunk it asked for is closed.
+  // function's reset until the chunk it asked for is closed. A walk whose transfer the DMA engine
+  // has stopped reads a block only when its ring is empty, to close its chunk without an error of
+  // its own.
   always_comb begin
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
       want_block[c] = ctx_run[c] && list_q[c] && !(start_valid && (start_ctx == CTX_W'(c))) &&
           (state_q[c] == FETCH_IDLE) && !err_q[c] && (left_q[c] != '0) && !ctx_fresh_q[c] &&
-          ((wp_q[c] - ring_rp[c]) <= RING_PTR_W'(RING_DEPTH - BLOCK_MAX_QW));
+          ((wp_q[c] - ring_rp[c]) <= RING_PTR_W'(RING_DEPTH - BLOCK_MAX_QW)) &&
+          (ctx_live[c] || (wp_q[c] == ring_rp[c]));
       stale[c] = want_block[c] && !ctx_gen_ok_q[c];
       want[c] = want_block[c] && !stale[c] && ctx_bme_q[c];
       no_bme[c] = want_block[c] && !stale[c] && !ctx_bme_q[c];
@@ -274,9 +278,9 @@ module bnv_prp_fetch
       calc_gran_qw_q <= 10'(({1'b0, ~addr_q[pick_ctx][11:0]} + 13'd1) >> 3);
       calc_cap_qw_q <= (fn_mrrs[func_q[pick_ctx]] >= 3'd2) ? (QW_W + 1)'(BLOCK_MAX_QW) :
           (QW_W + 1)'(5'd16 << fn_mrrs[func_q[pick_ctx]]);
-      // The walker refuses a chain into the last qword of a list page, so that qword is not read
+      // The walker refuses a next list page pointer with an offset, so nothing behind it is read
       calc_bad_q <= (addr_q[pick_ctx][2:0] != 3'd0) ||
-          (chained_q[pick_ctx] && ((~addr_q[pick_ctx][31:0] & ctx_mask[pick_ctx] & ~32'd7) == '0));
+          (chained_q[pick_ctx] && ((addr_q[pick_ctx][31:0] & ctx_mask[pick_ctx]) != '0));
     end
   end
 

@@ -264,6 +264,7 @@ module bnv_top
   logic prp_dma_seg_valid;
   logic prp_dma_seg_ready;
   prp_seg_t prp_dma_seg;
+  logic [NUM_XCTX-1:0] dma_prp_ctx_live;
   logic prp_atc_req_valid;
   logic prp_atc_req_ready;
   atc_req_t prp_atc_req;
@@ -646,6 +647,7 @@ module bnv_top
       .prp_dma_seg_valid(prp_dma_seg_valid),
       .prp_dma_seg_ready(prp_dma_seg_ready),
       .prp_dma_seg(prp_dma_seg),
+      .dma_prp_ctx_live(dma_prp_ctx_live),
       .prp_atc_req_valid(prp_atc_req_valid),
       .prp_atc_req_ready(prp_atc_req_ready),
       .prp_atc_req(prp_atc_req),
@@ -691,6 +693,7 @@ module bnv_top
       .prp_dma_seg_valid(prp_dma_seg_valid),
       .prp_dma_seg_ready(prp_dma_seg_ready),
       .prp_dma_seg(prp_dma_seg),
+      .dma_prp_ctx_live(dma_prp_ctx_live),
       .dma_atc_req_valid(dma_atc_req_valid),
       .dma_atc_req_ready(dma_atc_req_ready),
       .dma_atc_req(dma_atc_req),

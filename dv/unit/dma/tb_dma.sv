@@ -28,6 +28,7 @@ module tb_dma;
   logic prp_dma_seg_valid;
   logic prp_dma_seg_ready;
   prp_seg_t prp_dma_seg;
+  logic [NUM_XCTX-1:0] dma_prp_ctx_live;
   logic prp_atc_req_valid;
   logic prp_atc_req_ready;
   atc_req_t prp_atc_req;
@@ -128,6 +129,7 @@ module tb_dma;
       .prp_dma_seg_valid(prp_dma_seg_valid),
       .prp_dma_seg_ready(prp_dma_seg_ready),
       .prp_dma_seg(prp_dma_seg),
+      .dma_prp_ctx_live(dma_prp_ctx_live),
       .dma_atc_req_valid(dma_atc_req_valid),
       .dma_atc_req_ready(dma_atc_req_ready),
       .dma_atc_req(dma_atc_req),
@@ -206,6 +208,7 @@ module tb_dma;
       .prp_dma_seg_valid(prp_dma_seg_valid),
       .prp_dma_seg_ready(prp_dma_seg_ready),
       .prp_dma_seg(prp_dma_seg),
+      .dma_prp_ctx_live(dma_prp_ctx_live),
       .prp_atc_req_valid(prp_atc_req_valid),
       .prp_atc_req_ready(prp_atc_req_ready),
       .prp_atc_req(prp_atc_req),
@@ -1220,6 +1223,33 @@ module tb_dma;
           fail($sformatf("function of tag %0d never busy while its XFER was held",
                          dma_track_done.tag));
         busy_seen.delete(int'(dma_track_done.tag));
+      end
+    end
+  end
+
+  // No list read of a context is offered after its transfer's XFER_DONE was taken, until the
+  // context asks for a chunk of its next transfer
+  int ctx_tag[NUM_XCTX];
+  bit ctx_ended[NUM_XCTX];
+  bit prp_tx_held_q = 0;
+  int list_reads_checked = 0;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (prp_tx_valid && !prp_tx_held_q) begin
+        int c;
+        c = int'(prp_tx_hdr.tag) - PRP_TAG_BASE;
+        list_reads_checked++;
+        if (c >= 0 && c < NUM_XCTX && ctx_ended[c])
+          fail($sformatf("list read of context %0d offered after the XFER_DONE of tag %0d", c,
+                         ctx_tag[c]));
+      end
+      prp_tx_held_q <= prp_tx_valid && !prp_tx_ready;
+      for (int c = 0; c < NUM_XCTX; c++)
+      if (dma_track_done_valid && dma_track_done_ready && ctx_tag[c] == int'(dma_track_done.tag))
+        ctx_ended[c] <= 1'b1;
+      if (dma_prp_req_valid && dma_prp_req_ready) begin
+        ctx_tag[dma_prp_req.ctx]   <= int'(dma_prp_req.tag);
+        ctx_ended[dma_prp_req.ctx] <= 1'b0;
       end
     end
   end

@@ -38,6 +38,7 @@ module tb_prp;
   logic [NUM_FUNC-1:0][2:0] fn_mrrs;
   logic [NUM_FUNC-1:0] fn_bme = '1;
   logic tx_rd_drop_valid = 1'b0;
+  logic [NUM_XCTX-1:0] dma_prp_ctx_live = '0;
   logic [RD_TAG_W-1:0] tx_rd_drop_tag = '0;
   logic [NUM_FUNC-1:0][15:0] fn_rid;
   glb_cfg_t fw_glb_cfg;
@@ -54,6 +55,7 @@ module tb_prp;
       .prp_dma_seg_valid(prp_dma_seg_valid),
       .prp_dma_seg_ready(prp_dma_seg_ready),
       .prp_dma_seg(prp_dma_seg),
+      .dma_prp_ctx_live(dma_prp_ctx_live),
       .prp_atc_req_valid(prp_atc_req_valid),
       .prp_atc_req_ready(prp_atc_req_ready),
       .prp_atc_req(prp_atc_req),
@@ -357,8 +359,8 @@ module tb_prp;
         longint unsigned e;
         if ((a % pg == pg - 8) && (k < n - 1)) begin
           a = mem_rd(a);
-          // A chain must be qword aligned and leave room for a data entry
-          if ((a % 8 != 0) || ((a % pg == pg - 8) && (k < n - 1))) begin
+          // The pointer to the next list page is a list entry, so it must be page aligned
+          if (a % pg != 0) begin
             cmds[ci].expect_err_at = int'(pg * k - off1);
             cmds[ci].expect_status = ST_INVALID_PRP_OFFSET;
             return;
@@ -402,7 +404,7 @@ module tb_prp;
       if (left <= room) return;
       left -= room - 1;
       a = mem_rd(page_end - 8);
-      if ((a % 8 != 0) || (a % pg == pg - 8)) return;
+      if (a % pg != 0) return;
     end
   endfunction
 
@@ -465,6 +467,33 @@ module tb_prp;
   cmd_t cmds[$];
   job_t jobs[$];
   int ctx_job[NUM_XCTX];
+
+  // DMA side view of each context: live while it holds a transfer that has not been stopped. A
+  // context freed by a stop rests two cycles, as the DMA engine cannot reuse it at once.
+  bit ctx_stop[NUM_XCTX];
+  int ctx_rest[NUM_XCTX];
+  int stop_pending = 0;
+  int stop_active = 0;
+  int stop_kept = 0;
+
+  always @(negedge clk) begin
+    for (int k = 0; k < NUM_XCTX; k++) dma_prp_ctx_live[k] <= rst_n && (ctx_job[k] >= 0) && !ctx_stop[k];
+  end
+
+  // A stopped transfer ends once its open chunk is closed. From the next cycle no list read of the
+  // command may be offered.
+  task automatic stop_end(int j);
+    int c;
+    c = jobs[j].ctx;
+    if (!jobs[j].done) xfers_done++;
+    jobs[j].err = 1;
+    jobs[j].waiting = 0;
+    jobs[j].done = 1;
+    ctx_stop[c] = 0;
+    ctx_rest[c] = 2;
+    ctx_job[c] = -1;
+    cmd_end[jobs[j].cmd] = $time + 2;
+  endtask
   int cmd_err_seen[$];
   int xfers_done = 0;
   int xfers_total = 0;
@@ -599,6 +628,7 @@ module tb_prp;
             end
           end
         end
+        if (prp_dma_seg.last && ctx_stop[jobs[j].ctx]) stop_end(j);
       end
     end
   end
@@ -611,7 +641,9 @@ module tb_prp;
 
   always @(posedge clk) begin
     if (rst_n) begin
+      foreach (ctx_rest[k]) if (ctx_rest[k] > 0) ctx_rest[k]--;
       foreach (jobs[j]) begin
+        if (!jobs[j].done && !jobs[j].waiting && ctx_stop[jobs[j].ctx]) stop_end(j);
         if (!jobs[j].done && !jobs[j].waiting && req_q.size() < 2 && rnd(2) == 0) send_chunk(j);
         if (jobs[j].done && !jobs[j].retired) begin
           jobs[j].retired = 1;
@@ -629,7 +661,7 @@ module tb_prp;
           int free_ctx;
           free_ctx = -1;
           for (int k = 0; k < NUM_XCTX; k++)
-          if (ctx_job[k] < 0 && free_ctx < 0 && rnd(3) == 0) free_ctx = k;
+          if (ctx_job[k] < 0 && ctx_rest[k] == 0 && free_ctx < 0 && rnd(3) == 0) free_ctx = k;
           if (free_ctx >= 0) begin
             job_t jb;
             jb.cmd = i;
@@ -667,8 +699,8 @@ module tb_prp;
       int tot;
       f   = rnd(NUM_FUNC);
       tot = 4 * (1 + rnd(rnd(2) ? 1024 : 20000));
-      add_cmd(f, tot, 4 * rnd(1024 * (f == 3 ? 2 : 1)), 8 * rnd(512 * (f == 3 ? 2 : 1)), 8 * rnd(512
-              ), 1 + rnd(4));
+      add_cmd(f, tot, 4 * rnd(1024 * (f == 3 ? 2 : 1)), 8 * rnd(512 * (f == 3 ? 2 : 1)),
+              (rnd(8) == 0) ? 8 * rnd(512) : 0, 1 + rnd(4));
     end
   endtask
 
@@ -782,9 +814,11 @@ module tb_prp;
       add_cmd(0, 16384, 0, 0, 0, 2);
       add_cmd(0, 16384, 'h800, 'h300, 0, 3);
       add_cmd(2, 65536, 'h20c, 'hff0, 0, 4);
-      add_cmd(1, 131072, 'h44, 'hfe8, 'hff8, 5);
+      add_cmd(1, 131072, 'h44, 'hfe8, 0, 5);
       add_cmd(0, 1024 * 1024, 'h10, 'hf00, 0, 6);
-      add_cmd(3, 40960, 'h1ff4, 'h1ff0, 'h1ff8, 3);
+      add_cmd(3, 40960, 'h1ff4, 'h1ff0, 0, 3);
+      // A next list page pointer with an offset ends the walk
+      add_cmd(2, 65536, 'h30, 'hfd0, 'h100, 2);
       add_cmd(3, 12288, 'h1000, 0, 0, 2);
       add_random_cmds(60);
     end else if (test_name == "prp_tx_stall") begin
@@ -838,7 +872,7 @@ module tb_prp;
       // Long list walks on every function, function 1 loses bus mastering early on
       for (int i = 0; i < 16; i++) begin
         add_cmd(i % NUM_FUNC, (i % NUM_FUNC == 1) ? 2048 * 1024 : 256 * 1024, 4 * rnd(1024),
-                8 * rnd(512), 8 * rnd(512), 1 + rnd(4));
+                8 * rnd(512), 0, 1 + rnd(4));
       end
       fork
         begin
@@ -873,7 +907,7 @@ module tb_prp;
       // no more list blocks and must end with an error segment, or its transfer never finishes.
       for (int i = 0; i < 16; i++) begin
         add_cmd(i % NUM_FUNC, (i % NUM_FUNC == 1) ? 2048 * 1024 : 256 * 1024, 4 * rnd(1024),
-                8 * rnd(512), 8 * rnd(512), 1 + rnd(4));
+                8 * rnd(512), 0, 1 + rnd(4));
       end
       fork
         begin
@@ -933,6 +967,10 @@ module tb_prp;
       // Command Abort Requested: function 2 is reset while a list read of its walk is pending
       add_cmd(2, 256 * 4096, 0, 0, 0, 1);
       add_cmd(2, 256 * 4096, 'h20, 'hfa0, 0, 1);
+      // A next list page pointer 100h into its page ends the walk there, and nothing of that page
+      // may be read
+      add_cmd(1, 64 * 4096, 0, 'hf00, 'h100, 1);
+      if (cmds[11].expect_err_at != 4096 * 32) fail("reference missed the next list page offset");
       // The first two fetch slower than they walk, so the walker waits on every block and the next
       // read is always pending when it reaches the bad entry
       foreach (cmds[i]) if (i != 7 && i != 8) slow_lists(i, (i < 2) ? 150 : 40);
@@ -952,6 +990,33 @@ module tb_prp;
             stale_pending = 1;
             stale_func = 2;
             life_fn_gen[2] <= life_fn_gen[2] + 1'b1;
+          end
+        end
+      join_none
+    end else if (test_name == "prp_xfer_stop") begin
+      // The DMA side stops transfers in the middle of long list walks, mostly while a list read of
+      // the context is being prepared. The walk must still close its open chunk.
+      for (int i = 0; i < 24; i++)
+      add_cmd(i % NUM_FUNC, 512 * 1024, 4 * rnd(1024), 8 * rnd(512), 0, 1 + rnd(3));
+      foreach (cmds[i]) slow_lists(i, 30);
+      fork
+        begin
+          wait (rst_n);
+          forever begin
+            @(posedge clk);
+            for (int k = 0; k < NUM_XCTX; k++) begin
+              int j;
+              bit pending;
+              j = ctx_job[k];
+              pending = int'(dut.u_fetch.state_q[k]) inside {1, 2, 3};
+              if (j >= 0 && !ctx_stop[k] && !jobs[j].done && jobs[j].pos > jobs[j].xfer_off &&
+                  rnd(pending ? 60 : 600) == 0) begin
+                ctx_stop[k] = 1;
+                if (pending) stop_pending++;
+                if (jobs[j].waiting) stop_active++;
+                else stop_kept++;
+              end
+            end
           end
         end
       join_none
@@ -1020,6 +1085,13 @@ module tb_prp;
       if (i != 9 && i != 10 && !cmd_failed(i)) fail($sformatf("command %0d did not fail", i));
       if (!stale_pending) fail("function 2 was not reset while a list read was pending");
       if (stale_errors == 0) fail("no walk of function 2 ended with Command Abort Requested");
+    end
+    if (test_name == "prp_xfer_stop") begin
+      $display("prp: %0d transfers stopped, %0d with a list read being prepared, %0d between chunks",
+               stop_active + stop_kept, stop_pending, stop_kept);
+      if (stop_pending == 0) fail("no transfer was stopped while a list read was being prepared");
+      if (stop_active == 0) fail("no transfer was stopped with a chunk open");
+      if (stop_kept == 0) fail("no transfer was stopped between chunks");
     end
     if (test_name == "prp_stale" && stale_errors == 0)
       fail("no list walk of the reset function ended with Command Abort Requested");
