@@ -235,6 +235,15 @@ not pick a context whose list read is ready for TX or waits in the header regist
 that ends the walk therefore never overtakes the walk's own list read, and every list read of a
 failed transfer is on TX ahead of its XFER_DONE. A walk that fails at intake starts no prefetch.
 
+A transfer can also end outside the PRP engine, for example on an AXI error or an abort. The DMA
+engine drives a live bit per context from its own context flags (``dma_prp_ctx_live``), and we
+read a list only for a context whose bit is set. There is one exception. A stopped transfer cannot
+send its XFER_DONE while its chunk is open, so a walk with an open chunk and an empty ring may
+still read the block it needs to close that chunk. It closes the chunk with ordinary segments,
+which the stopped context drops, because an error segment of ours would replace the status the
+DMA engine has already chosen. A walk kept for the next chunk is given up as soon as the bit
+drops, so the next XFER of a command restarts from the cursor.
+
 ``bnv_dma`` is the largest unit. Controller-to-host data is read from the AXI buffer and
 realigned to the host address. Host-to-controller data is read from the host with MRd split at
 the function's MRRS, and each read reserves its tag and its completion-buffer space (in 64-byte

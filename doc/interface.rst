@@ -570,6 +570,17 @@ Offset, and the rest of the block is unaffected.
 List entries are read in blocks of up to 512 bytes that never cross the end of a list page, and
 the next block is requested when half of the current one is used.
 
+The DMA engine tells the PRP engine, per transfer context, whether the context holds a transfer
+that has neither ended nor been stopped (``dma_prp_ctx_live``). A context is stopped by an abort,
+a function reset, a cleared bus master enable or a fatal function, and it fails on an AXI error, a
+failed data read or a refused translation of a data page. No list read of a transfer is sent after
+its XFER_DONE. While a chunk is open, the XFER_DONE waits for the chunk's last segment, so the walk
+of a stopped transfer still reads a list block when its ring is empty and it needs entries to
+close the chunk, but it prefetches nothing more. Once the chunk is closed, list blocks that were
+chosen but not yet sent are dropped, and a walk kept for the next chunk is given up. Note that
+this also holds after a transfer that succeeds. The next XFER of the command then reads its list
+again from the position left in the command's cursor.
+
 When the PRP engine ends a transfer with an error (Invalid PRP Offset, Data Transfer Error or
 Command Abort Requested), no further list read is sent for that transfer. A list block that was
 chosen but not yet sent is dropped, and a list read that was already sent leaves on the TX stream

@@ -295,17 +295,14 @@ Weaknesses
   reset needs up to two laps, so in the worst case 3,616 cycles of the 20,000-cycle budget are
   left for the queue clear, the host round trip and those lost cycles. The budget is asserted in
   every top-level test (``bnv_top_reset_sva``), but no test drives the sweep to its worst case.
-* A PRP walk that ends without an error stays with its transfer context for the command's next
-  XFER, and its prefetcher keeps reading list blocks until it holds 128 entries ahead of the walk.
-  The PRP engine does not learn when the DMA engine ends the transfer, so when a transfer fails
-  outside the PRP engine (an AXI error, a failed data read or an abort), the back end can complete
-  the command while a read of its list is still to come, and that read can follow the CQE. Such
-  reads stay inside the command's own list pages. No test has shown one. A transfer-end message
-  from the DMA engine that drops the walk would close it, and has not been built.
-* The PRP walk takes a pointer to the next list page that carries an offset, as long as it is
-  qword aligned and does not point at the last qword of a page. The reference model refuses any
-  such pointer that is not page aligned, as the NVMe rule for entries of a PRP list has it, and the
-  interface specification does not say which is meant. No top-level test builds such a list.
+* The PRP engine stops choosing list reads of a context in the cycle the DMA engine ends or stops
+  its transfer, but a read that was placed in the PRP engine's header register in the cycle before
+  is still sent. It is offered no later than the XFER_DONE leaves the DMA engine. Its order against
+  the command's CQE then rests on the TX arbiter, which has not been checked with TX held back at
+  that moment.
+* A walk is not kept across the XFERs of a command, so when the back end splits a command, each
+  XFER after the first reads its current list block again from the cursor. The cost in list reads
+  and latency has not been measured.
 * An XFER of a deleted SQ that is queued in the DMA engine still waits for its function's turn and
   a free transfer context before it is answered, because only a function in reset is flushed ahead
   of the turns. A deletion beside functions that hold every context with long transfers therefore

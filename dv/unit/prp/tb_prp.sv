@@ -475,6 +475,7 @@ module tb_prp;
   int stop_pending = 0;
   int stop_active = 0;
   int stop_kept = 0;
+  int stop_kept_pending = 0;
 
   always @(negedge clk) begin
     for (int k = 0; k < NUM_XCTX; k++) dma_prp_ctx_live[k] <= rst_n && (ctx_job[k] >= 0) && !ctx_stop[k];
@@ -1010,11 +1011,12 @@ module tb_prp;
               j = ctx_job[k];
               pending = int'(dut.u_fetch.state_q[k]) inside {1, 2, 3};
               if (j >= 0 && !ctx_stop[k] && !jobs[j].done && jobs[j].pos > jobs[j].xfer_off &&
-                  rnd(pending ? 60 : 600) == 0) begin
+                  rnd(jobs[j].waiting ? (pending ? 200 : 2000) : 4) == 0) begin
                 ctx_stop[k] = 1;
                 if (pending) stop_pending++;
                 if (jobs[j].waiting) stop_active++;
                 else stop_kept++;
+                if (pending && !jobs[j].waiting) stop_kept_pending++;
               end
             end
           end
@@ -1089,6 +1091,8 @@ module tb_prp;
     if (test_name == "prp_xfer_stop") begin
       $display("prp: %0d transfers stopped, %0d with a list read being prepared, %0d between chunks",
                stop_active + stop_kept, stop_pending, stop_kept);
+      if (stop_kept_pending == 0)
+        fail("no transfer was stopped between chunks while a list read was being prepared");
       if (stop_pending == 0) fail("no transfer was stopped while a list read was being prepared");
       if (stop_active == 0) fail("no transfer was stopped with a chunk open");
       if (stop_kept == 0) fail("no transfer was stopped between chunks");
