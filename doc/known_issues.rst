@@ -80,19 +80,6 @@ Failing tests
   the drain between two of those flags. This has not been analysed further. The seed passed on the
   design before the PRP engine stopped sending list reads of ended walks, which moved its timing.
   The other 23 seeds pass, seed_sandy_cove included, and so do the 6 CI seeds.
-* ``top:top:prp_err_list_stop``: a chained PRP list whose pointer to the next list page (the
-  last qword of the first list page) carries an offset of 100h is followed. The block sends a
-  512-byte list read at that pointer, 100h into the next list page, where it should end the
-  transfer with Invalid PRP Offset and read nothing of that page, because the PRP walk follows
-  section 4.3.1 of the NVMe specification, which gives a list pointer inside a list no offset.
-  The reference model stops both seeds at that read (cycle 55,098 on seed_gentle_rain). With that
-  case left out of a copy of the test, the other nine cases pass on both seeds: no list read of a
-  failed command is offered after its failing XFER_DONE, and none reaches past the block after
-  the error, with the next block's read held for 3,000 cycles or failed with UR. With PRP1 off
-  dword alignment the first list block is still read, and its MRd is offered in the same cycle as
-  the XFER_DONE with Invalid PRP Offset (cycle 7,285 on seed_gentle_rain), which the test allows.
-  The cycle watchdog of 130,000 comes from the nine-case runs (88,965 and 89,420 cycles) and an
-  estimate of about 10,000 cycles for the tenth case.
 * ``top:top:window_off_pool``: with ``ADMIT_WINDOW`` 0 and function 9's ``SHARED_CAP`` at
   FFFh, function 9 fills four SQs of 512 entries with 1,768 flush commands that the back end
   holds. The specification says it then holds exactly 1,568 commands (its 32 reserved slots and
