@@ -570,16 +570,20 @@ Offset, and the rest of the block is unaffected.
 List entries are read in blocks of up to 512 bytes that never cross the end of a list page, and
 the next block is requested when half of the current one is used.
 
-The DMA engine tells the PRP engine, per transfer context, whether the context holds a transfer
-that has neither ended nor been stopped (``dma_prp_ctx_live``). A context is stopped by an abort,
-a function reset, a cleared bus master enable or a fatal function, and it fails on an AXI error, a
-failed data read or a refused translation of a data page. No list read of a transfer is sent after
-its XFER_DONE. While a chunk is open, the XFER_DONE waits for the chunk's last segment, so the walk
-of a stopped transfer still reads a list block when its ring is empty and it needs entries to
-close the chunk, but it prefetches nothing more. Once the chunk is closed, list blocks that were
-chosen but not yet sent are dropped, and a walk kept for the next chunk is given up. Note that
-this also holds after a transfer that succeeds. The next XFER of the command then reads its list
-again from the position left in the command's cursor.
+No list read of a transfer is sent after its XFER_DONE. The DMA engine marks a transfer context
+live while it holds a transfer that has neither ended nor been stopped (``dma_prp_ctx_live``),
+and the PRP engine reads lists only for live contexts. A transfer is stopped by an abort, a
+function reset, a cleared bus master enable or a fatal function, and it fails on an AXI error, a
+failed data read or a refused translation of a data page. The DMA engine asks the PRP engine for
+the segments of a transfer in pieces of up to 4 KiB, and the XFER_DONE waits until the piece it
+asked for last is complete. A stopped walk therefore still reads a list block when it has no
+entries left and needs one to complete that piece, but it prefetches no further block. A list block
+that was chosen but not yet sent when the context stopped being live is dropped.
+
+The walk is not kept from one XFER to the next, so each XFER of a command that the back end
+splits reads its current list block again. For example, when a 1 MiB command with a page-aligned
+PRP1 and 4 KiB pages is split into two XFERs of 512 KiB, the second one reads the list again from
+the entry for its first page, the 128th entry of the list.
 
 When the PRP engine ends a transfer with an error (Invalid PRP Offset, Data Transfer Error or
 Command Abort Requested), no further list read is sent for that transfer. A list block that was
