@@ -164,6 +164,17 @@ trip still fit. The DMA engine answers the queued XFERs of a function in reset a
 functions' turns and without a transfer context, so the drain never waits for contexts that other
 functions hold with long transfers.
 
+A normal shutdown uses a shorter drain. The function leaves ``FN_RUN``, which stops new grants,
+and ``EV_SHUTDOWN`` is raised once the arbiter, the fetch engine and the tracker hold nothing of
+it. The arbiter sees the run state through its registered pick candidates and then its registered
+pick, so a grant can still be popped up to ``ARB_STOP_CYCLES`` (2) cycles after the state changes,
+and it shows in the arbiter's busy flag one cycle after the pop. Both drains therefore ignore the
+busy flags until the function has been out of ``FN_RUN`` for ``ARB_STOP_CYCLES`` cycles. For
+example, with the CC.SHN write taking effect in cycle N, a grant popped in cycle N+1 is counted
+from N+2, which is the first cycle the drain samples. If the arbiter's pick gains a stage,
+``ARB_STOP_CYCLES`` in ``bnv_pkg`` must grow with it. The arbiter checker asserts that every grant
+pop has its function in ``FN_RUN`` that many cycles earlier.
+
 Clearing bus master enable on a running function is treated as a fatal error of that function.
 Its CQEs and MSI-X messages wait in a per-function structure inside the completion engine, never
 in a shared queue, until the host resets the function.

@@ -1028,7 +1028,8 @@ returns SHST = 01b, and so does one after a CC.SHN = 10b write. A read in the ve
 still return the old value, because the write reaches the lifecycle unit through one register.
 When every command of the function has completed, the block raises ``EV_SHUTDOWN`` for firmware,
 and CSTS.SHST becomes 10b when firmware writes the function number to ``SHN_ACK`` after it has
-taken the event.
+taken the event. A command whose doorbell came shortly before the CC write may still be fetched,
+and it then completes before ``EV_SHUTDOWN``. A command that is not fetched stays in its SQ.
 
 Controller fatal status
 ~~~~~~~~~~~~~~~~~~~~~~~

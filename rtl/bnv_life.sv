@@ -60,6 +60,7 @@ module bnv_life
 );
 
   localparam int unsigned FIDX_W = (NUM_FUNC > 1) ? $clog2(NUM_FUNC) : 1;
+  localparam int unsigned STOP_W = $clog2(ARB_STOP_CYCLES + 1);
 
   // Cause bits, reported as the info of EV_RESET_DONE and EV_FATAL
   localparam int unsigned CAUSE_W = 9;
@@ -115,6 +116,7 @@ module bnv_life
     logic [2:0] ev_pend;
     logic [CAUSE_W-1:0] fatal_info;
     logic [CAUSE_W-1:0] done_info;
+    logic [STOP_W-1:0] stop_age;
   } fn_ctx_t;
 
   // Admin queue parameters saved at the CC.EN write
@@ -245,6 +247,7 @@ module bnv_life
     logic shn_ack_hit;
     logic any_busy;
     logic cmd_idle;
+    logic grant_stopped;
     logic abort_grant;
     logic qctx_grant;
     logic qctx_done_hit;
@@ -268,6 +271,9 @@ module bnv_life
     assign any_busy = arb_fn_busy[f] || fetch_fn_busy[f] || track_fn_busy[f] || prp_fn_busy[f] ||
         dma_fn_busy[f] || atc_fn_busy[f] || cpl_fn_busy[f];
     assign cmd_idle = !arb_fn_busy[f] && !fetch_fn_busy[f] && !track_fn_busy[f];
+    // A grant popped on our last running cycles reaches the arbiter's busy flag only after the
+    // stop does, so both drains wait for the stop to age before they trust the flags.
+    assign grant_stopped = (ctx_q[f].stop_age == STOP_W'(ARB_STOP_CYCLES));
     assign abort_grant = abort_take && (abort_pick == FIDX_W'(f));
     assign qctx_grant = qctx_take && (qctx_pick == FIDX_W'(f));
     assign qctx_done_hit = (qe_state_q == QE_WAIT) && qctx_life_done_valid &&
@@ -338,7 +344,7 @@ module bnv_life
           end
         end
         STEP_RST_DRAIN: begin
-          if (ctx_q[f].abort_done && !any_busy) ctx_d.step = STEP_RST_QCTX;
+          if (ctx_q[f].abort_done && grant_stopped && !any_busy) ctx_d.step = STEP_RST_QCTX;
         end
         STEP_RST_QCTX: begin
           if (qctx_grant) ctx_d.step = STEP_RST_WAIT;
@@ -378,7 +384,7 @@ module bnv_life
           end
         end
         STEP_SHN_DRAIN: begin
-          if (cmd_idle) begin
+          if (grant_stopped && cmd_idle) begin
             ctx_d.step = STEP_SHN_ACK;
             ctx_d.ev_pend[EVP_SHUTDOWN] = 1'b1;
           end
@@ -479,6 +485,13 @@ module bnv_life
         ctx_d.pend_cause = '0;
         ctx_d.en_held = 1'b0;
         ctx_d.step = STEP_RST_ABORT;
+      end
+
+      // Age of the stop as the arbiter sees it
+      if (ctx_q[f].state == FN_RUN) begin
+        ctx_d.stop_age = '0;
+      end else if (!grant_stopped) begin
+        ctx_d.stop_age = ctx_q[f].stop_age + 1'b1;
       end
     end
 

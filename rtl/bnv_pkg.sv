@@ -23,6 +23,10 @@ package bnv_pkg;
   // keeps an SQ's rate independent of its grant size, so a low weight does not also cap the SQ.
   localparam int unsigned SQ_FETCH_LIMIT = 32;
   localparam int unsigned CPL_ROOM_W = 3;
+  // Cycles from a run state change to the last grant pop made on the old state. The arbiter
+  // registers its pick candidates and then the pick, so a grant can still leave this long after
+  // the function stops running, and the lifecycle unit waits it out before it trusts the busy flags.
+  localparam int unsigned ARB_STOP_CYCLES = 2;
 
   // PCIe read tags, split by owner
   localparam int unsigned RD_TAG_W = 8;

@@ -26,6 +26,7 @@ module bnv_arb_sva
     input logic qctx_init_valid,
     input logic init_pend,
     input logic [NUM_FUNC-1:0][GEN_W-1:0] life_fn_gen,
+    input fn_state_e [NUM_FUNC-1:0] life_fn_state,
 
     // Pipeline internals. The checker reads a few fields of each struct.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -61,6 +62,7 @@ module bnv_arb_sva
 
     // Scheduler internals
     input logic pop_take,
+    input logic [FUNC_W-1:0] pop_func,
     input logic [BUDGET_W-1:0] pop_budget,
     input logic [NUM_FUNC*6-1:0] rsv_used_flat,
     input logic [NUM_FUNC*(TAG_W+2)-1:0] shr_used_flat,
@@ -119,6 +121,15 @@ module bnv_arb_sva
       track_arb_slot_valid && $stable(
       track_arb_slot
   ));
+  // A grant pop of a function comes from a pick whose candidates saw it running
+  for (genvar f = 0; f < NUM_FUNC; f++) begin : g_run_grant
+    a_grant_needs_run :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      pop_take && (pop_func == FUNC_W'(unsigned'(f))) |->
+        $past(life_fn_state[f], ARB_STOP_CYCLES) == FN_RUN)
+    else $error("grant of function %0d popped after its run state stopped fetching", f);
+  end
+
   a_init_one_at_a_time :
   assert property (@(posedge clk) disable iff (!rst_n) qctx_init_valid |-> !init_pend);
 
@@ -321,6 +332,7 @@ bind bnv_arb bnv_arb_sva #(
     .qctx_init_valid(qctx_init_valid),
     .init_pend(init_pend_q),
     .life_fn_gen(life_fn_gen),
+    .life_fn_state(life_fn_state),
     .sq_valid(u_sq.sq_valid_q),
     .sq_linked(u_sq.sq_linked_q),
     .sq_fcount_flat(u_sq.sq_fcount_q),
@@ -350,6 +362,7 @@ bind bnv_arb bnv_arb_sva #(
     .relist_push_ready(relist_push_ready),
     .fn_busy_flat(fn_busy_q),
     .pop_take(fn_pop_take),
+    .pop_func(fn_pop_func),
     .pop_budget(fn_pop_budget),
     .rsv_used_flat(u_fn.rsv_used),
     .shr_used_flat(u_fn.shr_used),

@@ -72,6 +72,9 @@ module tb_life;
   logic cpl_life_fatal_valid;
   logic [FUNC_W-1:0] cpl_life_fatal_func;
   glb_cfg_t fw_glb_cfg;
+  logic [NUM_FUNC-1:0] race_arb_busy;
+  logic [NUM_FUNC-1:0] race_fetch_busy;
+  logic [NUM_FUNC-1:0] race_track_busy;
 
   bnv_life #(
       .NUM_FUNC(NUM_FUNC)
@@ -110,9 +113,9 @@ module tb_life;
       .life_fw_event(life_fw_event),
       .fw_life_shn_ack_valid(fw_life_shn_ack_valid),
       .fw_life_shn_ack_func(fw_life_shn_ack_func),
-      .arb_fn_busy(arb_fn_busy),
-      .fetch_fn_busy(fetch_fn_busy),
-      .track_fn_busy(track_fn_busy),
+      .arb_fn_busy(arb_fn_busy | race_arb_busy),
+      .fetch_fn_busy(fetch_fn_busy | race_fetch_busy),
+      .track_fn_busy(track_fn_busy | race_track_busy),
       .prp_fn_busy(prp_fn_busy),
       .dma_fn_busy(dma_fn_busy),
       .atc_fn_busy(atc_fn_busy),
@@ -372,6 +375,58 @@ module tb_life;
     end
   end
 
+  // Arbiter stand-in for the shutdown race. Its pick candidates and its pick are registered like
+  // the arbiter's, so a doorbell grant pops two cycles after the run state it was picked on. The
+  // command is then counted by the arbiter, the fetch engine and the tracker in turn, with no gap.
+  localparam int unsigned RACE_FUNC = 2;
+  int unsigned race_rung;
+  int unsigned race_taken;
+  logic race_cand_q;
+  logic race_pick_q;
+  int unsigned race_left[3];
+  int unsigned race_hold[3];
+  int unsigned race_pop_cycle;
+  bit race_late;
+
+  // A controller reset deletes the SQ, so a doorbell still pending then is dropped
+  always @(posedge clk) begin
+    bit pending;
+    bit pop;
+    pending = (race_rung != race_taken);
+    pop = race_pick_q && pending;
+    if (!rst_n || life_fn_state[RACE_FUNC] == FN_OFF) begin
+      race_taken  <= race_rung;
+      race_cand_q <= 1'b0;
+      race_pick_q <= 1'b0;
+      race_left   <= '{default: 0};
+    end else begin
+      race_cand_q <= pending && !pop && (life_fn_state[RACE_FUNC] == FN_RUN);
+      race_pick_q <= race_cand_q && !pop;
+      if (pop) begin
+        race_taken <= race_taken + 1;
+        race_late <= (life_fn_state[RACE_FUNC] != FN_RUN);
+        race_pop_cycle <= cycle;
+        race_left <= race_hold;
+      end else if (race_left[0] != 0) begin
+        race_left[0] <= race_left[0] - 1;
+      end else if (race_left[1] != 0) begin
+        race_left[1] <= race_left[1] - 1;
+      end else if (race_left[2] != 0) begin
+        race_left[2] <= race_left[2] - 1;
+      end
+    end
+  end
+
+  always_comb begin
+    race_arb_busy = '0;
+    race_fetch_busy = '0;
+    race_track_busy = '0;
+    race_arb_busy[RACE_FUNC] = (race_left[0] != 0);
+    race_fetch_busy[RACE_FUNC] = (race_left[0] == 0) && (race_left[1] != 0);
+    race_track_busy[RACE_FUNC] = (race_left[0] == 0) && (race_left[1] == 0) &&
+        (race_left[2] != 0);
+  end
+
   // Host and sideband drivers
   // The register target passes on bus mastering as RX saw it when it took the write, which is the
   // present level unless the caller gives another
@@ -609,6 +664,74 @@ module tb_life;
     cc_write(1, 32'h0046_0000);
     finish_reset(1);
     check(life_fn_csts[1] == '0 && life_fn_state[1] == FN_OFF, "reset after abrupt shutdown");
+  endtask
+
+  // CC.SHN = 01b written in each cycle offset around a doorbell and its grant. The shutdown event
+  // must wait for a command granted on the last running cycles, and no grant may follow it.
+  task automatic test_shn_race();
+    int unsigned granted;
+    int unsigned late;
+    int unsigned stopped;
+    granted = 0;
+    late = 0;
+    stopped = 0;
+    event_ready_pct = 100;
+    for (int offset = -3; offset <= 6; offset++) begin
+      int index;
+      int unsigned taken_before;
+      int unsigned event_cycle;
+      enable(RACE_FUNC);
+      repeat (3) @(negedge clk);
+      taken_before = race_taken;
+      race_hold[0] = 1 + ($urandom % 3);
+      race_hold[1] = 2 + ($urandom % 4);
+      race_hold[2] = 3 + ($urandom % 8);
+      fork
+        begin
+          repeat (4) @(negedge clk);
+          race_rung++;
+        end
+        begin
+          repeat (3 + offset) @(negedge clk);
+          cc_write(RACE_FUNC, 32'h0046_4001);
+        end
+      join
+      `WAIT_FOR(find_event(RACE_FUNC, EV_SHUTDOWN) >= 0, 200, $sformatf(
+                "offset %0d: no shutdown event", offset))
+      event_cycle = cycle;
+      index = find_event(RACE_FUNC, EV_SHUTDOWN);
+      event_seen.delete(index);
+      repeat (20) @(negedge clk);
+
+      // Granted commands complete first, a doorbell left behind stays pending
+      if (race_taken != taken_before) begin
+        granted++;
+        if (race_late) late++;
+        check(race_pop_cycle + race_hold[0] + race_hold[1] + race_hold[2] < event_cycle,
+              $sformatf("offset %0d: shutdown event at cycle %0d before the command granted at %0d completed",
+                        offset, event_cycle, race_pop_cycle));
+        check(race_pop_cycle < event_cycle, $sformatf("offset %0d: grant after the shutdown event",
+                                                      offset));
+      end else begin
+        stopped++;
+        check(race_rung != race_taken, $sformatf("offset %0d: doorbell lost", offset));
+      end
+      check(life_fn_csts[RACE_FUNC].shst_busy, "SHST must stay 01b until the acknowledge");
+
+      @(negedge clk);
+      fw_life_shn_ack_valid = 1'b1;
+      fw_life_shn_ack_func  = FUNC_W'(RACE_FUNC);
+      @(negedge clk);
+      fw_life_shn_ack_valid = 1'b0;
+      `WAIT_FOR(life_fn_csts[RACE_FUNC].shst_done, 10, "SHST did not go to 10b after the acknowledge")
+      cc_write(RACE_FUNC, 32'h0046_0000);
+      finish_reset(RACE_FUNC);
+      expect_event(RACE_FUNC, EV_RESET_DONE, CAUSE_CC_EN);
+    end
+    $display("shutdown race: %0d granted (%0d after the stop), %0d stopped before the grant",
+             granted, late, stopped);
+    check(late > 0 && stopped > 0, "the offsets missed the race window");
+    event_ready_pct = 60;
   endtask
 
   task automatic test_cfs();
@@ -907,6 +1030,7 @@ module tb_life;
 
   initial begin
     cycle = 0;
+    race_rung = 0;
     max_flr_cycles = 0;
     abort_delay_max = 100;
     qctx_delay_max = 20;
@@ -930,6 +1054,7 @@ module tb_life;
       "cc_clear": test_cc_clear();
       "flr_busy": test_flr_busy(12);
       "shutdown": test_shutdown();
+      "shn_race": test_shn_race();
       "cfs": test_cfs();
       "en_held": test_en_held();
       "two_resets": test_two_resets();
@@ -943,6 +1068,8 @@ module tb_life;
         test_cc_clear();
         test_flr_busy(6);
         test_shutdown();
+        reset_dut();
+        test_shn_race();
         reset_dut();
         test_cfs();
         reset_dut();
