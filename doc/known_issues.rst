@@ -71,15 +71,16 @@ Failing tests
   transfer wait more often for one of the flooding function's. Whether the rest comes from sharing TX with the missing
   function's data or from fills taking lookup slots has not been separated. It is a breach of
   latency isolation between functions.
-* ``long:top:random_err``: seed_late_autumn of ``make test-long`` fails at cycle 76,078. Function
-  46 rings an SQ tail doorbell at cycle 76,028 and writes CC.SHN for a normal shutdown at 76,034.
-  Firmware takes ``EV_SHUTDOWN`` at 76,048, and only then does the SQE read of the new command
-  leave, so SHST reaches 10b with the command fetched and not completed. The shutdown drain waits
-  for the busy flags of the arbiter, the fetch engine and the tracker, so either the SQ was granted
-  after the shutdown had started, which the specification rules out, or the grant slipped past
-  the drain between two of those flags. This has not been analysed further. The seed passed on the
-  design before the PRP engine stopped sending list reads of ended walks, which moved its timing.
-  The other 23 seeds pass, seed_sandy_cove included, and so do the 6 CI seeds.
+* ``long:top:random_err``: seed_late_autumn of ``make test-long`` failed at cycle 76,078 with a
+  command of function 46 fetched after ``EV_SHUTDOWN`` and never completed. Reading the RTL, we
+  found a hole in the normal shutdown drain that fits this trace. The arbiter registers its pick candidates and then its pick, so a grant
+  could still be popped two cycles after the function left ``FN_RUN``, and it reached the
+  arbiter's busy flag one cycle later, after the drain had already seen the function idle. Both
+  drains of ``bnv_life`` now wait ``ARB_STOP_CYCLES`` cycles after the run state falls before they
+  sample the busy flags, and the life bench case ``shn_race`` covers each CC.SHN offset around a
+  doorbell grant and fails on the old drain. The top-level testbench has not yet been run on the
+  fixed design, so the failing seed and the other 23 long seeds still have to be rerun before
+  this bullet can go.
 * ``top:top:prp_err_list_stop``: a chained PRP list whose pointer to the next list page (the
   last qword of the first list page) carries an offset of 100h is followed. The block sends a
   512-byte list read at that pointer, 100h into the next list page, where it should end the
