@@ -73,14 +73,16 @@ Failing tests
   latency isolation between functions.
 * ``long:top:random_err``: seed_late_autumn of ``make test-long`` failed at cycle 76,078 with a
   command of function 46 fetched after ``EV_SHUTDOWN`` and never completed. Reading the RTL, we
-  found a hole in the normal shutdown drain that fits this trace. The arbiter registers its pick candidates and then its pick, so a grant
-  could still be popped two cycles after the function left ``FN_RUN``, and it reached the
-  arbiter's busy flag one cycle later, after the drain had already seen the function idle. Both
+  found a hole in the normal shutdown drain that fits this trace. The arbiter registers its pick
+  candidates and then its pick, so a grant could still be popped two cycles after the function
+  left ``FN_RUN``, and it reached the arbiter's busy flag one cycle later, after the drain had
+  already seen the function idle. Both
   drains of ``bnv_life`` now wait ``ARB_STOP_CYCLES`` cycles after the run state falls before they
   sample the busy flags, and the life bench case ``shn_race`` covers each CC.SHN offset around a
-  doorbell grant and fails on the old drain. The top-level testbench has not yet been run on the
-  fixed design, so the failing seed and the other 23 long seeds still have to be rerun before
-  this bullet can go.
+  doorbell grant and fails on the old drain. On the fixed design seed_late_autumn passes in
+  99,765 cycles, and so do seed_pale_moon, seed_bright_meadow, seed_sandy_cove and
+  seed_faded_willow and the 6 CI seeds. The other long seeds have not been rerun, so the bullet
+  stays until all 24 pass.
 * ``top:top:prp_err_list_stop``: a chained PRP list whose pointer to the next list page (the
   last qword of the first list page) carries an offset of 100h is followed. The block sends a
   512-byte list read at that pointer, 100h into the next list page, where it should end the
