@@ -80,9 +80,10 @@ Failing tests
   drains of ``bnv_life`` now wait ``ARB_STOP_CYCLES`` cycles after the run state falls before they
   sample the busy flags, and the life bench case ``shn_race`` covers each CC.SHN offset around a
   doorbell grant and fails on the old drain. On the fixed design seed_late_autumn passes in
-  99,765 cycles, and so do seed_pale_moon, seed_bright_meadow, seed_sandy_cove and
-  seed_faded_willow and the 6 CI seeds. The other long seeds have not been rerun, so the bullet
-  stays until all 24 pass.
+  99,765 cycles. Eight more long seeds pass on it (seed_pale_moon, seed_bright_meadow,
+  seed_sandy_cove, seed_faded_willow, seed_calm_harbor, seed_hollow_pine, seed_tall_cedar and
+  seed_quick_sparrow), and so do the 6 CI seeds. The other 15 long seeds have not been rerun, so
+  the bullet stays until all 24 pass.
 * ``top:top:prp_err_list_stop``: a chained PRP list whose pointer to the next list page (the
   last qword of the first list page) carries an offset of 100h is followed. The block sends a
   512-byte list read at that pointer, 100h into the next list page, where it should end the
