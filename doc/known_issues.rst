@@ -102,15 +102,19 @@ Failing tests
   to follow each active function's weighted share of it, and at equal weights a fair share still
   lets function 0 move 4 KiB while function 1's 4 KiB waits or interleaves, about 80 cycles, the
   whole allowance. It is a breach of latency isolation between functions.
-* ``long:top:random_err``: seed_late_autumn of ``make test-long`` fails at cycle 76,078. Function
-  46 rings an SQ tail doorbell at cycle 76,028 and writes CC.SHN for a normal shutdown at 76,034.
-  Firmware takes ``EV_SHUTDOWN`` at 76,048, and only then does the SQE read of the new command
-  leave, so SHST reaches 10b with the command fetched and not completed. The shutdown drain waits
-  for the busy flags of the arbiter, the fetch engine and the tracker, so either the SQ was granted
-  after the shutdown had started, which the specification rules out, or the grant slipped past
-  the drain between two of those flags. This has not been analysed further. The seed passed on the
-  design before the PRP engine stopped sending list reads of ended walks, which moved its timing.
-  The other 23 seeds pass, seed_sandy_cove included, and so do the 6 CI seeds.
+* ``long:top:random_err``: seed_late_autumn of ``make test-long`` failed at cycle 76,078 with a
+  command of function 46 fetched after ``EV_SHUTDOWN`` and never completed. Reading the RTL, we
+  found a hole in the normal shutdown drain that fits this trace. The arbiter registers its pick
+  candidates and then its pick, so a grant could still be popped two cycles after the function
+  left ``FN_RUN``, and it reached the arbiter's busy flag one cycle later, after the drain had
+  already seen the function idle. Both
+  drains of ``bnv_life`` now wait ``ARB_STOP_CYCLES`` cycles after the run state falls before they
+  sample the busy flags, and the life bench case ``shn_race`` covers each CC.SHN offset around a
+  doorbell grant and fails on the old drain. On the fixed design seed_late_autumn passes in
+  99,765 cycles. Eight more long seeds pass on it (seed_pale_moon, seed_bright_meadow,
+  seed_sandy_cove, seed_faded_willow, seed_calm_harbor, seed_hollow_pine, seed_tall_cedar and
+  seed_quick_sparrow), and so do the 6 CI seeds. The other 15 long seeds have not been rerun, so
+  the bullet stays until all 24 pass.
 
 Targets
 -------
