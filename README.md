@@ -150,9 +150,9 @@ clock is only a backstop for a simulator that stops advancing. The long list's w
 from the CPU time of its last run at about 1,600 cycles per CPU-second and carry half again as
 margin.
 
-The arbiter's SQ pipeline (`bnv_arb_sq`) and doorbell store (`bnv_arb_db`) keep their per-SQ
-flags and fetch counts in flop vectors. They used to update them in a loop over all 1,088 SQs
-every cycle, and now write only the SQs that the cycle names. The arbiter checker tests its per-SQ
+The arbiter's SQ pipeline (`bnv_arb_sq`) used to keep its per-SQ flags and fetch counts in flop
+vectors and update them in a loop over all 1,088 SQs every cycle. It then wrote only the SQs that
+the cycle named, and now keeps the listed flag and the counts in RAM. The arbiter checker tests its per-SQ
 and per-function rules as seven vector checks instead of 2,496 assertions, and each check fails
 in exactly the cases its old assertions failed in. The table gives the old and new top-level
 binaries on the same tests, run side by side on the shared machine (load average about 16). The
@@ -345,6 +345,14 @@ module's own ports (30% of the period for each input and output). Large fanouts 
 before placement, and there are no wire parasitics yet, so these are early figures. A module not
 listed has not been timed at its current RTL.
 
+The port delays count from the clock arrival at one of the block's own flops, which is zero with
+ideal clocks and the corner's insertion delay once the clock tree is built, because a port is
+driven or sampled by a flop on the same tree. Every input is driven by a BUFx2 and buffered
+before the design repair, and every output carries 3.9 fF, so that a unit buffers the fanout of
+its own inputs. Only the rows of `bnv_pcie_tx` and `bnv_pcie_rx` were timed that way. The other
+rows come from the earlier form, with ideal input drivers, which on `bnv_pcie_tx` gave 58 ps more
+slack.
+
 | Unit | Worst slack | Cells | Area (square microns) | Flop bits | Macros | Largest part | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | `bnv_track` | +68 ps with the express SQE stream, from the entry RAM read row to the list pointer (+133 ps before it) | 127,043 | 68,490 | 15,702 | 190 register files | Entry RAM, 45,500 square microns of macros | `make synth-unit UNIT=bnv_track` |
@@ -352,20 +360,20 @@ listed has not been timed at its current RTL.
 | `bnv_regs` (with `bnv_regs_db`) | +751 ps | 91,627 | 17,081 | 15,130 | 18 | Register arrays and the per-function select, 68,181 cells | `make synth-unit UNIT=bnv_regs` |
 | `bnv_regs_db` | +567 ps | 8,140 | 5,905 | 843 | 18 | Two size-and-valid RAMs | `make synth-unit UNIT=bnv_regs_db` |
 | `bnv_qctx` | +727 ps | 29,896 | 13,349 | 2,757 | 36 | SQ and CQ RAMs | `make synth-unit UNIT=bnv_qctx` |
-| `bnv_pcie_rx` | +1,352 ps | 4,770 | 793 | 1,351 | 0 | Beat registers | `make synth-unit UNIT=bnv_pcie_rx` |
-| `bnv_prp` (with `bnv_prp_fetch`) | +170 ps | 149,434 | 48,743 | 14,542 | 112 register files (917,504 bits) | Per-tag cursor RAM, 96 macros and 27,200 square microns, and the list fetcher's per-context state, 82,784 cells | `make synth-unit UNIT=bnv_prp` |
-| `bnv_life` | +791 ps | 30,370 | 4,652 | 3,553 | 3 register files (24,576 bits) | Per-function sequencer state and its next-state logic | `make synth-unit UNIT=bnv_life` |
+| `bnv_pcie_rx` | +1,344 ps with driven and buffered inputs (+1,352 ps before) | 4,770 | 793 | 1,351 | 0 | Beat registers | `make synth-unit UNIT=bnv_pcie_rx` |
+| `bnv_prp` (with `bnv_prp_fetch`) | +157 ps, from the `dma_prp_ctx_live` input through the list fetcher's block pick to `calc_cap_qw_q` (+170 ps before the list fetcher stopped reading for ended walks) | 148,159 | 48,647 | 14,574 | 112 register files (917,504 bits) | Per-tag cursor RAM, 96 macros and 27,200 square microns, and the list fetcher's per-context state, 81,463 cells in the run before the transfer-end input | `make synth-unit UNIT=bnv_prp` |
+| `bnv_life` | +754 ps, from the `qctx_life_done_valid` input to the sequencer state (+791 ps before the drains waited for the arbiter's stop latency) | 31,140 | 4,759 | 3,681 | 3 register files (24,576 bits) | Per-function sequencer state and its next-state logic | `make synth-unit UNIT=bnv_life` |
 | `bnv_fw_regs` | +585 ps | 109,909 | 14,383 | 16,958 | 1 register file (8,192 bits) | Per-function configuration flops, which every unit reads in parallel, and their APB read select | `make synth-unit UNIT=bnv_fw_regs` |
 | `bnv_dma_queue` | +525 ps, from `track_dma_abort_tag` to `pop_aborted` (+553 ps before its new order of transfer starts) | 72,347 (was 67,680) | 47,433 (was 47,013) | 7,813 | 140 register files (1,146,880 bits, was 192) | XFER RAM in four macro columns, 128 macros | `make synth-unit UNIT=bnv_dma_queue` |
 | `bnv_fetch` (with `bnv_fetch_rel`) | +432 ps with the express SQE stream (+495 ps before it) | 73,793 (65,959 before the stream) | 22,961 (21,834 before the stream) | 10,300 (8,946 before the stream) | 48 register files (393,216 bits, was 59) | Slot table logic, 49,229 cells and 6,500 square microns, and the reassembly buffer, 32 macros and 9,160 square microns | `make synth-unit UNIT=bnv_fetch` |
 | `bnv_cpl_msix` | +410 ps | 104,825 | 26,910 | 11,742 | 50 register files (409,600 bits) | Per-vector arrays and their decodes, 12,736 square microns, then the MSI-X table (32 macros) and the coalescing stamps (16 macros, 17 of 64 bits used) | `make synth-unit UNIT=bnv_cpl_msix` |
 | `bnv_cpl` (with `bnv_cpl_hold` and `bnv_cpl_msix`) | -3 ps (TNS -3 ps), from the `life_fn_gen` input to the `cpl_track_free_tag` output, on the RTL before the tag free gained its flop, and +173 ps on its worst register path (`ring_head_q`) | 185,484 | 51,204 | 24,307 | 99 register files | `bnv_cpl_msix`, 104,291 cells and 26,758 square microns (50 macros) | `make synth-unit UNIT=bnv_cpl` |
 | `bnv_cpl` (with `bnv_cpl_hold`, `bnv_cpl_msix` left out) | +345 ps, from the `atc_cpl_rsp` input to the `cpl_life_fatal_valid` output | 80,357 | 24,264 | 12,574 | 49 register files | The 49 macros of the CQ context, CQE ring, tail and phase, and held-tag links, 13,485 square microns | The flow's synthesis with `bnv_cpl_msix` as a black box and the unit timing script, not a make target, because the whole unit did not finish in time |
-| `bnv_dma` (with `bnv_dma_c2h`, `bnv_dma_h2c` and `bnv_dma_queue`) | -617 ps (TNS -97.2 ns), from the `fn_bme` input through a context's offer, the host-to-controller mover's take and its length into the context's byte position (`ctx_pos`), on the RTL before its outputs gained flops and before the transfer queue's new order of transfer starts | 280,385 | 97,674 | 31,111 | 229 register files | XFER queue, 68,848 cells and 47,160 square microns (140 macros), then the host-to-controller mover, 70,423 cells and 27,990 square microns (70 macros), and the 16 transfer contexts, 97,653 cells and 12,242 square microns | `make synth-unit UNIT=bnv_dma` |
-| `bnv_dma_c2h` | not timed on its own ports. Inside the `bnv_dma` run none of its paths is among the 200 worst endpoints, which all fail | 43,461 | 10,281 | 4,119 | 19 register files | Staging ring in two banks of 8 macros, and the planner and stream logic, 36,665 cells | `make synth-unit UNIT=bnv_dma` (its part of the run) |
-| `bnv_pcie_tx` | +507 ps | 12,518 | 1,548 | 1,279 | 0 | The six-way select of 512-bit client beats into the hold register and the header and beat registers | `make synth-unit UNIT=bnv_pcie_tx` |
-| `bnv_arb_sq` | -272 ps, from the `done_sqid` input through the read of its SQE count to the `relist_valid` output (+98 ps flop to flop) | 116,691 | 23,576 | 10,431 | 36 register files | Per-SQ flags and fetch counts (8,704 flop bits) with their 1,088-way selects and index decodes, 113,691 cells and 13,393 square microns, then the CQ RAM (18 macros) | `make synth-unit UNIT=bnv_arb_sq` |
-| `bnv_arb_db` | +618 ps, from `push_data` through the bypass to `pop_data` | 27,029 | 13,855 | 4,609 | 36 register files | The two FIFO RAMs and the two value RAMs of 1,088 entries (9 macros each), then the four per-queue flag vectors (4,352 flop bits) with their index decodes, 25,751 cells and 3,828 square microns | `make synth-unit UNIT=bnv_arb_db` |
+| `bnv_dma` (with `bnv_dma_c2h`, `bnv_dma_h2c` and `bnv_dma_queue`) | +4 ps (TNS 0), from `prp_rr_q` to the `dma_prp_req` output at its 750 ps budget, and +37 ps on its worst register path (the XFER queue's link RAM write enable), on the RTL before its `dma_prp_ctx_live` output, an AND of three context flops (-617 ps before bus mastering reached the offer through the stop flag) | 282,551 | 97,891 | 31,150 | 229 register files | XFER queue (140 macros), the host-to-controller mover (70 macros) and the 16 transfer contexts | `make synth-unit UNIT=bnv_dma` |
+| `bnv_dma_c2h` | +280 ps, from the `offer` input through the planner's pick to `p1_mps_q` | 43,286 | 10,402 | 4,119 | 19 register files | Staging ring in two banks of 8 macros, and the planner and stream logic | `make synth-unit UNIT=bnv_dma_c2h` |
+| `bnv_pcie_tx` | +449 ps with driven and buffered inputs, from `fetch_tx_valid` to `dma_tx_rd_ready` (+507 ps before) | 12,518 | 1,548 | 1,279 | 0 | The six-way select of 512-bit client beats into the hold register and the header and beat registers | `make synth-unit UNIT=bnv_pcie_tx` |
+| `bnv_arb_sq` | +416 ps, from the pointer RAM through stage B to `c_ptr_q` (-272 ps before the fetch done was registered and its counts moved into RAM) | 26,306 (was 116,691) | 14,764 (was 23,576) | 2,904 | 42 register files | Pointer, CQ and configuration RAMs and three count RAMs of 16 lanes, with the 1,088 SQ valid bits left in flops | `make synth-unit UNIT=bnv_arb_sq` |
+| `bnv_arb_db` | +490 ps, from `push_data` through the bypass to `pop_data` (+618 ps before) | 14,661 (was 27,029) | 11,952 (was 13,855) | 2,433 | 36 register files | The two FIFO RAMs and the two value RAMs of 1,088 entries (9 macros each), each value word with its live bit, and the two queued-flag vectors (2 x 1,088 flop bits) | `make synth-unit UNIT=bnv_arb_db` |
 
 The units not in the table have not been timed at their current RTL, and are listed in the known
 issues. The fetch engine now packs SQ base and last slot into one word and four SQ heads to a
@@ -409,24 +417,25 @@ reset tree is not yet built, which is how the unit runs treat them too.
 
 The unit runs below were made with `make synth-unit` and copied into one build folder, which is
 where `make synth` finds them, and the chip was then linked with `make synth-link` on the top
-level of this release. Eleven of the thirteen units are linked. Synthesis is the flow's own
+level of the previous release. Eleven of the thirteen units are linked. The link has not been
+run again on this release, whose unit runs drive and buffer their inputs. Synthesis is the flow's own
 synthesis step, and the unit's timing run takes from a few seconds to about six minutes more.
 
 | Unit | Synthesis and timing | Worst slack of the unit run | RTL of the netlist | In the linked chip |
 | --- | --- | --- | --- | --- |
-| `bnv_pcie_rx` | 186 s | +1,352 ps | this release | linked |
-| `bnv_regs` | 440 s | +751 ps | this release | linked |
-| `bnv_life` | 508 s | +791 ps | this release | linked |
-| `bnv_qctx` | 614 s | +727 ps | this release | linked |
+| `bnv_pcie_rx` | 186 s | +1,352 ps | previous release | linked |
+| `bnv_regs` | 440 s | +751 ps | previous release | linked |
+| `bnv_life` | 508 s | +791 ps | previous release | linked |
+| `bnv_qctx` | 614 s | +727 ps | previous release | linked |
 | `bnv_arb` | no full-size run has finished | | | black box |
-| `bnv_fetch` | 1,843 s | +432 ps | this release | linked |
-| `bnv_track` | 2,314 s | +68 ps | this release | linked |
-| `bnv_prp` | 2,441 s | +170 ps | this release | linked |
+| `bnv_fetch` | 1,843 s | +432 ps | previous release | linked |
+| `bnv_track` | 2,314 s | +68 ps | previous release | linked |
+| `bnv_prp` | 2,441 s | +170 ps | previous release | linked |
 | `bnv_dma` | 5,237 s | -617 ps | before its output flops and the DMA queue's new order of transfer starts | linked |
 | `bnv_atc` | no run on this RTL has finished | | | black box |
 | `bnv_cpl` | 8,018 s | -3 ps | before its tag free flop | linked |
-| `bnv_pcie_tx` | 199 s | +507 ps | this release | linked |
-| `bnv_fw_regs` | 601 s | +585 ps | this release | linked |
+| `bnv_pcie_tx` | 199 s | +507 ps | previous release | linked |
+| `bnv_fw_regs` | 601 s | +585 ps | previous release | linked |
 
 With those eleven units the linked chip has 1,237,894 cells in 358,707 square microns, 736 of
 them register-file macros (`fakeregfile_128x64`), and its worst slack at the slow corner is
