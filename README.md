@@ -298,6 +298,8 @@ says otherwise. Every test that fails is in the known issues.
 | Same, raw | none | p99 441, p50 439 | `make test` (`latency_loaded`, twin) |
 | Same over 1,000 commands (511.0 of 512 in flight, 99.5% of the link payload rate), controller cycles | 400 | 39 (p50 37, worst 43), raw p99 442, on the current design | `make test-long` (`latency_loaded`) |
 | Same at queue depth 1 with the back end taking one COMMAND every 160 cycles | 400 | missed, p99 1,019 over 5 commands in the twin and 1,019 over 57 commands at full length (see the known issues) | `make test` and `make test-long` (`latency_loaded_backend`) |
+| Doorbell to back-end dispatch at queue depth 1 beside the same link-bound load and 16 guests that each keep one admin command outstanding, p99 of 434 commands, controller cycles | 400 | 50 (p50 39, worst 51), raw p99 452, before the arbiter SQ pipeline and lifecycle changes of this release | `make test` (`latency_loaded_admin`, twin) |
+| Same over 1,000 commands, controller cycles | 400 | 49, before the arbiter SQ pipeline and lifecycle changes of this release | `make test-long` (`latency_loaded_admin`) |
 | Same with a back end that takes every COMMAND at once and starts one every 160 cycles (511.4 of 512 in flight), controller cycles | 400 | 35 (p50 35, worst 35) over 260 commands, raw p99 437 | `make test` (`latency_loaded_backend_hold`, twin) |
 | Same over 1,000 commands (511.4 of 512 in flight), controller cycles | 400 | 35 (p50 35, worst 35), raw p99 437 | `make test-long` (`latency_loaded_backend_hold`) |
 | Queue-depth-1 function on cached translations beside a function whose 4 KiB reads always miss (64 in flight, translations answered after 2,000 cycles), p99 against a run without it, doorbell to back-end dispatch (controller cycles) and COMMAND to CQE | no move (the test allows 16 and 80 cycles) | missed, 34 alone and 38 beside it, 169 alone and 251 beside it (224 before this release), no translation request of its own (see the known issues) | `make test` (`ats_miss_flood`) |
@@ -315,6 +317,7 @@ says otherwise. Every test that fails is in the known issues.
 | Shares of 64 functions, weights 1 to 8, no data, every 16,384-command window sliding by 1,024, at reset settings | within 5% | within 3.71%, on the current design | `make test` (`fairness`) |
 | Same, with the back end taking one COMMAND every 8 cycles | within 5% | within 1.95%, on the current design | `make test` (`fairness_backend`) |
 | Same, 4 KiB reads at the link's payload rate, one SQ per function, pairwise share bound of the specification over 800,000 cycles | the bound | worst pair at 32% of the bound (f4 and f15) | `make test` (`fairness_link`, twin) |
+| Same run, each weight class's summed COMMANDs against its weighted share | within 5% | within 0.59%, before the arbiter SQ pipeline and lifecycle changes of this release | `make test` (`fairness_link`, twin) |
 | Same, every 16,384-command window | within 5% | within 2.73% (function 2, window 0) | `make test-long` (`fairness_link`) |
 | Throughput of 59 functions beside five guests whose commands the back end holds | within 5% of a run without them | 0.00% | `make test` (`share_slow_guests`) |
 | Delete I/O SQ of every function with admin commands and all Asynchronous Event Requests held and the pool and window full | completes | all 64 in 264,208 cycles per phase, on the current design | `make test` (`admin_lane_full`) |
@@ -325,7 +328,8 @@ says otherwise. Every test that fails is in the known issues.
 | Doorbell to back-end dispatch at queue depth 1 beside another function's doorbell flood (about 6,330 doorbells over 12,700 cycles), controller cycles | 80 | 34, as alone, on the current design | `make test` (`iso_doorbell_flood`) |
 | Same, while another function with 64 commands held in the back end goes through an FLR and a CC.EN reset | 80 | 34 during the FLR, 35 during the CC.EN reset, on the current design | `make test` (`iso_reset_latency`) |
 | Same, beside another function that keeps 8 commands with misaligned PRPs in flight | 80 | 40, on the current design | `make test` (`iso_bad_prp`) |
-| I/O commands one function holds with `ADMIT_WINDOW` 0 and `SHARED_CAP` FFFh | 1,568 | missed, a fetch engine assertion fails during the fill (see the known issues) | `make test` (`window_off_pool`) |
+| I/O commands one function holds with `ADMIT_WINDOW` 0 and `SHARED_CAP` FFFh | 1,568 | 1,568, on the current design | `make test` (`window_off_pool`) |
+| Cycles from a CC.SHN write to the first CSTS read that returns SHST 01b, normal and abrupt shutdown, idle and with 23 commands in flight | 2 | 2, before the lifecycle change of this release | `make test` (`shst_time_normal`, `shst_time_abrupt`) |
 | Round robin over 4 backlogged SQs of one function, shares over 2,400 commands | within 5% | within 1.33% | `make test` (`rr_sqs`) |
 | Weighted round robin, classes of weight 32, 16 and 8 kept backlogged, shares over 3,000 commands | within 5% | within 1.09% | `make test` (`wrr_classes`) |
 | Bandwidth bucket of 16 bytes per cycle | 16 B/cycle | 15.67 B/cycle | `make test` (`rate_limit`) |
