@@ -1,10 +1,10 @@
 // Address translation cache.
-// Four clients share one lookup per cycle. Stage p0 picks an operation (invalidation, fill,
-// scrub, a replayed miss or a client lookup) and reads its set from the eight way RAMs and the
-// replacement RAM, and stage p1 compares the ways, binds hits and pass-through pages to the
-// current epoch, sends misses to the MSHRs and writes the set back. Valid bits live in the way
-// words and fills pass through the pipeline, so p1 is the only writer of every cache array and
-// forwards its own last write. Every request id has its own waiter entry, so a miss never holds
+// Four clients share one lookup per cycle. Stage p0 picks an operation (invalidation, scrub, a
+// replayed miss or a client lookup) and reads its set from the eight way RAMs, and stage p1
+// compares the ways against the valid flops, binds hits and pass-through pages to the current
+// epoch, sends misses to the MSHRs and clears ways. ATS responses fill through a port of their
+// own that chooses the way from the valid and pseudo-LRU flops and owns the RAM write ports, so a
+// fill never takes a lookup slot. Every request id has its own waiter entry, so a miss never holds
 // up a lookup of another function, and a hit is counted in its epoch a cycle after p1.
 module bnv_atc
   import bnv_pkg::*;
@@ -74,18 +74,17 @@ module bnv_atc
   localparam int unsigned WCOUNT_W = CLIENT_W + ID_W + 1;
   localparam int unsigned RSP_CNT_W = 7;
   localparam int unsigned MSHR_FN_CAP = 8;
+  localparam int unsigned NUM_REL = 5;
 
   typedef enum logic [2:0] {
     OP_NONE = 3'd0,
     OP_LOOKUP = 3'd1,
     OP_INV_PAGE = 3'd2,
     OP_INV_RANGE = 3'd3,
-    OP_SCRUB = 3'd4,
-    OP_FILL = 3'd5
+    OP_SCRUB = 3'd4
   } op_e;
 
   typedef struct packed {
-    logic valid;
     logic [FUNC_W-1:0] func;
     logic [CGEN_W-1:0] cgen;
     logic [PAGE_W-1:0] page;
@@ -93,12 +92,6 @@ module bnv_atc
     logic write_ok;
     logic [PAGE_W-1:0] xpage;
   } way_t;
-
-  typedef struct packed {
-    logic read_ok;
-    logic write_ok;
-    logic [PAGE_W-1:0] xpage;
-  } fill_t;
 
   // Client arbitration
   logic [NUM_CLIENT-1:0] client_valid;
@@ -109,6 +102,9 @@ module bnv_atc
   logic client_pick_valid;
   logic [CLIENT_W-1:0] client_pick;
   atc_req_t pick_req;
+  logic [NUM_CLIENT-1:0][SET_W-1:0] client_set;
+  logic [SET_W-1:0] replay_set;
+  logic [SET_W-1:0] inval_set;
 
   // Stage p0
   op_e p0_op;
@@ -121,7 +117,6 @@ module bnv_atc
   logic [SET_W-1:0] lookup_set;
   logic scrub_urgent;
   logic [SET_W-1:0] scrub_set_q;
-  logic fill_yield_q;
 
   // Stage p1
   op_e p1_op_q;
@@ -133,15 +128,13 @@ module bnv_atc
   logic [CLIENT_W-1:0] p1_client_q;
   logic [SET_W-1:0] p1_set_q;
   way_t [ATC_WAYS-1:0] way_ram_rd;
-  logic [ATC_WAYS-2:0] plru_ram_rd;
   logic [CGEN_W-1:0] cgen_next;
   logic [CGEN_W-1:0] p1_cgen_q;
   logic p1_ats_en_q;
-  fill_t p1_fill_q;
   logic bind_valid_q;
   logic [FUNC_W-1:0] bind_func_q;
   way_t [ATC_WAYS-1:0] way_rd;
-  logic [ATC_WAYS-2:0] plru_rd;
+  logic [ATC_WAYS-1:0] p1_valid;
   logic [ATC_WAYS-1:0] p1_tag_match;
   logic [ATC_WAYS-1:0] p1_hit_way;
   logic [ATC_WAYS-1:0] p1_clear_way;
@@ -153,37 +146,36 @@ module bnv_atc
   logic [PAGE_W-1:0] p1_miss_xpage;
   logic p1_miss_ok;
   logic p1_lookup;
-  logic p1_fill;
   logic p1_deliver;
   atc_rsp_t p1_rsp;
   logic p1_inval;
   logic p1_bump;
 
-  // Set write-back from p1, and its copy for the next cycle's forward
-  logic [ATC_SETS-1:0] set_init_q;
-  logic p1_set_init_q;
-  logic p1_set_init;
-  logic p1_full_wb;
-  logic [ATC_WAYS-1:0] way_wr_en;
-  logic [ATC_WAYS-1:0] way_wr_target;
-  way_t way_wr_data;
-  logic plru_wr_en;
-  logic [ATC_WAYS-2:0] plru_wr_data;
+  // Set state in flops: valid bits and pseudo-LRU trees
+  logic [ATC_SETS-1:0][ATC_WAYS-1:0] valid_q;
+  logic [ATC_SETS-1:0][ATC_WAYS-2:0] plru_q;
+  logic [ATC_WAYS-2:0] hit_touch_mask;
+  logic [ATC_WAYS-2:0] hit_touch_value;
+
+  // Fill port, and its copy for the next cycle's forward
+  logic [ATC_WAYS-1:0] fill_set_valid;
+  logic [ATC_WAYS-2:0] fill_tree;
   logic [WAY_W-1:0] fill_way;
-  logic [ATC_WAYS-1:0] fill_free;
+  logic [ATC_WAYS-2:0] fill_touch_mask;
+  logic [ATC_WAYS-2:0] fill_touch_value;
+  logic [ATC_WAYS-1:0] way_wr_en;
+  way_t way_wr_data;
   logic wb_valid_q;
   logic [SET_W-1:0] wb_set_q;
   logic [ATC_WAYS-1:0] wb_way_q;
-  logic [ATC_WAYS-1:0] wb_target_q;
   way_t wb_data_q;
-  logic wb_plru_valid_q;
-  logic [ATC_WAYS-2:0] wb_plru_q;
 
   // Per-function generations
   logic [NUM_FUNC-1:0][CGEN_W-1:0] cgen_q;
   logic [NUM_FUNC-1:0][CGEN_W-1:0] cgen_floor_q;
   logic [NUM_FUNC-1:0][CGEN_W-1:0] cgen_lap_q;
   logic [NUM_FUNC-1:0] gen_room;
+  logic [NUM_FUNC-1:0] gen_room_range;
   logic [NUM_FUNC-1:0] flush_pend_q;
   logic [NUM_FUNC-1:0] flush_now;
   logic [NUM_FUNC-1:0] flush_start;
@@ -203,7 +195,6 @@ module bnv_atc
   logic [CLIENT_W-1:0] wait_deliver_client;
   atc_rsp_t wait_deliver_rsp;
   logic fill_valid;
-  logic fill_grant;
   logic [SET_W-1:0] fill_set;
   logic [FUNC_W-1:0] fill_func;
   logic [PAGE_W-1:0] fill_page;
@@ -226,10 +217,11 @@ module bnv_atc
   logic [FUNC_W-1:0] inval_apply_func;
   logic [PAGE_W-1:0] inval_apply_page;
   logic inval_apply_range;
-  logic inval_apply_grant;
   logic [NUM_FUNC-1:0] inval_fn_range_wait;
 
   // Epochs
+  logic [NUM_REL-1:0] rel_valid_q;
+  epoch_rel_t [NUM_REL-1:0] rel_q;
   logic [NUM_FUNC-1:0][EPOCH_W-1:0] epoch_cur;
   logic [NUM_FUNC-1:0][EPOCH_W-1:0] epoch_oldest;
   logic [NUM_FUNC-1:0] epoch_room;
@@ -270,45 +262,46 @@ module bnv_atc
     return base + (page_low & span_mask);
   endfunction
 
-  // Stage p0: fills first, then invalidations, then an urgent scrub, then a replay that has
-  // waited, then client lookups and idle replays. A fill yields the cycle after another fill
-  // when lookups were waiting, so a burst of responses costs each lookup at most one cycle. The
-  // yield is decided from flops, which keeps the request inputs out of the response path.
-  assign scrub_urgent = |(~gen_room & (flush_pend_q | inval_fn_range_wait));
+  // Every candidate's set is formed beside the pick, which then only selects one
+  always_comb begin
+    for (int c = 0; c < NUM_CLIENT; c++) begin
+      client_set[c] = set_of(
+          fw_fn_cfg[client_req[c].func].cache_set_base,
+          fw_fn_cfg[client_req[c].func].cache_set_log2,
+          client_req[c].page[SET_W-1:0]
+      );
+    end
+    replay_set = set_of(
+        fw_fn_cfg[replay_req.func].cache_set_base,
+        fw_fn_cfg[replay_req.func].cache_set_log2,
+        replay_req.page[SET_W-1:0]
+    );
+    inval_set = set_of(
+        fw_fn_cfg[inval_apply_func].cache_set_base,
+        fw_fn_cfg[inval_apply_func].cache_set_log2,
+        inval_apply_page[SET_W-1:0]
+    );
+  end
+
+  // Stage p0: invalidations first, then an urgent scrub, then a replay that has waited, then
+  // client lookups and idle replays
+  assign scrub_urgent = |((~gen_room & flush_pend_q) | (~gen_room_range & inval_fn_range_wait));
   assign p0_replay = replay_valid && !wait_block_q[replay_client] &&
       (replay_urgent || !client_pick_valid);
   assign p0_req = p0_replay ? replay_req : pick_req;
   assign p0_client = p0_replay ? replay_client : client_pick;
-
-  assign lookup_set = set_of(
-      fw_fn_cfg[p0_req.func].cache_set_base,
-      fw_fn_cfg[p0_req.func].cache_set_log2,
-      p0_req.page[SET_W-1:0]
-  );
+  assign lookup_set = p0_replay ? replay_set : client_set[client_pick];
 
   always_comb begin
     p0_op = OP_NONE;
     p0_func = p0_req.func;
     p0_page = p0_req.page;
     p0_set = lookup_set;
-    inval_apply_grant = 1'b0;
-    fill_grant = 1'b0;
-    if (fill_valid && !fill_yield_q) begin
-      p0_op = OP_FILL;
-      p0_func = fill_func;
-      p0_page = fill_page;
-      p0_set = fill_set;
-      fill_grant = 1'b1;
-    end else if (inval_apply_valid) begin
+    if (inval_apply_valid) begin
       p0_op = inval_apply_range ? OP_INV_RANGE : OP_INV_PAGE;
       p0_func = inval_apply_func;
       p0_page = inval_apply_page;
-      p0_set = set_of(
-        fw_fn_cfg[inval_apply_func].cache_set_base,
-        fw_fn_cfg[inval_apply_func].cache_set_log2,
-        inval_apply_page[SET_W-1:0]
-      );
-      inval_apply_grant = 1'b1;
+      p0_set = inval_set;
     end else if (scrub_urgent || !(client_pick_valid || p0_replay)) begin
       p0_op  = OP_SCRUB;
       p0_set = scrub_set_q;
@@ -339,7 +332,6 @@ module bnv_atc
     if (!rst_n) begin
       client_rr_q <= '0;
       scrub_set_q <= '0;
-      fill_yield_q <= 1'b0;
       p1_op_q <= OP_NONE;
       p1_replay_q <= 1'b0;
     end else begin
@@ -349,19 +341,15 @@ module bnv_atc
       if (p0_op == OP_SCRUB) begin
         scrub_set_q <= scrub_set_q + 1'b1;
       end
-      fill_yield_q <= (p0_op == OP_FILL) && ((|client_valid) || replay_valid);
       p1_op_q <= p0_op;
       p1_replay_q <= replay_take;
     end
   end
 
-  // The function's generation as p1 will see it, with this cycle's bump applied. A fill takes
-  // the generation before the bump instead, because a bump in this cycle may come from a flush
-  // that its translation predates.
+  // The function's generation as p1 will see it, with this cycle's bump applied
   always_comb begin
     cgen_next = cgen_q[p0_func];
-    if ((p0_op != OP_FILL) &&
-        ((p1_bump && (p1_req_q.func == p0_func)) || flush_now[p0_func])) begin
+    if ((p1_bump && (p1_req_q.func == p0_func)) || flush_now[p0_func]) begin
       cgen_next = cgen_q[p0_func] + 1'b1;
     end
   end
@@ -370,7 +358,6 @@ module bnv_atc
     if (p0_op != OP_NONE) begin
       p1_cgen_q <= cgen_next;
       p1_ats_en_q <= fn_ats_en[p0_func];
-      p1_set_init_q <= set_init_q[p0_set];
       p1_req_q <= '{
           func: p0_func,
           gen: p0_req.gen,
@@ -381,12 +368,9 @@ module bnv_atc
       p1_client_q <= p0_client;
       p1_set_q <= p0_set;
     end
-    if (fill_grant) begin
-      p1_fill_q <= '{read_ok: fill_read_ok, write_ok: fill_write_ok, xpage: fill_xpage};
-    end
   end
 
-  // Way RAMs, one word per set, and the pseudo-LRU tree of each set
+  // Way RAMs, one word per set. The fill port is their only writer.
   for (genvar w = 0; w < ATC_WAYS; w++) begin : g_way
     bnv_ram_1r1w #(
         .DEPTH(ATC_SETS),
@@ -397,93 +381,69 @@ module bnv_atc
         .rd_addr(p0_set),
         .rd_data(way_ram_rd[w]),
         .wr_en(way_wr_en[w]),
-        .wr_addr(p1_set_q),
-        .wr_data(way_wr_target[w] ? way_wr_data : '0)
+        .wr_addr(fill_set),
+        .wr_data(way_wr_data)
     );
   end
 
-  bnv_ram_1r1w #(
-      .DEPTH(ATC_SETS),
-      .WIDTH(ATC_WAYS - 1)
-  ) u_plru_ram (
-      .clk(clk),
-      .rd_en(p0_op != OP_NONE),
-      .rd_addr(p0_set),
-      .rd_data(plru_ram_rd),
-      .wr_en(plru_wr_en),
-      .wr_addr(p1_set_q),
-      .wr_data(plru_wr_data)
-  );
-
-  // The RAMs power up with random words, so a set reads as empty until its first write-back,
-  // which then writes all of its ways. One flop per set tracks this, and no sweep is needed.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      set_init_q <= '0;
-    end else if (p1_full_wb) begin
-      set_init_q[p1_set_q] <= 1'b1;
-    end
-  end
-
-  // The write-back of the previous cycle is not in the read data, so forward it. A set written
-  // in the previous cycle is initialized, whatever its flop read in p0.
+  // A fill in the cycle p0 read the set is not in the read data, so forward it. The valid bits
+  // are read from their flops in p1 and already hold that fill.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wb_valid_q <= 1'b0;
-      wb_plru_valid_q <= 1'b0;
     end else begin
-      wb_valid_q <= |way_wr_en;
-      wb_plru_valid_q <= plru_wr_en;
+      wb_valid_q <= fill_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if ((|way_wr_en) || plru_wr_en) begin
-      wb_set_q <= p1_set_q;
-    end
-    if (|way_wr_en) begin
-      wb_way_q <= way_wr_en;
-      wb_target_q <= way_wr_target;
+    if (fill_valid) begin
+      wb_set_q  <= fill_set;
+      wb_way_q  <= way_wr_en;
       wb_data_q <= way_wr_data;
     end
-    if (plru_wr_en) begin
-      wb_plru_q <= plru_wr_data;
-    end
   end
-
-  assign p1_set_init = p1_set_init_q || (wb_valid_q && (wb_set_q == p1_set_q));
 
   always_comb begin
-    way_rd  = p1_set_init ? way_ram_rd : '0;
-    plru_rd = p1_set_init ? plru_ram_rd : '0;
+    p1_valid = valid_q[p1_set_q];
     for (int w = 0; w < ATC_WAYS; w++) begin
+      way_rd[w] = way_ram_rd[w];
       if (wb_valid_q && wb_way_q[w] && (wb_set_q == p1_set_q)) begin
-        way_rd[w] = wb_target_q[w] ? wb_data_q : '0;
+        way_rd[w] = wb_data_q;
       end
-    end
-    if (wb_plru_valid_q && (wb_set_q == p1_set_q)) begin
-      plru_rd = wb_plru_q;
     end
   end
 
-  // Pseudo-LRU points away from the way just used
-  function automatic logic [ATC_WAYS-2:0] plru_touch(input logic [ATC_WAYS-2:0] tree,
-                                                     input logic [WAY_W-1:0] way);
-    logic [ATC_WAYS-2:0] next;
+  // Pseudo-LRU points away from the way just used. A touch writes only the nodes on the way's
+  // path, so it needs no read of the tree.
+  function automatic logic [ATC_WAYS-2:0] plru_path(input logic [WAY_W-1:0] way);
+    logic [ATC_WAYS-2:0] mask;
     int node;
-    next = tree;
+    mask = '0;
     node = 0;
     for (int level = 0; level < WAY_W; level++) begin
-      next[node] = !way[WAY_W-1-level];
+      mask[node] = 1'b1;
       node = 2 * node + 1 + int'(way[WAY_W-1-level]);
     end
-    return next;
+    return mask;
+  endfunction
+
+  function automatic logic [ATC_WAYS-2:0] plru_away(input logic [WAY_W-1:0] way);
+    logic [ATC_WAYS-2:0] value;
+    int node;
+    value = '0;
+    node = 0;
+    for (int level = 0; level < WAY_W; level++) begin
+      value[node] = !way[WAY_W-1-level];
+      node = 2 * node + 1 + int'(way[WAY_W-1-level]);
+    end
+    return value;
   endfunction
 
   // Stage p1: compare
   always_comb begin
     for (int w = 0; w < ATC_WAYS; w++) begin
-      p1_tag_match[w] = way_rd[w].valid && (way_rd[w].func == p1_req_q.func) &&
+      p1_tag_match[w] = p1_valid[w] && (way_rd[w].func == p1_req_q.func) &&
           (way_rd[w].page == p1_req_q.page);
       p1_hit_way[w] = p1_tag_match[w] && (way_rd[w].cgen == p1_cgen_q) &&
           (p1_req_q.write ? way_rd[w].write_ok : way_rd[w].read_ok);
@@ -512,7 +472,7 @@ module bnv_atc
         OP_LOOKUP: p1_clear_way[w] = !p1_pass && !p1_hit && p1_tag_match[w];
         OP_INV_PAGE: p1_clear_way[w] = p1_tag_match[w];
         OP_SCRUB:
-        p1_clear_way[w] = way_rd[w].valid && (way_rd[w].cgen != cgen_q[way_rd[w].func]);
+        p1_clear_way[w] = p1_valid[w] && (way_rd[w].cgen != cgen_q[way_rd[w].func]);
         default: p1_clear_way[w] = 1'b0;
       endcase
     end
@@ -521,54 +481,72 @@ module bnv_atc
   assign p1_deliver = p1_pass || p1_hit || p1_miss_answer;
   assign p1_inval = (p1_op_q == OP_INV_PAGE) || (p1_op_q == OP_INV_RANGE);
   assign p1_bump = (p1_op_q == OP_INV_RANGE);
-  assign p1_fill = (p1_op_q == OP_FILL);
 
-  // Fill: the way already holding the page, else the first free way, else the pseudo-LRU victim
+  // Fill port: the first free way of the set, else the pseudo-LRU victim. No valid way holds the
+  // page, because the miss that opened the MSHR cleared every way that matched it and the page
+  // has no other open MSHR.
+  assign fill_set_valid = valid_q[fill_set];
+  assign fill_tree = plru_q[fill_set];
+
   always_comb begin
     int node;
     fill_way = '0;
     node = 0;
     for (int level = 0; level < WAY_W; level++) begin
-      fill_way = {fill_way[WAY_W-2:0], plru_rd[node]};
-      node = 2 * node + 1 + int'(plru_rd[node]);
-    end
-    for (int w = 0; w < ATC_WAYS; w++) begin
-      fill_free[w] = !way_rd[w].valid;
+      fill_way = {fill_way[WAY_W-2:0], fill_tree[node]};
+      node = 2 * node + 1 + int'(fill_tree[node]);
     end
     for (int w = ATC_WAYS - 1; w >= 0; w--) begin
-      if (fill_free[w]) begin
-        fill_way = WAY_W'(w);
-      end
-    end
-    for (int w = ATC_WAYS - 1; w >= 0; w--) begin
-      if (p1_tag_match[w]) begin
+      if (!fill_set_valid[w]) begin
         fill_way = WAY_W'(w);
       end
     end
   end
 
-  // Set write-back: cleared ways are written as free words and a fill writes its way. The first
-  // write-back of a set writes every way, the others as free words.
-  assign p1_full_wb = (p1_op_q != OP_NONE) && !p1_set_init;
-
+  // A fill takes the generation before any bump of this cycle, because the bump may come from a
+  // flush or range invalidation that its translation predates
   always_comb begin
     for (int w = 0; w < ATC_WAYS; w++) begin
-      way_wr_target[w] = p1_fill && (fill_way == WAY_W'(w));
-      way_wr_en[w] = p1_full_wb || p1_clear_way[w] || way_wr_target[w];
+      way_wr_en[w] = fill_valid && (fill_way == WAY_W'(w));
     end
     way_wr_data = '{
-        valid: 1'b1,
-        func: p1_req_q.func,
-        cgen: p1_cgen_q,
-        page: p1_req_q.page,
-        read_ok: p1_fill_q.read_ok,
-        write_ok: p1_fill_q.write_ok,
-        xpage: p1_fill_q.xpage
+        func: fill_func,
+        cgen: cgen_q[fill_func],
+        page: fill_page,
+        read_ok: fill_read_ok,
+        write_ok: fill_write_ok,
+        xpage: fill_xpage
     };
-    plru_wr_en = p1_full_wb || p1_hit || p1_fill;
-    plru_wr_data = plru_rd;
-    if (p1_hit || p1_fill) begin
-      plru_wr_data = plru_touch(plru_rd, p1_fill ? fill_way : p1_hit_index);
+  end
+
+  assign fill_touch_mask = plru_path(fill_way);
+  assign fill_touch_value = plru_away(fill_way);
+  assign hit_touch_mask = plru_path(p1_hit_index);
+  assign hit_touch_value = plru_away(p1_hit_index);
+
+  // Set state. A fill and a clear of one way in one cycle leave the fill, because the clear
+  // was decided on the old word. Where a fill and a hit touch the same node, the fill wins.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+      plru_q  <= '0;
+    end else begin
+      for (int w = 0; w < ATC_WAYS; w++) begin
+        if (p1_clear_way[w]) begin
+          valid_q[p1_set_q][w] <= 1'b0;
+        end
+      end
+      if (fill_valid) begin
+        valid_q[fill_set][fill_way] <= 1'b1;
+      end
+      for (int n = 0; n < ATC_WAYS - 1; n++) begin
+        if (p1_hit && hit_touch_mask[n]) begin
+          plru_q[p1_set_q][n] <= hit_touch_value[n];
+        end
+        if (fill_valid && fill_touch_mask[n]) begin
+          plru_q[fill_set][n] <= fill_touch_value[n];
+        end
+      end
     end
   end
 
@@ -639,7 +617,6 @@ module bnv_atc
       .fn_blocked(fn_blocked_q),
       .epoch_cur(epoch_cur),
       .fill_valid(fill_valid),
-      .fill_grant(fill_grant),
       .fill_func(fill_func),
       .fill_page(fill_page),
       .fill_set(fill_set),
@@ -676,10 +653,16 @@ module bnv_atc
     end
   end
 
+  // A range invalidation checks its room two steps ahead, because a flush may still bump the
+  // function in the cycle its pick is registered. Flushes then hold off while the range is in
+  // p0 or p1.
   always_comb begin
     for (int f = 0; f < NUM_FUNC; f++) begin
-      gen_room[f]  = (CGEN_W'(cgen_q[f] + 1'b1) != cgen_floor_q[f]);
-      flush_now[f] = flush_pend_q[f] && gen_room[f] && !(p1_bump && (p1_req_q.func == FUNC_W'(f)));
+      gen_room[f] = (CGEN_W'(cgen_q[f] + 1'b1) != cgen_floor_q[f]);
+      gen_room_range[f] = gen_room[f] && (CGEN_W'(cgen_q[f] + 2'd2) != cgen_floor_q[f]);
+      flush_now[f] = flush_pend_q[f] && gen_room[f] &&
+          !(p1_bump && (p1_req_q.func == FUNC_W'(f))) &&
+          !(inval_apply_valid && inval_apply_range && (inval_apply_func == FUNC_W'(f)));
     end
   end
 
@@ -759,6 +742,22 @@ module bnv_atc
     end
   end
 
+  // Releases are registered before they reach the counters. A late release only holds an
+  // epoch open a cycle longer.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_valid_q <= '0;
+    end else begin
+      rel_valid_q <= {
+        cpl_atc_rel_valid, tx_atc_rel_valid, dma_atc_rel_valid, prp_atc_rel_valid, fetch_atc_rel_valid
+      };
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rel_q <= {cpl_atc_rel, tx_atc_rel, dma_atc_rel, prp_atc_rel, fetch_atc_rel};
+  end
+
   // Epoch counters
   bnv_atc_epoch #(
       .NUM_FUNC(NUM_FUNC),
@@ -773,14 +772,8 @@ module bnv_atc
       .bind_fill_count(bind_fill_count),
       .epoch_switch_valid(p1_inval),
       .epoch_switch_func(p1_req_q.func),
-      .rel_valid({
-        cpl_atc_rel_valid,
-        tx_atc_rel_valid,
-        dma_atc_rel_valid,
-        prp_atc_rel_valid,
-        fetch_atc_rel_valid
-      }),
-      .rel({cpl_atc_rel, tx_atc_rel, dma_atc_rel, prp_atc_rel, fetch_atc_rel}),
+      .rel_valid(rel_valid_q),
+      .rel(rel_q),
       .epoch_cur(epoch_cur),
       .epoch_oldest(epoch_oldest),
       .epoch_room(epoch_room),
@@ -802,11 +795,10 @@ module bnv_atc
       .apply_func(inval_apply_func),
       .apply_page(inval_apply_page),
       .apply_range(inval_apply_range),
-      .apply_grant(inval_apply_grant),
       .epoch_cur(epoch_cur),
       .epoch_oldest(epoch_oldest),
       .epoch_room(epoch_room),
-      .gen_room(gen_room),
+      .gen_room(gen_room_range),
       .inval_fn_range_wait(inval_fn_range_wait),
       .ats_cpl_valid(ats_cpl_valid),
       .ats_cpl_ready(ats_cpl_ready),

@@ -1,8 +1,9 @@
 // Invalidation table of the translation cache.
 // Invalidation requests are taken off the ATS stream at once into 32 entries. An entry is applied
 // through the lookup pipeline after every earlier entry of its function and every translation
-// response that arrived before it, and once its function has a free epoch. It completes when the
-// epoch it closed and every older one have drained.
+// response that arrived before it, and once its function has a free epoch. The pick is
+// registered and always takes the next p0 slot. An entry completes when the epoch it closed and
+// every older one have drained.
 module bnv_atc_inval
   import bnv_pkg::*;
 #(
@@ -21,12 +22,11 @@ module bnv_atc_inval
     input logic [RSP_CNT_W-1:0] rsp_in_count,
     input logic [RSP_CNT_W-1:0] rsp_out_count,
 
-    // Apply through the pipeline
+    // Apply through the pipeline, taken in the cycle it is offered
     output logic apply_valid,
     output logic [FUNC_W-1:0] apply_func,
     output logic [PAGE_W-1:0] apply_page,
     output logic apply_range,
-    input logic apply_grant,
 
     // Function state
     input logic [NUM_FUNC-1:0][EPOCH_W-1:0] epoch_cur,
@@ -72,6 +72,8 @@ module bnv_atc_inval
   logic [INV_W-1:0] push_slot;
   logic apply_pick_valid;
   logic [INV_W-1:0] apply_pick;
+  logic apply_valid_q;
+  logic [INV_W-1:0] apply_slot_q;
   logic done_pick_valid;
   logic [INV_W-1:0] done_pick;
   logic cpl_valid_q;
@@ -90,8 +92,10 @@ module bnv_atc_inval
       used[i] = (state_q[i] != INV_FREE);
       blocking[i] = (state_q[i] == INV_PEND) || (state_q[i] == INV_SETTLE);
       same_func_new[i] = used[i] && (entry_q[i].func == inval_push.func);
-      // Responses that arrived before the entry must be through the response stage
+      // Responses that arrived before the entry must be through the response stage. The entry
+      // in the pick register is applied in this cycle and is not picked again.
       eligible[i] = (state_q[i] == INV_PEND) && !(|(before_same_q[i] & blocking)) &&
+          !(apply_valid_q && (apply_slot_q == INV_W'(i))) &&
           ((rsp_left == '0) || rsp_left[RSP_CNT_W-1]) && epoch_room[entry_q[i].func] &&
           (!entry_q[i].range || gen_room[entry_q[i].func]);
       // The closed epoch has retired once it is outside the window from the oldest to the current
@@ -143,10 +147,25 @@ module bnv_atc_inval
     end
   end
 
-  assign apply_valid = apply_pick_valid;
-  assign apply_func = entry_q[apply_pick].func;
-  assign apply_page = entry_q[apply_pick].page;
-  assign apply_range = entry_q[apply_pick].range;
+  // Pick register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apply_valid_q <= 1'b0;
+    end else begin
+      apply_valid_q <= apply_pick_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (apply_pick_valid) begin
+      apply_slot_q <= apply_pick;
+      apply_func <= entry_q[apply_pick].func;
+      apply_page <= entry_q[apply_pick].page;
+      apply_range <= entry_q[apply_pick].range;
+    end
+  end
+
+  assign apply_valid = apply_valid_q;
 
   assign cpl_load = (!cpl_valid_q || ats_cpl_ready) && done_pick_valid;
 
@@ -162,8 +181,8 @@ module bnv_atc_inval
           state_q[i] <= INV_APPLIED;
         end
       end
-      if (apply_grant) begin
-        state_q[apply_pick] <= INV_SETTLE;
+      if (apply_valid_q) begin
+        state_q[apply_slot_q] <= INV_SETTLE;
       end
       if (cpl_load) begin
         state_q[done_pick] <= INV_FREE;
@@ -191,8 +210,8 @@ module bnv_atc_inval
           closed: '0
       };
     end
-    if (apply_grant) begin
-      entry_q[apply_pick].closed <= epoch_cur[entry_q[apply_pick].func];
+    if (apply_valid_q) begin
+      entry_q[apply_slot_q].closed <= epoch_cur[apply_func];
     end
   end
 

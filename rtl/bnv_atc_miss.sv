@@ -3,9 +3,9 @@
 // for a shared entry. A miss joins the MSHR of its (function, page) or allocates one while its
 // function holds fewer than MSHR_FN_CAP MSHRs, and otherwise parks in its own waiter entry until
 // the function has room again, when it is replayed through the lookup pipeline. ATS responses are
-// taken in stream order, one per cycle, a filling one when the pipeline grants it a slot: each
-// counts its good translations in the current epoch and marks its waiters, which leave one per
-// cycle on their client's response port.
+// registered with their MSHR fields and answered in the next cycle, one per cycle, on the cache's
+// own fill port: each counts its good translations in the current epoch and marks its waiters,
+// which leave one per cycle on their client's response port.
 // A function in reset or with bus mastering off sends nothing. Its misses fail at once, its
 // parked misses replay to fail, and its unsent MSHRs are answered as failed in a free cycle.
 module bnv_atc_miss
@@ -22,7 +22,6 @@ module bnv_atc_miss
     localparam int unsigned NUM_WAITER = NUM_CLIENT * NUM_ID,
     localparam int unsigned WAITER_W = CLIENT_W + ID_W,
     localparam int unsigned WCOUNT_W = WAITER_W + 1,
-    localparam int unsigned RSP_DEPTH = NUM_MSHR,
     localparam int unsigned MFREE_W = $clog2(NUM_MSHR + 1),
     localparam int unsigned FN_MSHR_W = $clog2(MSHR_FN_CAP + 1)
 ) (
@@ -57,9 +56,8 @@ module bnv_atc_miss
     input logic [NUM_FUNC-1:0] fn_blocked,
     input logic [NUM_FUNC-1:0][EPOCH_W-1:0] epoch_cur,
 
-    // Fill and epoch count from a response; a response that fills waits for its pipeline slot
+    // Fill and epoch count from a response, both in the cycle it is answered
     output logic fill_valid,
-    input logic fill_grant,
     output logic [FUNC_W-1:0] fill_func,
     output logic [PAGE_W-1:0] fill_page,
     output logic [SET_W-1:0] fill_set,
@@ -83,7 +81,10 @@ module bnv_atc_miss
     input logic ats_req_ready,
     output ats_req_t ats_req,
     input logic rsp_push,
+    // Invalidations never reach the response register, and the MSHR holds the function
+    /* verilator lint_off UNUSEDSIGNAL */
     input ats_in_t ats_in,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic [RSP_CNT_W-1:0] rsp_in_count,
     output logic [RSP_CNT_W-1:0] rsp_out_count,
 
@@ -125,6 +126,16 @@ module bnv_atc_miss
     logic [FUNC_W-1:0] func;
     logic write;
   } waiter_t;
+
+  typedef struct packed {
+    logic [MSHR_W-1:0] id;
+    logic ok_read;
+    logic ok_write;
+    logic [PAGE_W-1:0] xpage;
+    logic [FUNC_W-1:0] func;
+    logic [PAGE_W-1:0] page;
+    logic [SET_W-1:0] set;
+  } rsp_t;
 
   // MSHRs
   mshr_state_e [NUM_MSHR-1:0] mshr_state_q;
@@ -202,22 +213,14 @@ module bnv_atc_miss
   logic blocked_answer;
 
   // ATS responses
-  logic rsp_head_valid;
-  logic rsp_fill;
   logic rsp_valid;
-  // Invalidations never enter the response queue, and the MSHR holds the function
-  /* verilator lint_off UNUSEDSIGNAL */
-  ats_in_t rsp_head;
-  /* verilator lint_on UNUSEDSIGNAL */
-  // Read by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(RSP_DEPTH+1)-1:0] rsp_count;
-  logic rsp_push_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
+  rsp_t rsp_q;
+  logic rsp_closed;
+  logic rsp_fill;
+  logic in_status_ok;
   logic [RSP_CNT_W-1:0] rsp_in_count_q;
   logic [RSP_CNT_W-1:0] rsp_out_count_q;
   logic [MSHR_W-1:0] rsp_idx;
-  logic rsp_status_ok;
   logic rsp_ok_read;
   logic rsp_ok_write;
 
@@ -248,8 +251,8 @@ module bnv_atc_miss
 
   // Miss outcome: answered from an MSHR, attached to one, or parked
   assign look_miss = look_valid && !look_hit;
-  assign rsp_match = rsp_valid && !mshr_q[rsp_idx].closed &&
-      (mshr_q[rsp_idx].func == look_func) && (mshr_q[rsp_idx].page == look_page);
+  assign rsp_match = rsp_valid && !rsp_closed && (rsp_q.func == look_func) &&
+      (rsp_q.page == look_page);
   assign rsp_hit = look_miss && rsp_match;
   assign mshr_hit = look_miss && !rsp_match && (|mshr_match);
   assign mshr_done_hit = mshr_hit && (mshr_state_q[mshr_match_idx] == MSHR_DONE);
@@ -263,11 +266,20 @@ module bnv_atc_miss
   assign attach = need_wait && (mshr_hit || look_room);
   assign park = need_wait && !mshr_hit && !look_room;
 
+  // The answer of a done MSHR is taken one-hot from the match, which keeps the index encoder
+  // out of the delivery path
   always_comb begin
-    miss_answer_xpage = mshr_q[mshr_match_idx].xpage;
-    miss_answer_ok = look_write ? mshr_q[mshr_match_idx].ok_write : mshr_q[mshr_match_idx].ok_read;
+    miss_answer_xpage = '0;
+    miss_answer_ok = 1'b0;
+    for (int m = 0; m < NUM_MSHR; m++) begin
+      if (mshr_match[m]) begin
+        miss_answer_xpage = miss_answer_xpage | mshr_q[m].xpage;
+        miss_answer_ok = miss_answer_ok |
+            (look_write ? mshr_q[m].ok_write : mshr_q[m].ok_read);
+      end
+    end
     if (rsp_hit) begin
-      miss_answer_xpage = rsp_head.page;
+      miss_answer_xpage = rsp_q.xpage;
       miss_answer_ok = look_write ? rsp_ok_write : rsp_ok_read;
     end else if (blocked_answer) begin
       miss_answer_ok = 1'b0;
@@ -284,41 +296,50 @@ module bnv_atc_miss
     end
   end
 
-  // ATS responses, in stream order
-  bnv_fifo_ram #(
-      .DEPTH(RSP_DEPTH),
-      .WIDTH($bits(ats_in_t))
-  ) u_rsp_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push_valid(rsp_push),
-      .push_ready(rsp_push_ready),
-      .push_data(ats_in),
-      .pop_valid(rsp_head_valid),
-      .pop_ready(rsp_valid),
-      .pop_data(rsp_head),
-      .count(rsp_count)
-  );
+  // ATS responses, registered with the fields of their MSHR. The MSHR of a sent request keeps
+  // its function, page and set until it is answered, so only the closed flag is read live.
+  assign in_status_ok = (ats_in.status == ATS_OK);
 
-  assign rsp_idx = rsp_head.id;
-  assign rsp_status_ok = (rsp_head.status == ATS_OK);
-  assign rsp_ok_read = rsp_status_ok && rsp_head.read_ok;
-  assign rsp_ok_write = rsp_status_ok && rsp_head.write_ok;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_valid <= 1'b0;
+    end else begin
+      rsp_valid <= rsp_push;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rsp_push) begin
+      rsp_q <= '{
+          id: ats_in.id,
+          ok_read: in_status_ok && ats_in.read_ok,
+          ok_write: in_status_ok && ats_in.write_ok,
+          xpage: ats_in.page,
+          func: mshr_q[ats_in.id].func,
+          page: mshr_q[ats_in.id].page,
+          set: mshr_q[ats_in.id].set
+      };
+    end
+  end
+
+  assign rsp_idx = rsp_q.id;
+  assign rsp_closed = mshr_q[rsp_idx].closed;
+  assign rsp_ok_read = rsp_q.ok_read;
+  assign rsp_ok_write = rsp_q.ok_write;
   assign bind_valid = rsp_valid;
-  assign bind_func = mshr_q[rsp_idx].func;
+  assign bind_func = rsp_q.func;
   assign bind_count = (rsp_ok_read ? mshr_readers_q[rsp_idx] : '0) +
       (rsp_ok_write ? (mshr_waiters_q[rsp_idx] - mshr_readers_q[rsp_idx]) : '0);
 
   // Fill unless an invalidation or flush closed the MSHR in the meantime
-  assign rsp_fill = rsp_head_valid && (rsp_ok_read || rsp_ok_write) && !mshr_q[rsp_idx].closed;
-  assign rsp_valid = rsp_head_valid && (!rsp_fill || fill_grant);
-  assign fill_valid = rsp_fill;
-  assign fill_func = mshr_q[rsp_idx].func;
-  assign fill_page = mshr_q[rsp_idx].page;
-  assign fill_set = mshr_q[rsp_idx].set;
+  assign rsp_fill = (rsp_ok_read || rsp_ok_write) && !rsp_closed;
+  assign fill_valid = rsp_valid && rsp_fill;
+  assign fill_func = rsp_q.func;
+  assign fill_page = rsp_q.page;
+  assign fill_set = rsp_q.set;
   assign fill_read_ok = rsp_ok_read;
   assign fill_write_ok = rsp_ok_write;
-  assign fill_xpage = rsp_head.page;
+  assign fill_xpage = rsp_q.xpage;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -599,8 +620,8 @@ module bnv_atc_miss
     if (rsp_valid) begin
       mshr_q[rsp_idx].ok_read <= rsp_ok_read;
       mshr_q[rsp_idx].ok_write <= rsp_ok_write;
-      mshr_q[rsp_idx].xpage <= rsp_head.page;
-      mshr_q[rsp_idx].epoch <= epoch_cur[mshr_q[rsp_idx].func];
+      mshr_q[rsp_idx].xpage <= rsp_q.xpage;
+      mshr_q[rsp_idx].epoch <= epoch_cur[rsp_q.func];
     end else if (drop_valid) begin
       mshr_q[drop_pick].closed <= 1'b1;
       mshr_q[drop_pick].ok_read <= 1'b0;

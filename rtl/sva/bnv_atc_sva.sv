@@ -21,8 +21,6 @@ module bnv_atc_sva
     input logic ats_cpl_valid,
     input logic ats_cpl_ready,
     input ats_cpl_t ats_cpl,
-    input logic rsp_push,
-    input logic rsp_push_ready,
     input logic rsp_valid,
     input logic [MSHR_W-1:0] rsp_idx,
     input logic [NUM_MSHR-1:0][1:0] mshr_state_q,
@@ -38,7 +36,11 @@ module bnv_atc_sva
     input logic [CLIENT_W-1:0] wait_deliver_client,
     input logic inval_overflow,
     input logic p1_active,
+    input logic p1_lookup,
+    input logic [ATC_WAYS-1:0] p1_tag_match,
+    input logic [NUM_MSHR-1:0] mshr_match,
     input logic [ATC_WAYS-1:0] way_wr_en,
+    input logic [$clog2(ATC_SETS)-1:0] fill_set,
     input logic [$clog2(ATC_SETS)-1:0] p1_set,
     input logic p1_hit,
     input logic [$clog2(ATC_WAYS)-1:0] p1_hit_index,
@@ -100,9 +102,6 @@ module bnv_atc_sva
                    !ats_in_ready)
   else $error("ATS stream ready in reset");
 
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_push |-> rsp_push_ready)
-  else $error("translation response queue overflow");
-
   assert property (@(posedge clk) disable iff (!rst_n) !inval_overflow)
   else $error("more than 32 invalidations outstanding");
 
@@ -122,10 +121,22 @@ module bnv_atc_sva
       written_q <= '0;
     end else begin
       for (int w = 0; w < ATC_WAYS; w++) begin
-        if (way_wr_en[w]) written_q[p1_set][w] <= 1'b1;
+        if (way_wr_en[w]) written_q[fill_set][w] <= 1'b1;
       end
     end
   end
+
+  // Fills choose their way without reading the tags, so a set never holds one page twice
+  assert property (@(posedge clk) disable iff (!rst_n) p1_lookup |-> $onehot0(p1_tag_match))
+  else $error("page cached in two ways of set %0d", p1_set);
+
+  // At most one open MSHR per page, so the MSHR answer can be taken one-hot
+  assert property (@(posedge clk) disable iff (!rst_n) p1_lookup |-> $onehot0(mshr_match))
+  else $error("page open in two MSHRs");
+
+  // A fill writes exactly one way
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(way_wr_en))
+  else $error("fill wrote more than one way");
 
   assert property (@(posedge clk) disable iff (!rst_n) p1_hit |-> written_q[p1_set][p1_hit_index])
   else $error("hit on a way never written since reset");
@@ -192,8 +203,6 @@ bind bnv_atc bnv_atc_sva #(
     .ats_cpl_valid(ats_cpl_valid),
     .ats_cpl_ready(ats_cpl_ready),
     .ats_cpl(ats_cpl),
-    .rsp_push(u_miss.rsp_push),
-    .rsp_push_ready(u_miss.rsp_push_ready),
     .rsp_valid(u_miss.rsp_valid),
     .rsp_idx(u_miss.rsp_idx),
     .mshr_state_q(u_miss.mshr_state_q),
@@ -208,8 +217,12 @@ bind bnv_atc bnv_atc_sva #(
     .wait_deliver_valid(wait_deliver_valid),
     .wait_deliver_client(wait_deliver_client),
     .inval_overflow(inval_overflow),
-    .p1_active((p1_op_q != OP_NONE) && (p1_op_q != OP_FILL)),
+    .p1_active(p1_op_q != OP_NONE),
+    .p1_lookup(p1_lookup),
+    .p1_tag_match(p1_tag_match),
+    .mshr_match(u_miss.mshr_match),
     .way_wr_en(way_wr_en),
+    .fill_set(fill_set),
     .p1_set(p1_set_q),
     .p1_hit(p1_hit),
     .p1_hit_index(p1_hit_index),
