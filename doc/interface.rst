@@ -662,13 +662,25 @@ entries. Translations that miss share one outstanding request per page. A cached
 permission a request needs is dropped and requested again. Clearing ``fn_ats_en`` discards the
 function's cached translations.
 
+The cache looks up one request per cycle. A hit or a pass-through page is answered on the
+client's response port 2 cycles after the cycle its request was taken. ATS responses are answered one per cycle
+through a fill port of their own and never take a lookup slot, so another function's misses and
+fills leave a hit at 2 cycles. The lookup slot goes, in this order, to an applied invalidation,
+a scrub of stale ways that a generation change is waiting for, a parked miss that has waited 4
+cycles, the clients in round robin, a parked miss, and otherwise a scrub. A parked miss is one
+that found its function at its share of 8 MSHRs, and it is replayed when the function has room
+again. A client lookup therefore waits one cycle for each invalidation or replay that takes the
+slot ahead of it.
+
 Rules settled by model checking
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The translation protocol and the cache pipeline were model-checked with two Murphi models before
 the invalidation logic was written (``make model``). The message model has two functions, two
 pages, two DMAs and two remaps on one ordered stream, and the pipeline model has one function,
-one set of two ways, two pages and two DMAs, cycle by cycle. Both check that no translation is
+one set of two ways, two pages and two DMAs, cycle by cycle. In the pipeline model a response
+is registered and answered in the next cycle on its own fill port, beside whatever the lookup
+pipeline issues, as in the design. Both check that no translation is
 delivered or used after its invalidation has completed, that invalidations complete in order
 for each function, and that every invalidation completes. Each rule below was needed, and the
 model finds a counterexample when it is removed.
@@ -695,7 +707,9 @@ model finds a counterexample when it is removed.
   ahead of it in the pipeline, otherwise a wrapped generation makes a stale entry valid again. The
   model shows this with a 1-bit generation. The design uses 4 bits per function and a scrubber
   that clears stale ways in free cycles, and it gives the scrubber priority over lookups while a
-  change waits.
+  change waits. Its invalidation pick is registered, so a range invalidation checks for room two
+  generations ahead (a flush may still change the generation in the cycle the pick is made), and
+  a flush of the function waits while the range invalidation is in the pipeline.
 * Invalidations complete in the order they arrived for each function.
 
 The models leave out the translation clients' request queues, the MSHR count limit, pseudo-LRU
@@ -1222,8 +1236,8 @@ dma         Read tag fields    160 x 38,       One copy per reader of the host r
                                160 x 64,       (completion, AXI writer, timeout sweep)
                                160 x 35
 dma         Received bytes     160 x 13        Bytes received per host read tag
-atc         Ways               8 x 128 x 116   One word per set and way, valid bit included
-atc         Replacement        128 x 7         Pseudo-LRU state per set
+atc         Ways               8 x 128 x 116   One word per set and way. The valid bits and
+                                               the pseudo-LRU state are flops.
 atc         Parked misses      256 x 52        Page per parked request
 cpl         CQ context         1,088 x 81      Base, size, vector, function
 cpl         CQ pointers        1,088 x 17      Tail and phase

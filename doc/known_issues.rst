@@ -21,12 +21,6 @@ Failing tests
   level (``latency_idle``, 34 cycles). The limit has not been changed.
 * ``unit:arb:qd1_load``: the same two cycles take the queue-depth-1 grant latency beside seven
   saturated functions to 28 cycles against the bench's limit of 24.
-* ``unit:atc:isolate``: while function 0 misses, function 1's hits take 2 to 3 cycles where the
-  test requires exactly the idle 2, and up to 5 after function 0's first response, above its limit
-  of 4. Since the cache arrays moved into RAM, a fill is an operation of the lookup pipeline and
-  takes a lookup slot, where it used a write port of its own and flop copies of the valid and
-  replacement state before. A second copy of the set state for fills would remove the cost, and
-  has not been built. This is a small breach of latency isolation between functions.
 * ``top:top:latency_loaded_backend``: with the back end taking one COMMAND every 160 cycles
   beside 63 loaded functions, the queue-depth-1 function's doorbell-to-dispatch latency is above
   the 400-cycle p99 target: p99 1,019 controller cycles over 5 commands (p50 994) in the CI twin,
@@ -68,9 +62,9 @@ Failing tests
   passed. With only the DMA queue's new order of transfer starts added to that design it grows to
   249, so that change adds most of the 27 cycles. A function with deficit now keeps the DMA
   turn while it can take a transfer context, which most likely makes the other function's
-  transfer wait more often for one of the flooding function's. Whether the rest comes from sharing TX with the missing
-  function's data or from fills taking lookup slots has not been separated. It is a breach of
-  latency isolation between functions.
+  transfer wait more often for one of the flooding function's. With the translation cache's fills
+  on a port of their own the p99 is 254, so fills taking lookup slots are not the cause of the
+  rest. It is a breach of latency isolation between functions.
 * ``long:top:random_err``: seed_sandy_cove of ``make test-long`` fails at cycle 20,044. The
   reference model sees a PRP list read of function 41 (MRd of 56 bytes at 0x3900044000) that lies
   outside every list page of that function's commands. The seed passed on the design before this
@@ -268,10 +262,11 @@ Weaknesses
   the queue-depth-1 function's commands would each wait behind the whole window (about 82,000
   cycles), so the test could not measure 1,000 of them.
 * The translation cache's 32 MSHRs are shared with a cap of 8 per function, so four functions
-  missing at once make a fifth function's misses wait (its hits are unaffected). Since the cache
-  arrays moved into RAM a fill takes a lookup slot of the pipeline, so another function's hit can
-  take one cycle longer while fills arrive (see ``unit:atc:isolate``), and a stream of fills can
-  delay an invalidation's apply, bounded by the 32 MSHRs.
+  missing at once make a fifth function's misses wait (its hits are unaffected). Fills have a
+  port of their own, but a parked miss that is replayed and an invalidation each take a lookup
+  slot, so another function's hit takes one cycle longer when one of them goes ahead of it. In
+  the atc bench's ``isolate`` test such hits take up to 3 cycles against the idle 2 once the
+  missing function's translations return.
 * A function with ATS enabled has one CQ page translation in flight at a time. CQEs on the same
   page share it, but a function whose consecutive CQEs go to different CQ pages gets at most one
   CQE per translation round trip.

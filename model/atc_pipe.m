@@ -1,7 +1,8 @@
 -- Translation cache pipeline, cycle by cycle, for one function and one set of two ways.
 -- Stage A issues one operation and reads the set, B compares tags, C delivers and writes.
--- Stream messages (responses and invalidations) enter ahead of lookups because the ordered
--- stream is never stalled. The set RAM returns old data when read and written in one cycle.
+-- Invalidations enter A ahead of lookups because the ordered stream is never stalled. A response
+-- is registered in F and answered in the next cycle through a fill port of its own, so it takes
+-- no slot of A. The set RAM returns old data when read and written in one cycle.
 
 const
   NP: 2;
@@ -23,7 +24,7 @@ type
   cnt_t: 0..ND;
   seq_t: 0..MAXREMAP;
   gen_t: 0..1;
-  opkind: enum {OP_NONE, OP_LOOKUP, OP_RESP, OP_INV_PAGE, OP_INV_ALL, OP_SCRUB};
+  opkind: enum {OP_NONE, OP_LOOKUP, OP_INV_PAGE, OP_INV_ALL, OP_SCRUB};
   way_t: record
     valid: boolean;
     p: pid;
@@ -79,12 +80,27 @@ var
   wlast: op_t;
   wprev_valid: boolean;
   wprev: op_t;
+  -- fill register, the fill answered in this cycle, and the fill of the previous cycle
+  fr_valid: boolean;
+  fr: msg_t;
+  fnow_valid: boolean;
+  fnow: way_t;
+  flast_valid: boolean;
+  flast: way_t;
   mshr: array [pid] of boolean;
   dma: array [did] of dma_t;
   cur: ep_t;
   cnt: array [ep_t] of cnt_t;
   itab: array [seq_t] of inv_t;
   next_seq: seq_t;
+
+procedure clear_way(var x: way_t);
+begin
+  x.valid := false;
+  undefine x.p;
+  undefine x.v;
+  undefine x.g;
+end;
 
 procedure clear_op(var o: op_t);
 begin
@@ -173,6 +189,12 @@ begin
   clear_op(wlast);
   wprev_valid := false;
   clear_op(wprev);
+  fr_valid := false;
+  undefine fr;
+  fnow_valid := false;
+  clear_way(fnow);
+  flast_valid := false;
+  clear_way(flast);
   for d: did do
     dma[d].st := D_IDLE;
     undefine dma[d].p;
@@ -283,15 +305,20 @@ end;
 rule "cycle"
   true
 ==>
-var na: op_t; took_lookup: boolean; found: boolean; ram_old: set_t;
+var na: op_t; took_lookup: boolean; found: boolean; ram_old: set_t; fw: wid; gen_old: gen_t;
 begin
   ram_old := ram;
+  gen_old := gen;
 
   -- the write of the previous cycle, seen by the bypass in B
   wprev := wlast;
   wprev_valid := wlast_valid;
   wlast_valid := false;
   clear_op(wlast);
+  flast := fnow;
+  flast_valid := fnow_valid;
+  fnow_valid := false;
+  clear_way(fnow);
 
   -- stage C: deliver, fill, invalidate
   switch sc.kind
@@ -305,18 +332,6 @@ begin
         req_pending[sc.p] := true;
       end;
     end;
-  case OP_RESP:
-    assert mshr[sc.p] "response without an outstanding request";
-    for d: did do
-      if dma[d].st = D_WAIT & dma[d].p = sc.p then deliver(d, sc.v); end;
-    end;
-    mshr[sc.p] := false;
-    ram[sc.way].valid := true;
-    ram[sc.way].p := sc.p;
-    ram[sc.way].v := sc.v;
-    ram[sc.way].g := gen;
-    wlast := sc;
-    wlast_valid := true;
   case OP_INV_PAGE, OP_INV_ALL:
     assert !itab[next_seq].valid "invalidation table overflow";
     itab[next_seq].valid := true;
@@ -353,7 +368,34 @@ begin
   else
   end;
 
-  -- stage B: compare the set read in A, with the bypasses the specification states
+  -- fill port: answer the registered response, binding its waiters (a miss in C of this cycle
+  -- among them), and write the first free way of the set as it is now, else way 0. The write
+  -- lands after C's clears, so a fill and a clear of one way leave the fill. The fill takes the
+  -- generation from before this cycle's change, as the design does.
+  if fr_valid then
+    assert fr.kind = M_RESP "fill register holds an invalidation";
+    assert mshr[fr.p] "response without an outstanding request";
+    for d: did do
+      if dma[d].st = D_WAIT & dma[d].p = fr.p then deliver(d, fr.v); end;
+    end;
+    mshr[fr.p] := false;
+    found := false;
+    fw := 0;
+    for x: wid do
+      if !found & !ram[x].valid then fw := x; found := true; end;
+    end;
+    ram[fw].valid := true;
+    ram[fw].p := fr.p;
+    ram[fw].v := fr.v;
+    ram[fw].g := gen_old;
+    fnow := ram[fw];
+    fnow_valid := true;
+    fr_valid := false;
+    undefine fr;
+  end;
+
+  -- stage B: compare the set read in A, with the fill of the previous cycle forwarded, a
+  -- response answered in this cycle taken as a hit, and the bypasses the specification states
   if sb.kind = OP_LOOKUP then
     sb.hit := false;
     for x: wid do
@@ -362,29 +404,38 @@ begin
         sb.hit_v := sb.rd[x].v;
       end;
     end;
+    if flast_valid & flast.p = sb.p & flast.g = gen then
+      sb.hit := true;
+      sb.hit_v := flast.v;
+    end;
+    if fnow_valid & fnow.p = sb.p then
+      sb.hit := true;
+      sb.hit_v := fnow.v;
+    end;
     if BYPASS_C & kills(sc, sb.p) then sb.hit := false; end;
     if BYPASS_W & wprev_valid & kills(wprev, sb.p) then sb.hit := false; end;
     if !sb.hit then undefine sb.hit_v; end;
   end;
-  if sb.kind = OP_RESP then
-    found := false;
-    for x: wid do
-      if !found & !sb.rd[x].valid then sb.way := x; found := true; end;
-    end;
-    if !found then sb.way := 0; end;
-  end;
   undefine sb.rd;
   sc := sb;
 
-  -- stage A: take the stream head, else a lookup, else scrub one stale way
+  -- a response at the stream head goes to the fill register beside whatever A issues
+  if stream_len > 0 & stream[0].kind = M_RESP then
+    fr := stream[0];
+    fr_valid := true;
+    pop_stream();
+  end;
+
+  -- stage A: take an invalidation at the stream head, else a lookup, else scrub one stale way.
+  -- The fill register is empty here, so every response ahead of the invalidation has been
+  -- answered.
   clear_op(na);
   took_lookup := false;
-  if stream_len > 0
+  if stream_len > 0 & stream[0].kind != M_RESP & !fr_valid
      & (stream[0].kind != M_INV_ALL | (!stale_ways() & sb.kind != OP_INV_ALL & sc.kind != OP_INV_ALL)) then
     na.p := stream[0].p;
     na.v := stream[0].v;
-    if stream[0].kind = M_RESP then na.kind := OP_RESP;
-    elsif stream[0].kind = M_INV_PAGE then na.kind := OP_INV_PAGE;
+    if stream[0].kind = M_INV_PAGE then na.kind := OP_INV_PAGE;
     else na.kind := OP_INV_ALL;
     end;
     pop_stream();
