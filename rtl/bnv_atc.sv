@@ -626,7 +626,7 @@ module bnv_atc
       .bind_valid(bind_fill_valid),
       .bind_func(bind_fill_func),
       .bind_count(bind_fill_count),
-      .deliver_busy(p1_deliver),
+      .deliver_busy(p1_lookup),
       .deliver_client(p1_client_q),
       .wait_deliver_valid(wait_deliver_valid),
       .wait_deliver_client(wait_deliver_client),
@@ -693,7 +693,8 @@ module bnv_atc
     end
   end
 
-  // Delivery registers; a waiter never takes the port p1 delivers to
+  // Delivery registers. A waiter never goes to the client whose lookup is in p1, and that client
+  // then sits out one lookup if it has a waiter ready.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dlv_valid_q  <= '0;
@@ -702,7 +703,7 @@ module bnv_atc
       for (int c = 0; c < NUM_CLIENT; c++) begin
         dlv_valid_q[c] <= (p1_deliver && (p1_client_q == CLIENT_W'(c))) ||
             (wait_deliver_valid && (wait_deliver_client == CLIENT_W'(c)));
-        wait_block_q[c] <= wait_ready_client[c] && p1_deliver && (p1_client_q == CLIENT_W'(c));
+        wait_block_q[c] <= wait_ready_client[c] && p1_lookup && (p1_client_q == CLIENT_W'(c));
       end
     end
   end

@@ -68,7 +68,7 @@ module bnv_atc_miss
     output logic [FUNC_W-1:0] bind_func,
     output logic [WCOUNT_W-1:0] bind_count,
 
-    // Waiter delivery, to any client but the one p1 delivers to
+    // Waiter delivery, to any client but the one whose lookup is in p1
     input logic deliver_busy,
     input logic [CLIENT_W-1:0] deliver_client,
     output logic wait_deliver_valid,
@@ -358,8 +358,8 @@ module bnv_atc_miss
   assign rsp_in_count  = rsp_in_count_q;
   assign rsp_out_count = rsp_out_count_q;
 
-  // Waiter delivery. The first ready waiter of each client is found from flops alone, and only
-  // the final choice among the clients waits for p1, which owns the port it delivers to.
+  // Waiter delivery, from flops alone. A client whose lookup is in p1 is left out whether or not
+  // the lookup delivers, because waiting for the compare made this the slowest path of the cache.
   always_comb begin
     for (int i = 0; i < NUM_WAITER; i++) begin
       waiter_ready[i] = (waiter_state_q[i] == W_READY);
