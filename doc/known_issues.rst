@@ -295,7 +295,9 @@ Weaknesses
   slot index, the DMA queue's abort marks (4,096 bits, which an abort sets and an XFER_DONE clears
   in the same cycle, so one RAM write port is not enough), the controller-to-host mover's
   per-context burst queues (16 x 16 x 14 bits), the translation cache's MSHR array (32 x 123
-  bits), invalidation table (32 x 73), waiter table (256 entries), epoch counters (3,328 bits), the MSI-X
+  bits), invalidation table (32 x 73), waiter table (256 entries), epoch counters (3,328 bits), its
+  valid bits and pseudo-LRU trees (1,024 and 896 bits, which the fill port and the compare stage
+  read and write by set in one cycle, so a copy in RAM would need a second read port), the MSI-X
   unit's five per-vector arrays (2,048 bits each, whose per-function summaries are read every
   cycle), and the queue context store's SQ and CQ valid bits (1,088 each). The valid bits would need a
   clear pass of 1,088 cycles after reset to move into the context words.

@@ -213,8 +213,9 @@ module bnv_atc_miss
   logic blocked_answer;
 
   // ATS responses
-  logic rsp_valid;
+  logic rsp_valid_q;
   rsp_t rsp_q;
+  logic rsp_valid;
   logic rsp_closed;
   logic rsp_fill;
   logic in_status_ok;
@@ -302,9 +303,9 @@ module bnv_atc_miss
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rsp_valid <= 1'b0;
+      rsp_valid_q <= 1'b0;
     end else begin
-      rsp_valid <= rsp_push;
+      rsp_valid_q <= rsp_push;
     end
   end
 
@@ -322,6 +323,7 @@ module bnv_atc_miss
     end
   end
 
+  assign rsp_valid = rsp_valid_q;
   assign rsp_idx = rsp_q.id;
   assign rsp_closed = mshr_q[rsp_idx].closed;
   assign rsp_ok_read = rsp_q.ok_read;
