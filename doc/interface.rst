@@ -663,14 +663,16 @@ permission a request needs is dropped and requested again. Clearing ``fn_ats_en`
 function's cached translations.
 
 The cache looks up one request per cycle. A hit or a pass-through page is answered on the
-client's response port 2 cycles after the cycle its request was taken. ATS responses are answered one per cycle
-through a fill port of their own and never take a lookup slot, so another function's misses and
-fills leave a hit at 2 cycles. The lookup slot goes, in this order, to an applied invalidation,
-a scrub of stale ways that a generation change is waiting for, a parked miss that has waited 4
-cycles, the clients in round robin, a parked miss, and otherwise a scrub. A parked miss is one
-that found its function at its share of 8 MSHRs, and it is replayed when the function has room
-again. A client lookup therefore waits one cycle for each invalidation or replay that takes the
-slot ahead of it.
+client's response port 2 cycles after the cycle its request was taken. ATS responses are
+answered one per cycle through a fill port of their own and never take a lookup slot, so
+another function's misses and fills leave a hit at 2 cycles. The lookup slot goes, in this
+order, to an applied invalidation, a scrub of stale ways that a generation change is waiting
+for, a parked miss that has waited 4 cycles, the clients in round robin, a parked miss, and
+otherwise a scrub. A parked miss is one that found its function at its share of 8 MSHRs, and it
+is replayed when the function has room again. A missed translation is answered on its client's
+port in a cycle in which that client's lookup is not in the compare stage, and a client with an
+answer waiting sits out one lookup so that the answer can leave. A client lookup therefore waits
+one cycle for each invalidation, replay or such answer that goes ahead of it.
 
 Rules settled by model checking
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -680,10 +682,10 @@ the invalidation logic was written (``make model``). The message model has two f
 pages, two DMAs and two remaps on one ordered stream, and the pipeline model has one function,
 one set of two ways, two pages and two DMAs, cycle by cycle. In the pipeline model a response
 is registered and answered in the next cycle on its own fill port, beside whatever the lookup
-pipeline issues, as in the design. Both check that no translation is
-delivered or used after its invalidation has completed, that invalidations complete in order
-for each function, and that every invalidation completes. Each rule below was needed, and the
-model finds a counterexample when it is removed.
+pipeline issues, as in the design. Both check that no translation is delivered or used after
+its invalidation has completed, that invalidations complete in order for each function, and
+that every invalidation completes. Each rule below was needed, and the model finds a
+counterexample when it is removed.
 
 * A write's epoch count is released when its last beat is taken on the TX port, not when the
   transmit pipeline takes it. Releasing earlier lets an invalidation complete while the write
