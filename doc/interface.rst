@@ -664,15 +664,15 @@ function's cached translations.
 
 The cache looks up one request per cycle. A hit or a pass-through page is answered on the
 client's response port 2 cycles after the cycle its request was taken. ATS responses are
-answered one per cycle through a fill port of their own and never take a lookup slot, so
-another function's misses and fills leave a hit at 2 cycles. The lookup slot goes, in this
-order, to an applied invalidation, a scrub of stale ways that a generation change is waiting
-for, a parked miss that has waited 4 cycles, the clients in round robin, a parked miss, and
-otherwise a scrub. A parked miss is one that found its function at its share of 8 MSHRs, and it
-is replayed when the function has room again. A missed translation is answered on its client's
-port in a cycle in which that client's lookup is not in the compare stage, and a client with an
-answer waiting sits out one lookup so that the answer can leave. A client lookup therefore waits
-one cycle for each invalidation, replay or such answer that goes ahead of it.
+answered one per cycle through a fill port of their own and never take a lookup slot, so a
+fill never delays a hit. The lookup slot goes, in this order, to an applied invalidation, a
+scrub of stale ways that a generation change is waiting for, a parked miss that has waited 4
+cycles, the clients in round robin, a parked miss, and otherwise a scrub. A parked miss is one
+that found its function at its share of 8 MSHRs, and it is replayed when the function has room
+again. A missed translation is answered on its client's port in a cycle in which that client's
+lookup is not in the compare stage, and a client with an answer waiting sits out one lookup so
+that the answer can leave. A client lookup therefore waits one cycle for each invalidation,
+replay or such answer that goes ahead of it.
 
 Rules settled by model checking
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
