@@ -130,14 +130,15 @@ Targets
   its own, about 2 minutes each on the loaded machine, and the run of the whole scheduler was
   stopped after 15 minutes. The two fetch slots kept for express and admin grants wait for the same
   timing run.
-* The translation cache has no unit timing figure at its current RTL. A version with a fill port
-  of its own, which removes ``unit:atc:isolate``, was timed by ``make synth-unit UNIT=bnv_atc`` at
-  -722 ps (TNS -699 ns), 218,680 cells, 35,236 square microns and 26 macros, worst from the miss
-  response FIFO to the response registers. A second version registers the response at the head of
-  that FIFO with its MSHR fields, chooses the MSHR answer one-hot, forms each client's set beside
-  the request pick and registers the invalidation pick and the epoch releases. It passes the atc
-  bench, isolate included, and the ATS top-level tests, but its unit run had not finished, so it is
-  not in this release.
+* The translation cache misses 400 MHz. ``make synth-unit UNIT=bnv_atc`` on the RTL with the fill
+  port, before its waiter delivery was decided from flops, gives -375 ps at the slow corner (TNS
+  -242 ns, 1,122 failing endpoints), 217,267 cells, 32,467 square microns, 21,085 flop bits and 18
+  macros. Every failing path runs from p1's compare (the way RAMs or ``p1_req_q`` through the MSHR
+  match) through ``p1_deliver`` into the waiter delivery pick, and ends at the response registers,
+  the MSHR waiter counts or the per-function MSHR counts. The next worst endpoints, the epoch
+  counters, have +380 ps. The waiter delivery now leaves out the client whose lookup is in p1
+  without waiting for the compare, which takes ``p1_deliver`` off all of those paths, and its
+  unit run had not finished when this release was cut.
 * ``make synth-unit UNIT=bnv_arb_sq`` fails by 272 ps at the slow corner (116,691 cells, 23,576
   square microns, 36 macros). The failing path runs from the fetch-done SQ number
   (``done_sqid``) through the 1,088-way read of that SQ's count of SQEs in fetch to the
