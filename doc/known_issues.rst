@@ -64,7 +64,10 @@ Failing tests
   turn while it can take a transfer context, which most likely makes the other function's
   transfer wait more often for one of the flooding function's. With the translation cache's fills
   on a port of their own the p99 is 254, so fills taking lookup slots are not the cause of the
-  rest. It is a breach of latency isolation between functions.
+  rest. With its waiter delivery also decided from flops, which leaves a client's missed
+  translations out of every cycle in which that client has a lookup in the compare stage, the
+  test passes with a p99 of 223. Why that change helps has not been analysed, so the test stays
+  listed. It is a breach of latency isolation between functions.
 * ``long:top:random_err``: seed_sandy_cove of ``make test-long`` fails at cycle 20,044. The
   reference model sees a PRP list read of function 41 (MRd of 56 bytes at 0x3900044000) that lies
   outside every list page of that function's commands. The seed passed on the design before this
