@@ -21,6 +21,13 @@ Failing tests
   level (``latency_idle``, 34 cycles). The limit has not been changed.
 * ``unit:arb:qd1_load``: the same two cycles take the queue-depth-1 grant latency beside seven
   saturated functions to 28 cycles against the bench's limit of 24.
+* ``top:top:backpressure``: seed_gentle_rain stops on its cycle watchdog of 130,000. Run with a
+  watchdog of 400,000 it passes after 138,617 cycles, and seed_amber_hill passes within its own.
+  The test passed before the translation cache's fill port. Its function 1 translates through
+  the cache with the ATS request port stalled 40% of the time. With the fill port alone, before
+  the waiter delivery was decided from flops, both seeds stop on their watchdogs, so the fill
+  port or one of the registers added with it (response, invalidation pick, epoch releases) slows
+  this traffic. The cause has not been analysed, and the watchdog has not been changed.
 * ``top:top:latency_loaded_backend``: with the back end taking one COMMAND every 160 cycles
   beside 63 loaded functions, the queue-depth-1 function's doorbell-to-dispatch latency is above
   the 400-cycle p99 target: p99 1,019 controller cycles over 5 commands (p50 994) in the CI twin,
