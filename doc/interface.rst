@@ -559,7 +559,8 @@ the NVMe specification.
    aligned.
 4. Otherwise PRP2 points to a PRP list. It must be qword aligned and may carry an offset. Each
    list entry is a page-aligned data pointer. When more data remains than the entries left in a
-   list page can cover, the last qword of that page points to the next list page instead.
+   list page can cover, the last qword of that page points to the next list page instead. That
+   pointer is an entry of the list too, so it must be page aligned.
 
 The decision in steps 2 to 4 uses ``total``, never the length of one XFER, so a command that the
 back end splits into several XFERs is walked the same way. Each XFER continues the walk where the
@@ -569,12 +570,28 @@ Offset, and the rest of the block is unaffected.
 List entries are read in blocks of up to 512 bytes that never cross the end of a list page, and
 the next block is requested when half of the current one is used.
 
+When the PRP engine ends a transfer with an error (Invalid PRP Offset, Data Transfer Error or
+Command Abort Requested), no further list read is sent for that transfer. A list block that was
+chosen but not yet sent is dropped, and a list read that was already sent leaves on the TX stream
+ahead of the command's CQE. A transfer that fails at its start (PRP1 not dword aligned, or an XFER
+that does not begin where the command's previous XFER stopped) reads no list at all. For example,
+when the 20th entry of a command's list is not page aligned and the translation of the next list
+block is still pending as the walk reaches it, the command completes with Invalid PRP Offset and
+no read of its list follows the CQE.
+
 Controller-to-host transfers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The block reads the buffer over AXI and writes host memory with MWr TLPs. An MWr never crosses a
 4 KiB boundary or exceeds the function's max payload size. XFER_DONE is sent once the last MWr of
 the transfer has been taken by the TX port's arbiter.
+
+MWr of different transfers leave in the order they are planned. Transfer contexts with a
+translated segment are planned in turn, and a context keeps the turn until its whole segment (at
+most 4 KiB) is planned. Planning runs up to 8 KiB of buffer data ahead of TX, so a transfer whose
+segment becomes ready while other segments fill that space waits for them. For example, when two
+4 KiB segments of one function are planned first, the first MWr of another function's transfer
+leaves after their 32 MWr at an MPS of 256 bytes.
 
 Host-to-controller transfers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1029,6 +1046,9 @@ Normal shutdown
 ~~~~~~~~~~~~~~~
 
 A write of CC.SHN = 01b (or 11b) with CC.EN set stops fetching new commands and sets CSTS.SHST to 01b.
+A CSTS read whose TLP reaches the RX stream two or more cycles after the TLP of that CC write
+returns SHST = 01b, and so does one after a CC.SHN = 10b write. A read in the very next cycle can
+still return the old value, because the write reaches the lifecycle unit through one register.
 When every command of the function has completed, the block raises ``EV_SHUTDOWN`` for firmware,
 and CSTS.SHST becomes 10b when firmware writes the function number to ``SHN_ACK`` after it has
 taken the event.

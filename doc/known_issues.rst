@@ -62,28 +62,65 @@ Failing tests
   weight-1 function at queue depth 1 the test's guest check and the requirement's latency target
   cannot both hold. The rule was not kept, and the test has not been changed.
 * ``top:top:ats_miss_flood``: beside a function whose reads always miss in the translation cache
-  (64 in flight, answers after 2,000 cycles), a queue-depth-1 function whose translations are all
-  cached keeps its doorbell-to-dispatch p99 within 4 cycles of its run alone (34 and 38), but its
-  COMMAND-to-CQE p99 grows from 169 to 251 cycles, above the test's allowance of 80 (the time of
-  one more 4 KiB transfer on TX). On the design before this release it grew to 224 and the test
-  passed. With only the DMA queue's new order of transfer starts added to that design it grows to
-  249, so that change adds most of the 27 cycles. A function with deficit now keeps the DMA
-  turn while it can take a transfer context, which most likely makes the other function's
-  transfer wait more often for one of the flooding function's. With the translation cache's fills
-  on a port of their own the p99 is 254, so fills taking lookup slots are not the cause of the
-  rest. With its waiter delivery also decided from flops, which leaves a client's missed
-  translations out of every cycle in which that client has a lookup in the compare stage, the
-  test passes with a p99 of 223. Why that change helps has not been analysed, so the test stays
-  listed. It is a breach of latency isolation between functions.
-* ``long:top:random_err``: seed_sandy_cove of ``make test-long`` fails at cycle 20,044. The
-  reference model sees a PRP list read of function 41 (MRd of 56 bytes at 0x3900044000) that lies
-  outside every list page of that function's commands. The seed passed on the design before this
-  release, whose timing gave it other stimulus. The same kind of failure showed on the CI seed
-  seed_lone_heron with a translation cache version that is not in this release: a 72-byte list
-  read of function 33 right after the CQE of its command, which had ended with Invalid PRP Offset
-  (4013h). The PRP engine's list fetcher most likely does not cancel a context's next read when its
-  command ends in error. This has not been analysed further. The other 23 seeds of ``make
-  test-long`` and the 6 CI seeds pass.
+  (function 0, 64 in flight, answers after 2,000 cycles), a queue-depth-1 function whose
+  translations are all cached (function 1) keeps its doorbell-to-dispatch p99 within 4 cycles of
+  its run alone (34 and 38), but its COMMAND-to-CQE p99 grows from 169 to 251 cycles (worst 302),
+  above the test's allowance of 80. A probe on every transfer of function 1 splits the time as
+  follows (p99 beside function 0, against alone).
+
+  ============================================ ================== =======
+  Step                                         Beside function 0  Alone
+  ============================================ ================== =======
+  XFER waits in the DMA queue                  5 (worst 6)        4
+  Translation request to answer                2                  2
+  Translation answer to first MWr planned      2 (worst 14)       2
+  Last MWr planned to XFER_DONE                148 (worst 191)    80
+  COMPLETE to CQE                              18                 14
+  ============================================ ================== =======
+
+  The growth is the shared controller-to-host mover. MWr leave in plan order, and function 0's
+  segments, which become ready together because its translations come back together, fill the
+  8 KiB of the staging ring while function 1 is idle, so function 1's MWr wait behind up to 36 of
+  function 0's. The DMA queue adds one cycle, and translation fills taking lookup slots add none
+  at the p99. With the DMA queue's order before this release the p99 is 243 (worst 262) and the
+  test passes, because function 0's transfers then start and come back in another pattern, while
+  function 1's own wait in the queue is still 4 cycles. With the translation cache whose fills
+  have a write port of their own, which is not in this release, the p99 is 254 (worst 302) with
+  the same split, so the fills' share is within the spread between runs. Two limits on the mover were
+  built and not kept. A limit of 32 lines planned ahead per function while another function
+  offers left the p99 at 251, because function 0 fills the ring while it is alone, and it moved
+  the DMA bench's byte shares (``dma_share``, weights 1 to 4) to 0.109, 0.215, 0.340 and 0.336.
+  A limit of weight x 32 lines at all times gave a p99 of 254 (worst 257) and shares of 0.092,
+  0.188, 0.311 and 0.410, outside that test's 5%. A flat limit of 64 lines gave 0.105, 0.232,
+  0.336 and 0.326. The ring is where the weights of the transfer order take effect, so a limit has
+  to follow each active function's weighted share of it, and at equal weights a fair share still
+  lets function 0 move 4 KiB while function 1's 4 KiB waits or interleaves, about 80 cycles, the
+  whole allowance. With the cache's waiter delivery also decided from flops, which leaves a
+  client's missed translations out of every cycle in which that client has a lookup in the compare
+  stage, the test passes with a p99 of 223. Why that change helps has not been analysed, so the
+  test stays listed. It is a breach of latency isolation between functions.
+* ``long:top:random_err``: seed_late_autumn of ``make test-long`` fails at cycle 76,078. Function
+  46 rings an SQ tail doorbell at cycle 76,028 and writes CC.SHN for a normal shutdown at 76,034.
+  Firmware takes ``EV_SHUTDOWN`` at 76,048, and only then does the SQE read of the new command
+  leave, so SHST reaches 10b with the command fetched and not completed. The shutdown drain waits
+  for the busy flags of the arbiter, the fetch engine and the tracker, so either the SQ was granted
+  after the shutdown had started, which the specification rules out, or the grant slipped past
+  the drain between two of those flags. This has not been analysed further. The seed passed on the
+  design before the PRP engine stopped sending list reads of ended walks, which moved its timing.
+  The other 23 seeds pass, seed_sandy_cove included, and so do the 6 CI seeds.
+* ``top:top:prp_err_list_stop``: a chained PRP list whose pointer to the next list page (the
+  last qword of the first list page) carries an offset of 100h is followed. The block sends a
+  512-byte list read at that pointer, 100h into the next list page, where it should end the
+  transfer with Invalid PRP Offset and read nothing of that page, because the PRP walk follows
+  section 4.3.1 of the NVMe specification, which gives a list pointer inside a list no offset.
+  The reference model stops both seeds at that read (cycle 55,098 on seed_gentle_rain). With that
+  case left out of a copy of the test, the other nine cases pass on both seeds: no list read of a
+  failed command is offered after its failing XFER_DONE, and none reaches past the block after
+  the error, with the next block's read held for 3,000 cycles or failed with UR. With PRP1 off
+  dword alignment the first list block is still read, and its MRd is offered in the same cycle as
+  the XFER_DONE with Invalid PRP Offset (cycle 7,285 on seed_gentle_rain), which the test allows.
+  The cycle watchdog of 130,000 comes from the nine-case runs (88,965 and 89,420 cycles) and an
+  estimate of about 10,000 cycles for the tenth case.
 * ``top:top:window_off_pool``: with ``ADMIT_WINDOW`` 0 and function 9's ``SHARED_CAP`` at
   FFFh, function 9 fills four SQs of 512 entries with 1,768 flush commands that the back end
   holds. The specification says it then holds exactly 1,568 commands (its 32 reserved slots and
@@ -99,9 +136,11 @@ Targets
 
 * Fair share within 5% over every 16,384-command window is met in all three regimes (see the
   README), in the link-bound regime only by ``make test-long``. The CI twin of ``fairness_link``
-  checks the pairwise share bound over 800,000 cycles and is weak: with the DMA queue's old
-  order of transfer starts the full-length test was 19.14% off while the twin stayed within its
-  bound (95% of it).
+  checks the pairwise share bound over 800,000 cycles, and each weight class's summed COMMANDs
+  within 5% of the class's weighted share, because the pairwise bound alone is weak. With the DMA
+  queue's old order of transfer starts the full-length test was 19.14% off while the twin stayed
+  within its pairwise bound (92% of it), and the class check fails that design (the weight-8
+  class 15.38% below its share). The twin still cannot resolve 5% per function.
 * Latency within 400 cycles at p99 while 63 functions are saturated is met in the link-bound
   regime with the window full (``latency_loaded``) and missed in the back-end-bound regime (see
   ``top:top:latency_loaded_backend``). With a back end that takes COMMANDs at once, as the
@@ -123,8 +162,14 @@ Targets
   (TNS -5,058 ns), with those two units as black boxes. The worst path runs from a flop of the
   DMA engine's PRP source pick (``prp_rr_q``) through about 1.7 ns of the DMA engine's logic to
   one gate that drives 98 loads inside the PRP engine unbuffered (3.1 ns), and on into a PRP
-  engine input register. Each unit buffers its own nets, and the linked netlist is not buffered
-  again, so a net that fans out inside the unit it enters is timed with no buffer tree at all.
+  engine input register. The unit runs of that link gave every input an ideal driver, so a net
+  that a unit input drives was left without a buffer tree, and the linked netlist is not buffered
+  again. A unit run now drives every input from a BUFx2, gives it a buffer of its own and buffers
+  its fanout, but the link has not been repeated with unit netlists made that way.
+  The other unit figures in this file were taken before that change. On ``bnv_pcie_tx`` it took
+  the worst path, from the ``fetch_tx_valid`` input to the ``dma_tx_rd_ready`` output, from
+  +507 ps to +449 ps on the same netlist, so a unit path that starts at an input or ends at an
+  output can lose about 60 ps.
   The DMA engine and completion engine netlists in that link are from the RTL before their
   outputs gained flops and before the DMA queue's new order of transfer starts, and the fetch
   engine and tracker netlists are of this release. This was the second attempt at the whole-chip
@@ -161,16 +206,19 @@ Targets
   entry RAM read row to the list pointer, and ``bnv_fetch`` at +432 ps (was +495 ps), worst from
   the finished-slot register through the release pick to the picked function's one-hot copy.
   The tracker's margin is small.
-* ``bnv_dma`` misses 400 MHz in its own unit run. ``make synth-unit UNIT=bnv_dma`` on the RTL
-  before its outputs gained flops gives -617 ps at the slow corner (TNS -97.2 ns, 280,385 cells,
-  97,674 square microns, 229 register-file macros), and all of the 200 worst endpoints are bits of
-  a context's byte position. The path runs from the ``fn_bme`` input at its 750 ps budget through
-  the context's offer, the host-to-controller mover's take and its length into the position add.
-  The outputs that now leave flops are not on that path, and the unit has not been timed again
-  since they were added. The run does not show what fails behind those 200 endpoints. A change
-  that samples bus mastering per context, which takes the input off the path, was built but not
-  timed and is not in this release.
-  ``bnv_dma_c2h`` has not been timed on its own ports, and none of its paths is among the 200.
+* ``bnv_dma`` meets 400 MHz in its own unit run with a small margin. ``make synth-unit
+  UNIT=bnv_dma`` gives +4 ps at the slow corner (TNS 0, 282,551 cells, 99,198 square microns after
+  repair, 229 register-file macros), worst from the PRP source pick (``prp_rr_q``) to the
+  ``dma_prp_req`` output at its 750 ps budget, and +37 ps on its worst register path, the write
+  enable of the DMA queue's link RAM. Before this release it failed by 617 ps (TNS -97.2 ns) on
+  the path from the ``fn_bme`` input through a context's offer and the host-to-controller mover's
+  take into the context's byte position. Bus mastering now reaches the offer only through the
+  context's stop flag, a cycle after it falls, and the host-to-controller mover cuts a read that
+  it takes in that cycle instead of offering it. ``make synth-unit UNIT=bnv_dma_c2h`` times the
+  controller-to-host mover on its own ports at +280 ps (TNS 0, 43,286 cells, 10,402 square microns
+  after repair, 19 register-file macros), worst from the ``offer`` input at its 750 ps budget
+  through the planner's pick to its stage 1 registers. Inside ``bnv_dma`` the offer comes from
+  flops.
 * ``bnv_cpl`` has no whole-unit figure on its current RTL. ``make synth-unit UNIT=bnv_cpl`` on
   the RTL before its tag free gained a flop gives -3 ps at the slow corner (185,484 cells, 51,204
   square microns, 99 macros), on the path from the ``life_fn_gen`` input to the
@@ -187,23 +235,28 @@ Targets
 * The route list of the chip timing, which names the units on the worst paths between units,
   took more than 25 minutes over nine linked units and was stopped. It searches through every
   input pin of every unit, and needs a cheaper form before it can run over the whole chip.
-* Layout: there is no routed layout of this design, so no routing DRC figure and no slack after
-  routing. The layouts run so far are of single units with ``make pnr-unit``. ``bnv_qctx``
-  (29,896 cells, 36 macros, 17,333 pins) stopped at pin placement at the default ``UNIT_UTIL`` of
-  8, and at ``UNIT_UTIL=7`` it spent 4,768 seconds in global placement and 1,597 seconds in the
-  resizer and had not reached routing when it was stopped. ``bnv_pcie_tx`` at ``UNIT_UTIL=8`` (die
-  of 19,907 square microns, 10.5% utilization after global route, 19,621 instances) placed in
-  about 80 minutes on two cores, then failed in clock tree synthesis: hold repair inserted 3,926
-  buffers and stopped at the flow's buffer limit with -186 ps left on paths from the unit's input
-  ports into the 512-bit hold register. Those inputs carry a minimum input delay of 20 ps against
-  a clock that reaches the flops about 220 ps late, so every input-to-flop path needs about 200 ps
-  of delay added. The second run of the same unit skipped that repair and the repair after global
-  route (``SKIP_CTS_REPAIR_TIMING=1 SKIP_INCREMENTAL_REPAIR=1`` on the make line) to reach routing.
-  After global route it has +421 ps of setup slack with no negative setup slack, and 856 hold
-  violations (TNS -132.6 ns) at the slow corner. Detailed routing was in its first repair pass,
-  with 5,364 violations at 20% of it and 10.9 GB of memory, when this release was cut, so there is
-  no DRC count, no fast-corner figure and no slack after routing. The reduced-size ``make pnr`` of
-  the whole block is far past the flow's 40,000-cell guide and has not been run on this design.
+* Layout: there is no routed layout of the whole design. The reduced-size ``make pnr`` is far
+  past the flow's 40,000-cell guide and has not been run, and the layouts so far are of single
+  units with ``make pnr-unit``. ``bnv_qctx`` (29,896 cells, 36 macros, 17,333 pins) stopped at pin
+  placement at the default ``UNIT_UTIL`` of 8, and at ``UNIT_UTIL=7`` it spent 4,768 seconds in
+  global placement and 1,597 seconds in the resizer and had not reached routing when it was
+  stopped. ``bnv_pcie_tx`` at ``UNIT_UTIL=8`` (die of 19,907 square microns, 5,575 pins) runs
+  with every repair step of the flow. After global route it has 20,725 cells (2,101 square
+  microns, 10.9% utilization) and, with global-route parasitics, setup slack of +344 ps at the
+  slow corner and +650 ps at the fast one, and hold slack of +34 ps and -0.1 ps (TNS under 1 ps).
+  Hold repair added 486 buffers after the clock tree and 615 after global route, where the worst
+  hold endpoints were in the 512-bit hold register. Placement, the clock tree and global route
+  took about 30 minutes on two cores. Detailed routing left 5,730 violations after its first pass
+  and was at 80% of its first repair pass, with 1,757 violations and 12.4 GB of memory, when this
+  release was cut, so there is no DRC count and no slack after routing.
+  Before the port delays followed the clock tree, the first run of this unit failed in clock tree
+  synthesis, because hold repair inserted 3,926 buffers on its input paths and stopped at the
+  flow's buffer limit with -186 ps left.
+* The port delays follow the clock arrival at one flop of the block, the first D flop that the
+  constraints find. After the clock tree, port paths are therefore off by that flop's skew
+  against the flop at the other end. In ``bnv_pcie_tx`` its clock arrives at 324 ps at the slow
+  corner, where a typical leaf gets it at about 276 ps and the tree's skew is 147 ps, so input
+  hold checks there are up to about 50 ps optimistic and output hold checks as much pessimistic.
 
 Checks
 ------
@@ -286,10 +339,27 @@ Weaknesses
   reset needs up to two laps, so in the worst case 3,616 cycles of the 20,000-cycle budget are
   left for the queue clear, the host round trip and those lost cycles. The budget is asserted in
   every top-level test (``bnv_top_reset_sva``), but no test drives the sweep to its worst case.
+* A PRP walk that ends without an error stays with its transfer context for the command's next
+  XFER, and its prefetcher keeps reading list blocks until it holds 128 entries ahead of the walk.
+  The PRP engine does not learn when the DMA engine ends the transfer, so when a transfer fails
+  outside the PRP engine (an AXI error, a failed data read or an abort), the back end can complete
+  the command while a read of its list is still to come, and that read can follow the CQE. Such
+  reads stay inside the command's own list pages. No test has shown one. A transfer-end message
+  from the DMA engine that drops the walk would close it, and has not been built.
+* The PRP walk takes a pointer to the next list page that carries an offset, as long as it is
+  qword aligned and does not point at the last qword of a page. The reference model refuses any
+  such pointer that is not page aligned, as the NVMe rule for entries of a PRP list has it, and the
+  interface specification does not say which is meant. No top-level test builds such a list.
 * An XFER of a deleted SQ that is queued in the DMA engine still waits for its function's turn and
   a free transfer context before it is answered, because only a function in reset is flushed ahead
   of the turns. A deletion beside functions that hold every context with long transfers therefore
   takes longer than one that is alone. It is not charged to the function's deficit.
+* A transfer context keeps its context while it waits for its segment's translation, and a
+  function below its context limit keeps the DMA turn and starts more transfers while earlier ones
+  wait. Four functions whose translations miss, at the reset ``XCTX_LIMIT`` of 4, can therefore
+  hold all 16 contexts for a translation round trip, and every other function's ready transfer
+  waits that long for a context. ``ats_miss_flood`` has one such function and does not reach this
+  case, and no test does.
 * Hardware admin commands wait while function resets or enables use the queue context store, so a
   stream of resets of other functions delays a Create or Delete by one queue clear per reset. The
   length of such a delay has not been measured.

@@ -47,6 +47,7 @@ class tb_tests_perf extends tb_tests;
       "latency_loaded": t_latency_loaded(1);
       "latency_loaded_backend": t_latency_loaded(2);
       "latency_loaded_backend_hold": t_latency_loaded(3);
+      "latency_loaded_admin": t_latency_loaded(4);
       "flr_containment": t_flr_containment(8, 100000);
       "flr_containment_full": t_flr_containment(TB_NUM_FUNC - 1, 300000);
       "flr_crowd": t_flr_crowd();
@@ -303,14 +304,64 @@ class tb_tests_perf extends tb_tests;
     return worst;
   endfunction
 
+  // Dispatches of each weight class, summed over its functions, against the class's weighted share
+  // of the COMMANDs first to stop - 1
+  function automatic void check_class_shares(int first, int stop, int weight[int], bit skip[int],
+                                             string what);
+    int class_count[int];
+    int class_weight[int];
+    int class_size[int];
+    int total = 0;
+    int weight_total = 0;
+    real worst = 0.0;
+    int worst_class = -1;
+
+    foreach (weight[f]) begin
+      if (skip.exists(f)) continue;
+      if (!class_weight.exists(weight[f])) begin
+        class_count[weight[f]] = 0;
+        class_weight[weight[f]] = 0;
+        class_size[weight[f]] = 0;
+      end
+      class_weight[weight[f]] += weight[f];
+      class_size[weight[f]]++;
+      weight_total += weight[f];
+    end
+    for (int i = first; i < stop; i++) begin
+      int f = env.be.cmd_func_log[i];
+      if (skip.exists(f) || !weight.exists(f)) continue;
+      class_count[weight[f]]++;
+      total++;
+    end
+
+    foreach (class_weight[w]) begin
+      real share = real'(total) * real'(class_weight[w]) / real'(weight_total);
+      real dev = (real'(class_count[w]) - share) / share;
+      string sign = (dev < 0) ? "-" : "+";
+      if (dev < 0) dev = -dev;
+      tb_info($sformatf("%s: weight %0d class of %0d functions dispatched %0d, share %0.1f, %s%0.2f%%",
+                        what, w, class_size[w], class_count[w], share, sign, 100.0 * dev));
+      if (dev > worst) begin
+        worst = dev;
+        worst_class = w;
+      end
+    end
+    tb_info($sformatf("%s: %0d COMMANDs, worst weight class %0d at %0.2f%% of its share, limit 5%%",
+                      what, total, worst_class, 100.0 * worst));
+    tb_check(total > 0, $sformatf("%s: no COMMAND in the measurement", what));
+    tb_check(worst <= 0.05, $sformatf("%s: weight %0d class off its weighted share by %0.2f%%", what,
+                                      worst_class, 100.0 * worst));
+  endfunction
+
   // Weighted shares of 64 functions with weights 1 to 8, every SQ backlogged, at the reset value
   // of every other setting. Regime 0 is arbiter-bound (no data, immediate back end), 1 link-bound
   // (4 KiB reads, one SQ per function) and 2 back-end-bound (no data, a back end that takes one
   // COMMAND in 8 cycles). A guest, when given, rings a batch each time its in-flight count
   // reaches zero. It may take no more than its share, and the others split the rest by weight.
   // Every window of 16,384 COMMANDs sliding by 1,024 is checked within 5%. With +measure_cycles
-  // the run is a short twin instead, which cannot resolve 5%, so it checks the pairwise share
-  // bound of the arbiter over every stretch of the SQE reads of that many cycles.
+  // the run is a short twin instead. It cannot resolve 5% per function, so it checks the pairwise
+  // share bound of the arbiter over every stretch of the SQE reads of that many cycles, and each
+  // weight class's summed COMMANDs within 5% of the class's weighted share.
   task t_fairness(int regime, int guest = -1, int guest_batch = 1);
     int nf = TB_NUM_FUNC;
     int window = 16384;
@@ -441,6 +492,7 @@ class tb_tests_perf extends tb_tests;
       for (int i = fetch_first; i < host.fetch_func_log.size(); i++)
         for (int k = 0; k < host.fetch_count_log[i]; k++) stream.push_back(host.fetch_func_log[i]);
       worst = check_drift(stream, weight, not_backlogged, name);
+      check_class_shares(first, stop, weight, not_backlogged, name);
       feeding = 0;
       env.be.cmd_interval = 0;
       tb_info($sformatf("%s: worst pair at %0.0f%% of the pairwise share bound", name, 100.0 * worst
@@ -765,18 +817,45 @@ class tb_tests_perf extends tb_tests;
              "doorbell to COMMAND %0d cycles after the SQE read, target 80", worst));
   endtask
 
+  // Admin guests of latency_loaded_admin and the admin commands each keeps outstanding
+  localparam int ADMIN_GUESTS = 16;
+  localparam int ADMIN_GUEST_DEPTH = 1;
+  longint unsigned admin_sent;
+
+  // Keep depth Set Features commands of f outstanding, with one admin doorbell per entry
+  task feed_admin(int f, int depth);
+    host_cq acq = host.fns[f].cqs[0];
+    longint unsigned base = acq.cqes;
+    int count = 0;
+    while (feeding && !halted.exists(f)) begin
+      if (count - int'(acq.cqes - base) < depth) begin
+        host_cmd c = host.new_cmd(f, 0, 8'h09);
+        c.sqe = host.make_sqe(8'h09, c.cid, 0, 0, 0, 32'h0000_0007, 32'h000f_000f, 0);
+        c.check_dw0 = 0;
+        host.submit(c);
+        count++;
+        admin_sent++;
+      end else begin
+        cycles(1);
+      end
+    end
+  endtask
+
   // One function at queue depth 1 beside 63 functions whose SQs are kept full of 4 KiB reads, so
   // the admission window stays full. In the link-bound regime the link sets the load's pace. In
   // the back-end-bound ones a back end serves one command in 160 cycles: regime 2 takes one
   // COMMAND in 160 cycles at its port, and regime 3 takes every COMMAND at once and holds it
-  // until its turn.
+  // until its turn. Regime 4 is link-bound, and 16 of the loaded functions also flood their admin
+  // SQs, each ringing for one admin entry as soon as its previous one has completed.
   task t_latency_loaded(int regime);
     int nf = TB_NUM_FUNC;
     int n = 1000;
     int measure = 0;
-    int interval = (regime >= 2) ? 160 : 0;
-    string what = (regime == 3) ? "latency_loaded_backend_hold" :
+    int interval = (regime == 2 || regime == 3) ? 160 : 0;
+    string what = (regime == 4) ? "latency_loaded_admin" :
+        (regime == 3) ? "latency_loaded_backend_hold" :
         (regime == 2) ? "latency_loaded_backend" : "latency_loaded";
+    longint unsigned admin_base;
     longint net[$];
     longint raw[$];
     longint to_read[$];
@@ -820,6 +899,16 @@ class tb_tests_perf extends tb_tests;
       cycles(64);
     tb_info($sformatf("%s: load running, %0d commands dispatched", what,
                       env.be.cmd_func_log.size() - base));
+    admin_sent = 0;
+    if (regime == 4)
+      for (int f = 1; f <= ADMIN_GUESTS; f++) begin
+        automatic int fn = f;
+        fork
+          feed_admin(fn, ADMIN_GUEST_DEPTH);
+        join_none
+      end
+    while (regime == 4 && admin_sent < 4 * ADMIN_GUESTS * ADMIN_GUEST_DEPTH) cycles(16);
+    admin_base = admin_sent;
 
     inflight_sum = 0;
     inflight_samples = 0;
@@ -914,7 +1003,15 @@ class tb_tests_perf extends tb_tests;
             inflight_mean,
             admit
             ));
-    if (regime >= 2)
+    if (regime == 4) begin
+      tb_info($sformatf("%s: %0d guests rang %0d admin commands in the measure, one per %0.1f cycles",
+                        what, ADMIN_GUESTS, admin_sent - admin_base,
+                        real'(measured_cycles) / real'(admin_sent - admin_base)));
+      tb_check(admin_sent - admin_base >= longint'(measured_cycles) / 100,
+               $sformatf("%s: only %0d admin commands in %0d cycles, so the guests did not flood",
+                         what, admin_sent - admin_base, measured_cycles));
+    end
+    if (regime == 2 || regime == 3)
       tb_check(cmd_rate >= 0.95 / real'(interval), $sformatf(
                "%s: the back end took %0.4f COMMANDs per cycle of its %0.4f, so it did not set the pace",
                what,
