@@ -22,12 +22,18 @@ Failing tests
 * ``unit:arb:qd1_load``: the same two cycles take the queue-depth-1 grant latency beside seven
   saturated functions to 28 cycles against the bench's limit of 24.
 * ``top:top:backpressure``: seed_gentle_rain stops on its cycle watchdog of 130,000. Run with a
-  watchdog of 400,000 it passes after 138,617 cycles, and seed_amber_hill passes within its own.
-  The test passed before the translation cache's fill port. Its function 1 translates through
-  the cache with the ATS request port stalled 40% of the time. With the fill port alone, before
-  the waiter delivery was decided from flops, both seeds stop on their watchdogs, so the fill
-  port or one of the registers added with it (response, invalidation pick, epoch releases) slows
-  this traffic. The cause has not been analysed, and the watchdog has not been changed.
+  watchdog of 400,000 it passes after 138,617 cycles, and seed_amber_hill passes within its own
+  (97,397 cycles). The extra cycles do not come from the translation cache. The test's streams draw
+  their command sizes and directions from the same random generator as the per-cycle port stalls, so
+  any change of timing gives a seed a different set of commands. With the cache's fill port,
+  seed_gentle_rain draws more commands that read host memory (2,845 memory reads and 421 KB of
+  written payload, against 1,994 and 591 KB with the cache before it). Their data returns through
+  the receive path, which this test stalls with 25% gaps and 128-byte completions. When both caches
+  are given the same 64 commands (the streams drawing from a generator of their own, a testbench
+  change that has not landed), seed_gentle_rain takes 92,235 cycles against 91,603 before, and
+  seed_amber_hill 92,283 against 92,178. In those runs the cache is almost idle. Hits take 2 cycles,
+  misses up to 84 (81 before), no miss is parked or replayed, and a ready waiter is held back in 8
+  of its 277 cycles. The watchdog has not been changed.
 * ``top:top:latency_loaded_backend``: with the back end taking one COMMAND every 160 cycles
   beside 63 loaded functions, the queue-depth-1 function's doorbell-to-dispatch latency is above
   the 400-cycle p99 target: p99 1,019 controller cycles over 5 commands (p50 994) in the CI twin,
