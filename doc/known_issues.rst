@@ -21,12 +21,19 @@ Failing tests
   level (``latency_idle``, 34 cycles). The limit has not been changed.
 * ``unit:arb:qd1_load``: the same two cycles take the queue-depth-1 grant latency beside seven
   saturated functions to 28 cycles against the bench's limit of 24.
-* ``unit:atc:isolate``: while function 0 misses, function 1's hits take 2 to 3 cycles where the
-  test requires exactly the idle 2, and up to 5 after function 0's first response, above its limit
-  of 4. Since the cache arrays moved into RAM, a fill is an operation of the lookup pipeline and
-  takes a lookup slot, where it used a write port of its own and flop copies of the valid and
-  replacement state before. A second copy of the set state for fills would remove the cost, and
-  has not been built. This is a small breach of latency isolation between functions.
+* ``top:top:backpressure``: seed_gentle_rain stops on its cycle watchdog of 130,000. Run with a
+  watchdog of 400,000 it passes after 138,617 cycles, and seed_amber_hill passes within its own
+  (97,397 cycles). The extra cycles do not come from the translation cache. The test's streams draw
+  their command sizes and directions from the same random generator as the per-cycle port stalls, so
+  any change of timing gives a seed a different set of commands. With the cache's fill port,
+  seed_gentle_rain draws more commands that read host memory (2,845 memory reads and 421 KB of
+  written payload, against 1,994 and 591 KB with the cache before it). Their data returns through
+  the receive path, which this test stalls with 25% gaps and 128-byte completions. When both caches
+  are given the same 64 commands (the streams drawing from a generator of their own, a testbench
+  change that has not landed), seed_gentle_rain takes 92,235 cycles against 91,603 before, and
+  seed_amber_hill 92,283 against 92,178. In those runs the cache is almost idle. Hits take 2 cycles,
+  misses up to 84 (81 before), no miss is parked or replayed, and a ready waiter is held back in 8
+  of its 277 cycles. The watchdog has not been changed.
 * ``top:top:latency_loaded_backend``: with the back end taking one COMMAND every 160 cycles
   beside 63 loaded functions, the queue-depth-1 function's doorbell-to-dispatch latency is above
   the 400-cycle p99 target: p99 1,019 controller cycles over 5 commands (p50 994) in the CI twin,
@@ -101,7 +108,11 @@ Failing tests
   0.336 and 0.326. The ring is where the weights of the transfer order take effect, so a limit has
   to follow each active function's weighted share of it, and at equal weights a fair share still
   lets function 0 move 4 KiB while function 1's 4 KiB waits or interleaves, about 80 cycles, the
-  whole allowance. It is a breach of latency isolation between functions.
+  whole allowance. On this release, whose translation cache decides its waiter delivery from
+  flops and leaves a client's missed translations out of every cycle in which that client has a
+  lookup in the compare stage, the test passes with a p99 of 223 against 169 alone (a growth of
+  54). Why that change moves the mover's pattern has not been analysed, and the cause found above
+  is not fixed, so the test stays listed as a breach of latency isolation between functions.
 * ``long:top:random_err``: seed_late_autumn of ``make test-long`` failed at cycle 76,078 with a
   command of function 46 fetched after ``EV_SHUTDOWN`` and never completed. Reading the RTL, we
   found a hole in the normal shutdown drain that fits this trace. The arbiter registers its pick
@@ -170,14 +181,12 @@ Targets
   its own, about 2 minutes each on the loaded machine, and the run of the whole scheduler was
   stopped after 15 minutes. The two fetch slots kept for express and admin grants wait for the same
   timing run.
-* The translation cache has no unit timing figure at its current RTL. A version with a fill port
-  of its own, which removes ``unit:atc:isolate``, was timed by ``make synth-unit UNIT=bnv_atc`` at
-  -722 ps (TNS -699 ns), 218,680 cells, 35,236 square microns and 26 macros, worst from the miss
-  response FIFO to the response registers. A second version registers the response at the head of
-  that FIFO with its MSHR fields, chooses the MSHR answer one-hot, forms each client's set beside
-  the request pick and registers the invalidation pick and the epoch releases. It passes the atc
-  bench, isolate included, and the ATS top-level tests, but its unit run had not finished, so it is
-  not in this release.
+* ``make synth-unit UNIT=bnv_atc`` meets 400 MHz with +380 ps at the slow corner (TNS 0, 217,766
+  cells, 32,504 square microns, 21,085 flop bits, 18 macros), worst from the response index
+  register of the miss unit to the epoch counters, on the RTL with the fill port and the waiter
+  delivery decided from flops, in the earlier form of the unit runs with ideal input drivers. The
+  first run of the fill port, before the waiter delivery changed, gave -375 ps (TNS -242 ns), with
+  every failing path through ``p1_deliver`` into the waiter pick.
 * ``make synth-unit UNIT=bnv_arb_sq`` now meets timing with +416 ps at the slow corner (26,306
   cells, 14,764 square microns, 42 macros), worst from the pointer RAM's read data through stage
   B to the pointer write-back register. Its first run failed by 272 ps (116,691 cells, 23,576
@@ -314,10 +323,11 @@ Weaknesses
   the queue-depth-1 function's commands would each wait behind the whole window (about 82,000
   cycles), so the test could not measure 1,000 of them.
 * The translation cache's 32 MSHRs are shared with a cap of 8 per function, so four functions
-  missing at once make a fifth function's misses wait (its hits are unaffected). Since the cache
-  arrays moved into RAM a fill takes a lookup slot of the pipeline, so another function's hit can
-  take one cycle longer while fills arrive (see ``unit:atc:isolate``), and a stream of fills can
-  delay an invalidation's apply, bounded by the 32 MSHRs.
+  missing at once make a fifth function's misses wait (its hits are unaffected). Fills have a
+  port of their own, but a parked miss that is replayed and an invalidation each take a lookup
+  slot, so another function's hit takes one cycle longer when one of them goes ahead of it. In
+  the atc bench's ``isolate`` test such hits take up to 3 cycles against the idle 2 once the
+  missing function's translations return.
 * A function with ATS enabled has one CQ page translation in flight at a time. CQEs on the same
   page share it, but a function whose consecutive CQEs go to different CQ pages gets at most one
   CQE per translation round trip.
@@ -360,7 +370,9 @@ Weaknesses
   slot index, the DMA queue's abort marks (4,096 bits, which an abort sets and an XFER_DONE clears
   in the same cycle, so one RAM write port is not enough), the controller-to-host mover's
   per-context burst queues (16 x 16 x 14 bits), the translation cache's MSHR array (32 x 123
-  bits), invalidation table (32 x 73), waiter table (256 entries), epoch counters (3,328 bits), the MSI-X
+  bits), invalidation table (32 x 73), waiter table (256 entries), epoch counters (3,328 bits), its
+  valid bits and pseudo-LRU trees (1,024 and 896 bits, which the fill port and the compare stage
+  read and write by set in one cycle, so a copy in RAM would need a second read port), the MSI-X
   unit's five per-vector arrays (2,048 bits each, whose per-function summaries are read every
   cycle), the queue context store's SQ and CQ valid bits (1,088 each), the arbiter's SQ valid bits
   (1,088) and the doorbell store's queued flags (2 x 1,088). These valid bits and flags must be
