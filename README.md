@@ -378,6 +378,7 @@ slack.
 | `bnv_pcie_tx` | +449 ps with driven and buffered inputs, from `fetch_tx_valid` to `dma_tx_rd_ready` (+507 ps before) | 12,518 | 1,548 | 1,279 | 0 | The six-way select of 512-bit client beats into the hold register and the header and beat registers | `make synth-unit UNIT=bnv_pcie_tx` |
 | `bnv_arb_sq` | +416 ps, from the pointer RAM through stage B to `c_ptr_q` (-272 ps before the fetch done was registered and its counts moved into RAM) | 26,306 (was 116,691) | 14,764 (was 23,576) | 2,904 | 42 register files | Pointer, CQ and configuration RAMs and three count RAMs of 16 lanes, with the 1,088 SQ valid bits left in flops | `make synth-unit UNIT=bnv_arb_sq` |
 | `bnv_arb_db` | +490 ps, from `push_data` through the bypass to `pop_data` (+618 ps before) | 14,661 (was 27,029) | 11,952 (was 13,855) | 2,433 | 36 register files | The two FIFO RAMs and the two value RAMs of 1,088 entries (9 macros each), each value word with its live bit, and the two queued-flag vectors (2 x 1,088 flop bits) | `make synth-unit UNIT=bnv_arb_db` |
+| `bnv_atc` | +380 ps, from the miss unit's response index register to the epoch counters (no whole-unit figure before the fill port; the first fill-port run gave -375 ps) | 217,766 | 32,504 | 21,085 | 18 register files | Way RAMs behind the lookup pipeline, the valid bits and pseudo-LRU trees in flops, the MSHR array and waiter table, and the epoch counters | `make synth-unit UNIT=bnv_atc` |
 
 The units not in the table have not been timed at their current RTL, and are listed in the known
 issues. The fetch engine now packs SQ base and last slot into one word and four SQ heads to a
@@ -386,7 +387,8 @@ it into 48 macros instead of 59 and its two 64-entry tables leave flops. The DMA
 XFER in four macro columns without its tag, with function and direction eight to a word and the
 next links four to a word, which tiles into 140 macros instead of 192. A word-level count (Yosys `read_slang --keep-hierarchy`, `proc`, `opt`, `memory -nomap`,
 `stat`, not a make target) gives the figures
-below for three untimed units. Every macro is a 128 x 64 register file.
+below for units without a whole-unit figure on their current RTL (the `bnv_atc` row is of the
+cache before its fill port). Every macro is a 128 x 64 register file.
 
 | Unit | Flop bits | Macros | Largest parts |
 | --- | --- | --- | --- |
