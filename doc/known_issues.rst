@@ -34,6 +34,14 @@ Failing tests
   seed_amber_hill 92,283 against 92,178. In those runs the cache is almost idle. Hits take 2 cycles,
   misses up to 84 (81 before), no miss is parked or replayed, and a ready waiter is held back in 8
   of its 277 cycles. The watchdog has not been changed.
+* ``top:top:random_err``: seed_gentle_rain stops on its cycle watchdog of 130,000 in the
+  clean-clone run of this release. Run again with a watchdog of 400,000 it passes after 130,555
+  cycles, 0.4% past the limit, with 13 function resets, 35 faulty commands and 9 faulty
+  completions, so it is no hang. The same seed took 76,685 cycles on the translation cache branch
+  before the other changes of this release were merged. The test draws its stimulus against the
+  design's timing, so a change of timing gives a seed other resets and errors, and why this seed
+  now runs 70% longer has not been analysed. The bullet names the test, so it covers the other
+  five CI seeds too, which all passed in that run. The watchdog has not been changed.
 * ``top:top:latency_loaded_backend``: with the back end taking one COMMAND every 160 cycles
   beside 63 loaded functions, the queue-depth-1 function's doorbell-to-dispatch latency is above
   the 400-cycle p99 target: p99 1,019 controller cycles over 5 commands (p50 994) in the CI twin,
