@@ -211,8 +211,13 @@ Targets
   entry RAM read row to the list pointer, and ``bnv_fetch`` at +432 ps (was +495 ps), worst from
   the finished-slot register through the release pick to the picked function's one-hot copy.
   The tracker's margin is small.
-* ``bnv_dma`` meets 400 MHz in its own unit run with a small margin. ``make synth-unit
-  UNIT=bnv_dma`` gives +4 ps at the slow corner (TNS 0, 282,551 cells, 99,198 square microns after
+* ``bnv_dma`` misses 400 MHz by 17 ps on the RTL of this release. ``make synth-unit
+  UNIT=bnv_dma`` with the unit runs' input drive and output load gives -17 ps at the slow corner
+  (TNS -3.1 ns, 282,263 cells, 97,895 square microns, 229 register-file macros), worst from a
+  context's error flag (``err_q``) through the PRP request pick to the ``dma_prp_req`` output at
+  its 750 ps budget. The output load costs that path about 20 ps. Registering ``dma_prp_req`` in
+  the DMA engine would remove it, and has not been built. The run before the
+  ``dma_prp_ctx_live`` output and the new port model gave +4 ps at the slow corner (TNS 0, 282,551 cells, 99,198 square microns after
   repair, 229 register-file macros), worst from the PRP source pick (``prp_rr_q``) to the
   ``dma_prp_req`` output at its 750 ps budget, and +37 ps on its worst register path, the write
   enable of the DMA queue's link RAM. Before this release it failed by 617 ps (TNS -97.2 ns) on
