@@ -34,6 +34,13 @@ Failing tests
   seed_amber_hill 92,283 against 92,178. In those runs the cache is almost idle. Hits take 2 cycles,
   misses up to 84 (81 before), no miss is parked or replayed, and a ready waiter is held back in 8
   of its 277 cycles. The watchdog has not been changed.
+* ``long:top:flr_containment_full``: at full length the FLR is done 4,980 cycles after its
+  ABORT_ACK (target 20,000), and the 62 loaded functions completed 2,873 commands before and 2,872
+  during the 300,000-cycle FLR window, but function 63 moved by 6.25% (48 commands before, 45
+  during), against the target of 5%. On the previous release the worst function moved 4.44% (47
+  and 45 commands). One command in such a window is about 2% of a function's count, so the figure
+  moves in steps of that size, and whether function 63's loss comes from the FLR or from the
+  stimulus that this release's timing gave it has not been analysed.
 * ``top:top:random_err``: seed_gentle_rain stops on its cycle watchdog of 130,000 in the
   clean-clone run of this release. Run again with a watchdog of 400,000 it passes after 130,555
   cycles, 0.4% past the limit, with 13 function resets, 35 faulty commands and 9 faulty
@@ -121,23 +128,6 @@ Failing tests
   lookup in the compare stage, the test passes with a p99 of 223 against 169 alone (a growth of
   54). Why that change moves the mover's pattern has not been analysed, and the cause found above
   is not fixed, so the test stays listed as a breach of latency isolation between functions.
-* ``long:top:random_err``: seed_late_autumn of ``make test-long`` failed at cycle 76,078 with a
-  command of function 46 fetched after ``EV_SHUTDOWN`` and never completed. Reading the RTL, we
-  found a hole in the normal shutdown drain that fits this trace. The arbiter registers its pick
-  candidates and then its pick, so a grant could still be popped two cycles after the function
-  left ``FN_RUN``, and it reached the arbiter's busy flag one cycle later, after the drain had
-  already seen the function idle. Both
-  drains of ``bnv_life`` now wait ``ARB_STOP_CYCLES`` cycles after the run state falls before they
-  sample the busy flags, and the life bench case ``shn_race`` covers each CC.SHN offset around a
-  doorbell grant and fails on the old drain. On the fixed design seed_late_autumn passes in
-  99,765 cycles. Eight more long seeds pass on it (seed_pale_moon, seed_bright_meadow,
-  seed_sandy_cove, seed_faded_willow, seed_calm_harbor, seed_hollow_pine, seed_tall_cedar and
-  seed_quick_sparrow), and so do the 6 CI seeds. The other 15 long seeds have not been rerun, so
-  the bullet stays until all 24 pass.
-
-Targets
--------
-
 * Fair share within 5% over every 16,384-command window is met in all three regimes (see the
   README), in the link-bound regime only by ``make test-long``. The CI twin of ``fairness_link``
   checks the pairwise share bound over 800,000 cycles, and each weight class's summed COMMANDs
@@ -155,10 +145,11 @@ Targets
   holds no SQE fetch, CQE or interrupt of these commands. These add a few beats per 128 KiB.
 * 128 KiB writes run at queue depth 4, not 64, because the host model builds every write's data
   ahead and 4,096 commands of 128 KiB would need 512 MiB of it. There is no target for writes.
-* FLR containment is met with all 62 other VFs running the 4 KiB read load and with 8 loaded
-  functions. The CI twin of ``flr_containment_full`` checks the 20,000-cycle bound and the loaded
+* FLR containment is met with 8 loaded functions, and with all 62 other VFs running the 4 KiB
+  read load in the CI twin. The CI twin of ``flr_containment_full`` checks the 20,000-cycle bound and the loaded
   functions' summed throughput only, because a 60,000-cycle window holds about 10 commands per
-  function, and the per-function 5% check runs in ``make test-long`` (within 4.44% on the current
+  function, and the per-function 5% check runs in ``make test-long`` (missed on this release, see
+  ``long:top:flr_containment_full``; within 4.44% on the previous
   design, FLR done 4,993 cycles after ABORT_ACK).
 * 400 MHz on ASAP7 is not met for the whole chip, and ``bnv_arb`` and ``bnv_atc`` are still
   outside it. ``make synth-link`` over the other eleven units gives 1,237,894 cells and 358,707
@@ -179,16 +170,27 @@ Targets
   engine and tracker netlists are of this release. This was the second attempt at the whole-chip
   figure. The first linked nine units (754,052 cells, +170 ps).
 * ``bnv_arb_fn`` and ``bnv_arb`` have no unit timing figure, because no full-size mapping of the
-  scheduler has finished on the shared development machine. A restructured scheduler was built
-  and is not in this release: per-function state in a module of its own, an express bypass of the
-  registered pick for a function woken from idle, the 64-term weight sum as an adder tree over two
-  register stages, and the round-robin search as a tree. It passes the arbiter bench, with
-  ``idle_latency`` at 6 cycles, ``qd1_load`` at 24 and ``grant_rate`` at one grant every 2 cycles,
-  the share proofs and 12 of the arbiter's top-level tests. Its per-function state module alone
-  times at +275 ps (6,613 cells, 762 square microns), but the flow maps each of the 64 copies on
-  its own, about 2 minutes each on the loaded machine, and the run of the whole scheduler was
-  stopped after 15 minutes. The two fetch slots kept for express and admin grants wait for the same
-  timing run.
+  scheduler has finished. A scheduler rebuilt around shared datapaths was built and is not in this
+  release. Its per-function state is in flop arrays written only at the index that a pop, resolve,
+  return, bandwidth debit or the one-function-per-cycle sweep names, two of them on one function
+  merged into one update with a checker that no update is lost, and beside its state each function
+  keeps only flag bits and compares against a shared threshold, with one cap threshold per weight
+  value from a single divider. It passes the arbiter bench (``idle_latency`` 6 cycles, ``qd1_load``
+  21, ``grant_rate`` one grant every 2 cycles, and new cases for each merge and for the cap moving
+  while functions go active and idle), and the share proofs by induction with the sweep and the
+  cap module in the harness, but of its top-level tests only ``latency_idle`` and the
+  ``fairness_link`` twin were run. Its unit run was still in ABC's mapping of the flattened module
+  when it reached its 75-minute limit, and a second run was stopped for lack of time. An earlier
+  restructure with a per-function state module was mapped as 64 separate copies and never
+  finished either.
+* Fetch slots kept for express and admin grants are not in this release. With 2 slots for express
+  and 2 for admin grants and one admin fetch per function, ``latency_loaded_backend`` reached a
+  p99 of 597 over 6 commands, but ``aer_isolation`` (a second admin command read after 481 cycles
+  against 272) and ``admin_lane_full`` (the last of 64 Deletes read after 333 against 272) failed,
+  because an admin fetch holds its slot for a whole host round trip. With 4 slots that express and
+  admin grants share, those pass and the p99 is 615, but ``fairness`` is 5.08% off. A fetch engine
+  change that sends express MRd ahead of the issue queue brought the doorbell-to-SQE-read p99 to
+  43 and was not timed. None of these has landed.
 * ``make synth-unit UNIT=bnv_atc`` meets 400 MHz with +380 ps at the slow corner (TNS 0, 217,766
   cells, 32,504 square microns, 21,085 flop bits, 18 macros), worst from the response index
   register of the miss unit to the epoch counters, on the RTL with the fill port and the waiter
@@ -257,8 +259,12 @@ Targets
   Hold repair added 486 buffers after the clock tree and 615 after global route, where the worst
   hold endpoints were in the 512-bit hold register. Placement, the clock tree and global route
   took about 30 minutes on two cores. Detailed routing left 5,730 violations after its first pass
-  and was at 80% of its first repair pass, with 1,757 violations and 12.4 GB of memory, when this
-  release was cut, so there is no DRC count and no slack after routing.
+  and ended with none (about an hour on two cores, 11.3 GB). ``make pnr-report`` on the finished
+  run, with extracted parasitics, gives setup slack of +375.8 ps at the slow corner and +677.7 ps
+  at the fast one, and hold slack of +25.9 ps at the slow corner and -9.0 ps at the fast one (TNS
+  -0.134 ns), so the unit misses by 9 ps of hold at the fast corner. The failing hold endpoints
+  have not been read, and a second attempt has not been made. The design was the RTL of the
+  previous release with the new port delays.
   Before the port delays followed the clock tree, the first run of this unit failed in clock tree
   synthesis, because hold repair inserted 3,926 buffers on its input paths and stopped at the
   flow's buffer limit with -186 ps left.
