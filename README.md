@@ -65,6 +65,7 @@ every Verilator build compiles with two.
 | `make synth-unit UNIT=<module>` | The same flow on one module at its default parameters, timed at the slow corner (outside CI) |
 | `make pnr` | OpenROAD flow layout of the reduced-size configuration (outside CI) |
 | `make pnr-unit UNIT=<module>` | OpenROAD flow layout of one module at its default parameters, on a die sized by `UNIT_UTIL` (percent, 8 by default) so that its perimeter holds every pin (outside CI) |
+| `make pnr-report UNIT=<module>` | Stage reached, cells, area, utilization, macros, router DRC count, and worst setup and hold slack with TNS at both corners of a unit layout, "not reached" for a stage the run has not reached (outside CI) |
 
 The top-level testbench is built once, with line and cover-point instrumentation, and every
 passing top-level test leaves its coverage data in `build/top/cov`. Line and branch counters are
@@ -399,6 +400,16 @@ cache before its fill port). Every macro is a 128 x 64 register file.
 The `bnv_cpl_msix` run spent about 35 CPU-minutes in ABC's mapping on a shared and heavily
 loaded machine. Its worst path runs from the `fn_msix_mask` input through the pending-bit service
 pick into the entry-valid lookup of the table read. Packing two coalescing stamps per macro word would save 8 macros.
+
+### Unit layout
+
+`bnv_pcie_tx` is the one unit laid out so far. `make pnr-unit UNIT=bnv_pcie_tx` at a `UNIT_UTIL` of
+8, with every repair step of the flow, routes with no router DRC violation in about 95 minutes on
+two cores, and `make pnr-report` gives 20,725 cells, 2,101 square microns and 10.9% utilization,
+setup slack of +375.8 ps (slow corner) and +677.7 ps (fast corner), and hold slack of +25.9 ps
+(slow) and -9.0 ps (fast, TNS -0.134 ns), so it misses by 9 ps of hold at the fast corner (see the
+known issues). The layout was of the previous release's RTL, which this release does not change
+in that unit.
 
 ### Whole chip
 
