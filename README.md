@@ -404,7 +404,7 @@ pick into the entry-valid lookup of the table read. Packing two coalescing stamp
 ### Unit layout
 
 `bnv_pcie_tx` is the one unit laid out so far. `make pnr-unit UNIT=bnv_pcie_tx` at a `UNIT_UTIL` of
-8, with every repair step of the flow, routes with no router DRC violation in about 95 minutes on
+8, with every repair step of the flow, routes with no router DRC violation in about 92 minutes on
 two cores, and `make pnr-report` gives 20,725 cells, 2,101 square microns and 10.9% utilization,
 setup slack of +375.8 ps (slow corner) and +677.7 ps (fast corner), and hold slack of +25.9 ps
 (slow) and -9.0 ps (fast, TNS -0.134 ns), so it misses by 9 ps of hold at the fast corner (see the
