@@ -118,9 +118,12 @@ Under that load three formal tasks that did not change reached their wall-clock 
 share covers at their clean-clone CPU time. The other 20 tasks took 349 CPU-seconds against 765.
 The M25 equivalence proof took 1,494 seconds of wall time against its limit of 1,500.
 
-The clean-clone `.ci/run` of this release took 10,370 CPU-seconds in all, which it estimates at
-88 minutes on two cores against the limit of 75 (see the known issues). Its `make test` took
-7,710 CPU-seconds, of which the top-level list of 135 lines took 5,876.
+The clean-clone `.ci/run` of this release took 5,902 CPU-seconds in all, which it estimates at
+49 minutes on two cores against the limit of 75. Its `make test` took 4,565 CPU-seconds (about
+38 minutes on two cores, with a top-level list of 138 lines), `make formal` 454 and `make
+mutants` 798. That run had the machine nearly to itself, while the run of the previous release
+(10,370 CPU-seconds, 88 minutes) shared it with other builds, so the two figures do not compare
+the designs.
 
 An earlier measurement of the top-level list on one build, three tests at a time on the
 shared machine (load average 15 to 24), found that its 106 tests took 6,382 CPU-seconds (`ats_miss_flood`
@@ -339,7 +342,7 @@ says otherwise. Every test that fails is in the known issues.
 | Queue-depth-1 doorbell to grant beside 7 saturated functions | none | 28 cycles (above the bench's own limit of 24, see the known issues) | `make test` (`arb:qd1_load`) |
 | DMA controller-to-host, beats per cycle at the TX port | none | 0.992, 0.985 with a PRP1 offset | `make test` (`dma:dma_rate_c2h`) |
 | DMA host-to-controller, beats per cycle at the AXI port | none | 0.956 | `make test` (`dma:dma_rate_h2c`) |
-| RTL lines and branches covered by the top-level list | 90% each | 97.3% and 96.2%, in the clean-clone `.ci/run` | `make coverage` |
+| RTL lines and branches covered by the top-level list | 90% each | 98.4% and 97.1%, in the clean-clone `.ci/run` | `make coverage` |
 | Test plan cover points hit | all | 100 of 100, in the clean-clone `.ci/run` | `make coverage` |
 
 ### Timing
