@@ -2080,6 +2080,17 @@ module tb_arb;
   // dones then arrive one per cycle while a doorbell flood takes pipeline cycles, so relist checks
   // pile up in the relist queue and fetch done is refused while it is full. Every SQ must be
   // listed again by the done that frees it.
+  // Keeps two copies of one doorbell event queued until flood_on falls
+  task automatic start_db_flood(input db_event_t ev);
+    flood_on = 1'b1;
+    fork
+      while (flood_on) begin
+        @(negedge clk);
+        while (db_queue.size() < 2) db_queue.push_back(ev);
+      end
+    join_none
+  endtask
+
   task automatic test_done_burst();
     db_event_t ev;
     int sq_count;
@@ -2110,13 +2121,7 @@ module tb_arb;
         if (++waited > 3000) fail($sformatf("round %0d: SQs did not reach the fetch limit", round));
       end while (!all_full);
       repeat (30) @(negedge clk);
-      flood_on = 1'b1;
-      fork
-        while (flood_on) begin
-          @(negedge clk);
-          while (db_queue.size() < 2) db_queue.push_back(ev);
-        end
-      join_none
+      start_db_flood(ev);
       done_hold = 1'b0;
       while (done_queue.size() != 0) @(negedge clk);
       flood_on = 1'b0;
@@ -2173,13 +2178,7 @@ module tb_arb;
     ev = '0;
     ev.is_cq = 1'b1;
     ev.qid = QID_W'(NUM_FUNC);
-    flood_on = 1'b1;
-    fork
-      while (flood_on) begin
-        @(negedge clk);
-        while (db_queue.size() < 2) db_queue.push_back(ev);
-      end
-    join_none
+    start_db_flood(ev);
     repeat (10) @(negedge clk);
     refusals = 0;
     count_refusals = 1'b1;
