@@ -50,8 +50,9 @@ the reduced-size layout. Message fields keep their full widths at every size.
 Ports
 -----
 
-Every port of ``bnv_top`` is listed below. Reset value applies to outputs while the logic is in
-reset.
+Every port of ``bnv_top`` is listed below. The Reset column gives the value of an output while the
+logic is in reset. An output that travels with a valid is undefined while that valid is low, and
+one marked X is undefined in reset too.
 
 TLP streams
 ~~~~~~~~~~~
@@ -69,10 +70,10 @@ pcie_rx_func   in  6     Function the TLP targets, valid on the sop beat
 pcie_rx_bar    in  3     BAR hit, valid on the sop beat. 0 is BAR0.
 pcie_tx_valid  out 1     TX beat valid                                                  0
 pcie_tx_ready  in  1     TX beat taken by the core
-pcie_tx_data   out 512   TX beat                                                        0
+pcie_tx_data   out 512   TX beat                                                        X
 pcie_tx_sop    out 1     First beat of a TLP                                            0
 pcie_tx_eop    out 1     Last beat of a TLP                                             0
-pcie_tx_dw_en  out 16    Valid dwords of the beat                                       0
+pcie_tx_dw_en  out 16    Valid dwords of the beat                                       X
 ============== === ===== ============================================================= =====
 
 Function sideband
@@ -104,13 +105,13 @@ Port          Dir Type      Meaning                                             
 ============= === ========= ========================================================== =====
 ats_req_valid out 1         Translation request valid                                  0
 ats_req_ready in  1         Request taken
-ats_req       out ats_req_t Function, untranslated page, write flag, request id
+ats_req       out ats_req_t Function, untranslated page, write flag, request id        X
 ats_in_valid  in  1         Response or invalidation request valid
 ats_in_ready  out 1         High from the second cycle out of reset                    0
 ats_in        in  ats_in_t  Response or invalidation request
 ats_cpl_valid out 1         Invalidation completion valid                              0
 ats_cpl_ready in  1         Completion taken
-ats_cpl       out ats_cpl_t Function and invalidation id
+ats_cpl       out ats_cpl_t Function and invalidation id                               X
 ============= === ========= ========================================================== =====
 
 Back end
@@ -121,7 +122,7 @@ Port         Dir Type     Meaning                                               
 ============ === ======== ============================================================= =====
 be_cmd_valid out 1        Message to the back end valid                                 0
 be_cmd_ready in  1        Message taken
-be_cmd       out be_cmd_t COMMAND, XFER_DONE or ABORT
+be_cmd       out be_cmd_t COMMAND, XFER_DONE or ABORT                                   X
 be_rsp_valid in  1        Message from the back end valid
 be_rsp_ready out 1        Message taken                                                 0
 be_rsp       in  be_rsp_t XFER, COMPLETE or ABORT_ACK
@@ -137,7 +138,8 @@ the channels ``aw``, ``w``, ``b``, ``ar`` and ``r`` with the signals ``axi_awid`
 ``axi_bid``, ``axi_bresp``, ``axi_bvalid``, ``axi_bready``, ``axi_arid``, ``axi_araddr``,
 ``axi_arlen``, ``axi_arsize``, ``axi_arburst``, ``axi_arvalid``, ``axi_arready``, ``axi_rid``,
 ``axi_rdata``, ``axi_rresp``, ``axi_rlast``, ``axi_rvalid`` and ``axi_rready``, each with its
-AXI4 meaning. All manager outputs are 0 in reset.
+AXI4 meaning. In reset the valid and ready outputs are 0. The IDs, addresses, lengths, sizes,
+bursts, write data, strobes and last are undefined then, as they are whenever their valid is low.
 
 Firmware
 ~~~~~~~~
