@@ -21,13 +21,15 @@ two-stage synchronizer, so the logic leaves reset on the second rising edge afte
 high.
 
 While the logic is in reset every ready output (``pcie_rx_ready``, ``be_rsp_ready``,
-``ats_in_ready``, ``apb_pready``, ``axi_bready``, ``axi_rready``) and every valid output is low,
-so no port accepts or offers a transfer. Ready outputs are driven from flops that the reset
-clears, and they rise on the first clock edge after the synchronized reset is released (the third
-rising edge after ``rst_n`` goes high). A transfer offered in the first cycle after the release is
-therefore held for one cycle under the handshake rules and accepted in the next. A reset clears
-all controller state, every function returns to the disabled state, and the firmware registers
-return to their reset values.
+``ats_in_ready``, ``apb_pready``, ``axi_bready``, ``axi_rready``) and every valid output is low, so
+no port accepts or offers a transfer. The ready outputs other than ``be_rsp_ready`` are driven from
+flops that the reset clears, and they rise on the first clock edge after the synchronized reset is
+released (the third rising edge after ``rst_n`` goes high). A transfer offered in the first cycle
+after the release is therefore held for one cycle under the handshake rules and accepted in the
+next. ``be_rsp_ready`` is high only in a cycle in which the block takes the message offered on
+``be_rsp``, and it depends combinationally on ``be_rsp_valid`` and ``be_rsp``. A reset clears all
+controller state, every function returns to the disabled state, and the firmware registers return
+to their reset values.
 
 The block has one clock domain, so a reset of one domain alone is the same as a reset of the
 whole block. Function resets (FLR, VF disable, CC.EN cleared and shutdown) are logical and are
