@@ -639,8 +639,10 @@ AXI use
 
 Bursts are INCR with size 6 (64 bytes per beat), at most 64 beats long, and never cross a 4 KiB
 boundary. Addresses are 64-byte aligned. The ID is the index of the transfer context that made the
-request. Write strobes are all ones except where a transfer starts or ends inside a 64-byte line.
-An error response (SLVERR or DECERR) ends the transfer with Data Transfer Error.
+request. Each host read is written with a burst of its own, whose strobes cover exactly the read's
+bytes. A buffer line that takes bytes from two host reads is therefore written twice with partial
+strobes. This happens, for example, at every host page boundary when the offset of PRP1 is not a
+multiple of 64. An error response (SLVERR or DECERR) ends the transfer with Data Transfer Error.
 
 Translation
 -----------
