@@ -527,10 +527,11 @@ ahead of every other function's transfers, one every other cycle, so the reset n
 contexts that other functions hold. The back end answers ABORT with ABORT_ACK after it has sent its
 last message for the commands of that scope. An aborted command's tag is freed only after the
 ABORT_ACK has arrived and the command has no XFER outstanding, so neither side can still send a
-message for it. Commands of a deleted SQ then complete with Command Aborted due to SQ Deletion, and
-commands of a reset function produce no CQE. An SQE of an SQ whose deletion has started is
-completed at once with Command Aborted due to SQ Deletion and never reaches the back end. One SQ
-deletion is carried out at a time.
+message for it. Commands of a deleted SQ then complete with Command Aborted due to SQ Deletion. A
+command whose COMPLETE arrived before the ABORT may instead complete as usual, and its CQE can then
+be posted before the ABORT_ACK. Commands of a reset function produce no CQE.
+An SQE of an SQ whose deletion has started is completed at once with Command Aborted due to SQ
+Deletion and never reaches the back end. One SQ deletion is carried out at a time.
 
 Data transfers
 --------------
