@@ -1072,9 +1072,10 @@ Normal shutdown
 ~~~~~~~~~~~~~~~
 
 A write of CC.SHN = 01b (or 11b) with CC.EN set stops fetching new commands and sets CSTS.SHST to 01b.
-A CSTS read whose TLP reaches the RX stream two or more cycles after the TLP of that CC write
-returns SHST = 01b, and so does one after a CC.SHN = 10b write. A read in the very next cycle can
-still return the old value, because the write reaches the lifecycle unit through one register.
+A CSTS read whose TLP reaches the RX stream two or more cycles after the last beat of that CC
+write returns SHST = 01b, and so does one after a CC.SHN = 10b write. A read in the cycle right
+after that beat can still return the old value, because the write reaches the lifecycle unit
+through one register.
 When every command of the function has completed, the block raises ``EV_SHUTDOWN`` for firmware,
 and CSTS.SHST becomes 10b when firmware writes the function number to ``SHN_ACK`` after it has
 taken the event. A command whose doorbell came shortly before the CC write may still be fetched,
