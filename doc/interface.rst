@@ -176,7 +176,8 @@ carries only the header, in dwords 0 to 3 (``dw_en`` is ``000Fh`` for a 4DW head
 for a 3DW header). The payload starts in the next beat at dword 0 and is packed, so payload dword
 ``i`` sits in beat ``i / 16``, lane ``i mod 16``. On a payload beat ``dw_en`` marks the valid
 dwords, which always form a run from lane 0. A TLP without payload is a single beat with sop and
-eop both set. A 256-byte MWr therefore takes five beats.
+eop both set. A 256-byte MWr therefore takes five beats. ``pcie_rx_valid`` may drop between the
+beats of a TLP.
 
 Header dwords use the bit positions of the PCI Express Base Specification, with DW0 in bits 31:0
 of the beat.
@@ -230,7 +231,9 @@ NUM_FUNC or more, messages, I/O and configuration requests, poisoned requests (E
 break the length rule, MRd longer than one beat and any beat sequence with broken sop and eop
 framing. A sop that arrives inside a TLP ends the cut TLP, which
 counts as one drop. Completion beats already passed on for it are not recalled, and the owner's
-read timeout covers the missing rest. Each dropped TLP increments the firmware register
+read timeout covers the missing rest. A beat without sop outside a TLP is dropped, as are the beats
+after it up to and including the next eop, and together they count as one drop. A sop beat among
+them starts a new TLP as usual. Each dropped TLP increments the firmware register
 ``RX_DROP_COUNT`` once.
 
 The host may have at most 16 register reads outstanding toward the block, which matches the
