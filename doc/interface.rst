@@ -811,7 +811,9 @@ has one bit per vector, reads in bits 31:0 of its qword, and ignores writes.
 After a CQE of a CQ with interrupts enabled, the block sends an MWr of one dword with the
 entry's message data to its message address, after the CQE on the TX stream. If the vector's
 mask bit or ``fn_msix_mask`` is set, the PBA bit is set instead, and the message is sent and the
-PBA bit cleared when both masks are clear again. Nothing is sent while ``fn_msix_en`` is clear.
+PBA bit cleared when both masks are clear again. Nothing is sent while ``fn_msix_en`` is clear,
+and a message due then is dropped and sets no PBA bit. The message of a coalesced vector that is
+released then waits until ``fn_msix_en`` is set.
 
 Interrupt coalescing
 ~~~~~~~~~~~~~~~~~~~~
