@@ -440,7 +440,8 @@ Create I/O SQ
 Delete I/O SQ
   QID of 0 or of an SQ that does not exist gives Invalid Queue Identifier. Commands of the SQ
   that are still in flight are aborted and complete with status Command Aborted due to SQ
-  Deletion before the Delete completes.
+  Deletion before the Delete completes. SQEs not yet granted for fetch when the deletion starts
+  are dropped without a CQE.
 
 Delete I/O CQ
   QID of 0 or of a CQ that does not exist gives Invalid Queue Identifier. A CQ that still has
@@ -772,8 +773,8 @@ A CQE is 16 bytes written with one MWr of 4 dwords at CQ base + tail x 16.
 ===== ===================================================================================
 Dword Content
 ===== ===================================================================================
-0     DW0 from COMPLETE (0 for commands executed in hardware)
-1     DW1 from COMPLETE (0 for commands executed in hardware)
+0     DW0 from COMPLETE (0 for commands executed in hardware or aborted)
+1     DW1 from COMPLETE (0 for commands executed in hardware or aborted)
 2     SQ identifier (host SQID) in bits 31:16, SQ head pointer in bits 15:0
 3     Status in bits 31:17, phase tag in bit 16, CID in bits 15:0
 ===== ===================================================================================
