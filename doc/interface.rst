@@ -1067,7 +1067,8 @@ whose CSTS.CFS is set runs as an abrupt one.
 Two resets of one function can meet. The outcomes are these:
 
 - CC.SHN = 10b written while a normal shutdown is under way starts an abrupt shutdown, which
-  replaces the normal one.
+  replaces the normal one and raises no EV_SHUTDOWN. An EV_SHUTDOWN that the normal one has
+  already raised is not withdrawn.
 - CC.EN cleared while an abrupt shutdown runs joins it, and one EV_RESET_DONE with bits 0 and 3
   set (09h) ends both.
 - An abrupt shutdown of a function whose CSTS.CFS is set leaves CFS set.
@@ -1205,8 +1206,9 @@ Code   Event             Info
 
 The info of EV_RESET_DONE and EV_FATAL has one bit set for each cause that joined the reset: bit
 0 CC.EN cleared, 1 FLR, 2 VF disable, 3 abrupt shutdown, 4 enable check, 5 bus master cleared, 6
-SQ fetch error, 7 CQE write error and 8 admin queue setup failed. Hardware admin commands and Asynchronous Event Requests
-are never timed out.
+SQ fetch error, 7 CQE write error and 8 admin queue setup failed. EV_RESET_DONE carries only the
+causes of the reset itself. The cause of an earlier CSTS.CFS is given in its EV_FATAL. Hardware
+admin commands and Asynchronous Event Requests are never timed out.
 
 Where requests meet
 -------------------
