@@ -1181,8 +1181,8 @@ Offset Name         Access Fields                                               
 ====== ============ ====== ========================================================= =============
 
 The reset values of POOL, SHARED_CAP and CACHE are shown for the default sizes. In general POOL
-resets to BASE = f x NUM_POOL / NUM_FUNC and COUNT = NUM_POOL / NUM_FUNC, and SHARED_CAP to
-(NUM_TAG - 32 x NUM_FUNC) / NUM_FUNC.
+resets to BASE = f x NUM_POOL / NUM_FUNC and COUNT = NUM_POOL / NUM_FUNC, SHARED_CAP to
+(NUM_TAG - 32 x NUM_FUNC) / NUM_FUNC, and CACHE to LOG2 = 1 and BASE = 2f.
 
 Event queue
 ~~~~~~~~~~~
