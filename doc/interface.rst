@@ -1176,7 +1176,10 @@ Offset Name         Access Fields                                               
 28h    BADDB_VALUE  RO     [31:16] host queue ID, [15:0] value of the first invalid  0
                            doorbell
 2Ch    BADDB_STATUS RW     [8] overflow (write 1 to clear), [3:2] reason, [1] CQ     0
-                           head, [0] sticky (write 1 to clear)
+                           head, [0] sticky (write 1 to clear). Reason 0 is a queue
+                           that does not exist, 1 a value not below the entry count,
+                           and 2 an SQ tail behind the fetch head or a CQ head past
+                           the reserved slots.
 30h    COAL_DISABLE RW     [31:0] bit v turns interrupt coalescing off for vector v  0
 ====== ============ ====== ========================================================= =============
 

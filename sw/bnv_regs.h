@@ -228,10 +228,10 @@
 /* COAL_DISABLE: bit v turns coalescing off for vector v */
 #define BNV_FW_COAL_DISABLE_VECTOR(v) (UINT32_C(1) << (v))
 
-/* Invalid doorbell reasons */
-#define BNV_BADDB_NO_QUEUE 0u
-#define BNV_BADDB_RANGE 1u
-#define BNV_BADDB_PASSES_HEAD 2u
+/* Invalid doorbell reasons, BADDB_STATUS[3:2] */
+#define BNV_BADDB_NO_QUEUE 0u    /* queue does not exist */
+#define BNV_BADDB_RANGE 1u       /* value not below the entry count */
+#define BNV_BADDB_PASSES_HEAD 2u /* SQ tail behind fetch head, or CQ head past reserved slots */
 
 /* Event codes */
 #define BNV_EV_BAD_DOORBELL 1u
