@@ -579,7 +579,9 @@ previous one of the command stopped. A misaligned pointer ends the transfer with
 Offset, and the rest of the block is unaffected.
 
 List entries are read in blocks of up to 512 bytes that never cross the end of a list page, and
-the next block is requested when half of the current one is used.
+the next block is requested when half of the current one is used. A failed list read ends its
+transfer with Data Transfer Error when the walk needs an entry of that block. A prefetched block
+that the transfer does not reach leaves it unaffected.
 
 No list read of a transfer is sent after its XFER_DONE. The DMA engine marks a transfer context
 live while it holds a transfer that has neither ended nor been stopped (``dma_prp_ctx_live``),
