@@ -274,5 +274,6 @@ Memories
 Large arrays sit behind ``bnv_ram_1r1w`` (one read and one write port) and ``bnv_ram_1p`` (one
 port). Both have a registered read and return the old word when an address is read and written
 in the same cycle, so every pipeline that reads and later writes its own array forwards its
-in-flight writes. In synthesis, arrays over 4,096 bits map to the ASAP7 register-file and
-fakeram macros.
+in-flight writes. ``bnv_ram_1p`` reads only in a cycle with ``en`` set and ``wr_en`` clear, and
+``rd_data`` holds its value otherwise. In synthesis, arrays over 4,096 bits map to the ASAP7
+register-file and fakeram macros.
