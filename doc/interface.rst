@@ -21,13 +21,15 @@ two-stage synchronizer, so the logic leaves reset on the second rising edge afte
 high.
 
 While the logic is in reset every ready output (``pcie_rx_ready``, ``be_rsp_ready``,
-``ats_in_ready``, ``apb_pready``, ``axi_bready``, ``axi_rready``) and every valid output is low,
-so no port accepts or offers a transfer. Ready outputs are driven from flops that the reset
-clears, and they rise on the first clock edge after the synchronized reset is released (the third
-rising edge after ``rst_n`` goes high). A transfer offered in the first cycle after the release is
-therefore held for one cycle under the handshake rules and accepted in the next. A reset clears
-all controller state, every function returns to the disabled state, and the firmware registers
-return to their reset values.
+``ats_in_ready``, ``apb_pready``, ``axi_bready``, ``axi_rready``) and every valid output is low, so
+no port accepts or offers a transfer. The ready outputs other than ``be_rsp_ready`` are driven from
+flops that the reset clears, and they rise on the first clock edge after the synchronized reset is
+released (the third rising edge after ``rst_n`` goes high). A transfer offered in the first cycle
+after the release is therefore held for one cycle under the handshake rules and accepted in the
+next. ``be_rsp_ready`` is high only in a cycle in which the block takes the message offered on
+``be_rsp``, and it depends combinationally on ``be_rsp_valid`` and ``be_rsp``. A reset clears all
+controller state, every function returns to the disabled state, and the firmware registers return
+to their reset values.
 
 The block has one clock domain, so a reset of one domain alone is the same as a reset of the
 whole block. Function resets (FLR, VF disable, CC.EN cleared and shutdown) are logical and are
@@ -50,8 +52,9 @@ the reduced-size layout. Message fields keep their full widths at every size.
 Ports
 -----
 
-Every port of ``bnv_top`` is listed below. Reset value applies to outputs while the logic is in
-reset.
+Every port of ``bnv_top`` is listed below. The Reset column gives the value of an output while the
+logic is in reset. An output that travels with a valid is undefined while that valid is low, and
+one marked X is undefined in reset too.
 
 TLP streams
 ~~~~~~~~~~~
@@ -69,10 +72,10 @@ pcie_rx_func   in  6     Function the TLP targets, valid on the sop beat
 pcie_rx_bar    in  3     BAR hit, valid on the sop beat. 0 is BAR0.
 pcie_tx_valid  out 1     TX beat valid                                                  0
 pcie_tx_ready  in  1     TX beat taken by the core
-pcie_tx_data   out 512   TX beat                                                        0
+pcie_tx_data   out 512   TX beat                                                        X
 pcie_tx_sop    out 1     First beat of a TLP                                            0
 pcie_tx_eop    out 1     Last beat of a TLP                                             0
-pcie_tx_dw_en  out 16    Valid dwords of the beat                                       0
+pcie_tx_dw_en  out 16    Valid dwords of the beat                                       X
 ============== === ===== ============================================================= =====
 
 Function sideband
@@ -104,13 +107,13 @@ Port          Dir Type      Meaning                                             
 ============= === ========= ========================================================== =====
 ats_req_valid out 1         Translation request valid                                  0
 ats_req_ready in  1         Request taken
-ats_req       out ats_req_t Function, untranslated page, write flag, request id
+ats_req       out ats_req_t Function, untranslated page, write flag, request id        X
 ats_in_valid  in  1         Response or invalidation request valid
 ats_in_ready  out 1         High from the second cycle out of reset                    0
 ats_in        in  ats_in_t  Response or invalidation request
 ats_cpl_valid out 1         Invalidation completion valid                              0
 ats_cpl_ready in  1         Completion taken
-ats_cpl       out ats_cpl_t Function and invalidation id
+ats_cpl       out ats_cpl_t Function and invalidation id                               X
 ============= === ========= ========================================================== =====
 
 Back end
@@ -121,7 +124,7 @@ Port         Dir Type     Meaning                                               
 ============ === ======== ============================================================= =====
 be_cmd_valid out 1        Message to the back end valid                                 0
 be_cmd_ready in  1        Message taken
-be_cmd       out be_cmd_t COMMAND, XFER_DONE or ABORT
+be_cmd       out be_cmd_t COMMAND, XFER_DONE or ABORT                                   X
 be_rsp_valid in  1        Message from the back end valid
 be_rsp_ready out 1        Message taken                                                 0
 be_rsp       in  be_rsp_t XFER, COMPLETE or ABORT_ACK
@@ -137,7 +140,8 @@ the channels ``aw``, ``w``, ``b``, ``ar`` and ``r`` with the signals ``axi_awid`
 ``axi_bid``, ``axi_bresp``, ``axi_bvalid``, ``axi_bready``, ``axi_arid``, ``axi_araddr``,
 ``axi_arlen``, ``axi_arsize``, ``axi_arburst``, ``axi_arvalid``, ``axi_arready``, ``axi_rid``,
 ``axi_rdata``, ``axi_rresp``, ``axi_rlast``, ``axi_rvalid`` and ``axi_rready``, each with its
-AXI4 meaning. All manager outputs are 0 in reset.
+AXI4 meaning. In reset the valid and ready outputs are 0. The IDs, addresses, lengths, sizes,
+bursts, write data, strobes and last are undefined then, as they are whenever their valid is low.
 
 Firmware
 ~~~~~~~~
@@ -172,7 +176,8 @@ carries only the header, in dwords 0 to 3 (``dw_en`` is ``000Fh`` for a 4DW head
 for a 3DW header). The payload starts in the next beat at dword 0 and is packed, so payload dword
 ``i`` sits in beat ``i / 16``, lane ``i mod 16``. On a payload beat ``dw_en`` marks the valid
 dwords, which always form a run from lane 0. A TLP without payload is a single beat with sop and
-eop both set. A 256-byte MWr therefore takes five beats.
+eop both set. A 256-byte MWr therefore takes five beats. ``pcie_rx_valid`` may drop between the
+beats of a TLP.
 
 Header dwords use the bit positions of the PCI Express Base Specification, with DW0 in bits 31:0
 of the beat.
@@ -226,7 +231,9 @@ NUM_FUNC or more, messages, I/O and configuration requests, poisoned requests (E
 break the length rule, MRd longer than one beat and any beat sequence with broken sop and eop
 framing. A sop that arrives inside a TLP ends the cut TLP, which
 counts as one drop. Completion beats already passed on for it are not recalled, and the owner's
-read timeout covers the missing rest. Each dropped TLP increments the firmware register
+read timeout covers the missing rest. A beat without sop outside a TLP is dropped, as are the beats
+after it up to and including the next eop, and together they count as one drop. A sop beat among
+them starts a new TLP as usual. Each dropped TLP increments the firmware register
 ``RX_DROP_COUNT`` once.
 
 The host may have at most 16 register reads outstanding toward the block, which matches the
@@ -433,7 +440,8 @@ Create I/O SQ
 Delete I/O SQ
   QID of 0 or of an SQ that does not exist gives Invalid Queue Identifier. Commands of the SQ
   that are still in flight are aborted and complete with status Command Aborted due to SQ
-  Deletion before the Delete completes.
+  Deletion before the Delete completes. SQEs not yet granted for fetch when the deletion starts
+  are dropped without a CQE.
 
 Delete I/O CQ
   QID of 0 or of a CQ that does not exist gives Invalid Queue Identifier. A CQ that still has
@@ -523,10 +531,11 @@ ahead of every other function's transfers, one every other cycle, so the reset n
 contexts that other functions hold. The back end answers ABORT with ABORT_ACK after it has sent its
 last message for the commands of that scope. An aborted command's tag is freed only after the
 ABORT_ACK has arrived and the command has no XFER outstanding, so neither side can still send a
-message for it. Commands of a deleted SQ then complete with Command Aborted due to SQ Deletion, and
-commands of a reset function produce no CQE. An SQE of an SQ whose deletion has started is
-completed at once with Command Aborted due to SQ Deletion and never reaches the back end. One SQ
-deletion is carried out at a time.
+message for it. Commands of a deleted SQ then complete with Command Aborted due to SQ Deletion. A
+command whose COMPLETE arrived before the ABORT may instead complete as usual, and its CQE can then
+be posted before the ABORT_ACK. Commands of a reset function produce no CQE.
+An SQE of an SQ whose deletion has started is completed at once with Command Aborted due to SQ
+Deletion and never reaches the back end. One SQ deletion is carried out at a time.
 
 Data transfers
 --------------
@@ -570,7 +579,9 @@ previous one of the command stopped. A misaligned pointer ends the transfer with
 Offset, and the rest of the block is unaffected.
 
 List entries are read in blocks of up to 512 bytes that never cross the end of a list page, and
-the next block is requested when half of the current one is used.
+the next block is requested when half of the current one is used. A failed list read ends its
+transfer with Data Transfer Error when the walk needs an entry of that block. A prefetched block
+that the transfer does not reach leaves it unaffected.
 
 No list read of a transfer is sent after its XFER_DONE. The DMA engine marks a transfer context
 live while it holds a transfer that has neither ended nor been stopped (``dma_prp_ctx_live``),
@@ -635,8 +646,10 @@ AXI use
 
 Bursts are INCR with size 6 (64 bytes per beat), at most 64 beats long, and never cross a 4 KiB
 boundary. Addresses are 64-byte aligned. The ID is the index of the transfer context that made the
-request. Write strobes are all ones except where a transfer starts or ends inside a 64-byte line.
-An error response (SLVERR or DECERR) ends the transfer with Data Transfer Error.
+request. Each host read is written with a burst of its own, whose strobes cover exactly the read's
+bytes. A buffer line that takes bytes from two host reads is therefore written twice with partial
+strobes. This happens, for example, at every host page boundary when the offset of PRP1 is not a
+multiple of 64. An error response (SLVERR or DECERR) ends the transfer with Data Transfer Error.
 
 Translation
 -----------
@@ -762,8 +775,8 @@ A CQE is 16 bytes written with one MWr of 4 dwords at CQ base + tail x 16.
 ===== ===================================================================================
 Dword Content
 ===== ===================================================================================
-0     DW0 from COMPLETE (0 for commands executed in hardware)
-1     DW1 from COMPLETE (0 for commands executed in hardware)
+0     DW0 from COMPLETE (0 for commands executed in hardware or aborted)
+1     DW1 from COMPLETE (0 for commands executed in hardware or aborted)
 2     SQ identifier (host SQID) in bits 31:16, SQ head pointer in bits 15:0
 3     Status in bits 31:17, phase tag in bit 16, CID in bits 15:0
 ===== ===================================================================================
@@ -801,7 +814,9 @@ has one bit per vector, reads in bits 31:0 of its qword, and ignores writes.
 After a CQE of a CQ with interrupts enabled, the block sends an MWr of one dword with the
 entry's message data to its message address, after the CQE on the TX stream. If the vector's
 mask bit or ``fn_msix_mask`` is set, the PBA bit is set instead, and the message is sent and the
-PBA bit cleared when both masks are clear again. Nothing is sent while ``fn_msix_en`` is clear.
+PBA bit cleared when both masks are clear again. Nothing is sent while ``fn_msix_en`` is clear,
+and a message due then is dropped and sets no PBA bit. The message of a coalesced vector that is
+released then waits until ``fn_msix_en`` is set.
 
 Interrupt coalescing
 ~~~~~~~~~~~~~~~~~~~~
@@ -1054,7 +1069,8 @@ whose CSTS.CFS is set runs as an abrupt one.
 Two resets of one function can meet. The outcomes are these:
 
 - CC.SHN = 10b written while a normal shutdown is under way starts an abrupt shutdown, which
-  replaces the normal one.
+  replaces the normal one and raises no EV_SHUTDOWN. An EV_SHUTDOWN that the normal one has
+  already raised is not withdrawn.
 - CC.EN cleared while an abrupt shutdown runs joins it, and one EV_RESET_DONE with bits 0 and 3
   set (09h) ends both.
 - An abrupt shutdown of a function whose CSTS.CFS is set leaves CFS set.
@@ -1065,9 +1081,10 @@ Normal shutdown
 ~~~~~~~~~~~~~~~
 
 A write of CC.SHN = 01b (or 11b) with CC.EN set stops fetching new commands and sets CSTS.SHST to 01b.
-A CSTS read whose TLP reaches the RX stream two or more cycles after the TLP of that CC write
-returns SHST = 01b, and so does one after a CC.SHN = 10b write. A read in the very next cycle can
-still return the old value, because the write reaches the lifecycle unit through one register.
+A CSTS read whose TLP reaches the RX stream two or more cycles after the last beat of that CC
+write returns SHST = 01b, and so does one after a CC.SHN = 10b write. A read in the cycle right
+after that beat can still return the old value, because the write reaches the lifecycle unit
+through one register.
 When every command of the function has completed, the block raises ``EV_SHUTDOWN`` for firmware,
 and CSTS.SHST becomes 10b when firmware writes the function number to ``SHN_ACK`` after it has
 taken the event. A command whose doorbell came shortly before the CC write may still be fetched,
@@ -1161,13 +1178,16 @@ Offset Name         Access Fields                                               
 28h    BADDB_VALUE  RO     [31:16] host queue ID, [15:0] value of the first invalid  0
                            doorbell
 2Ch    BADDB_STATUS RW     [8] overflow (write 1 to clear), [3:2] reason, [1] CQ     0
-                           head, [0] sticky (write 1 to clear)
+                           head, [0] sticky (write 1 to clear). Reason 0 is a queue
+                           that does not exist, 1 a value not below the entry count,
+                           and 2 an SQ tail behind the fetch head or a CQ head past
+                           the reserved slots.
 30h    COAL_DISABLE RW     [31:0] bit v turns interrupt coalescing off for vector v  0
 ====== ============ ====== ========================================================= =============
 
 The reset values of POOL, SHARED_CAP and CACHE are shown for the default sizes. In general POOL
-resets to BASE = f x NUM_POOL / NUM_FUNC and COUNT = NUM_POOL / NUM_FUNC, and SHARED_CAP to
-(NUM_TAG - 32 x NUM_FUNC) / NUM_FUNC.
+resets to BASE = f x NUM_POOL / NUM_FUNC and COUNT = NUM_POOL / NUM_FUNC, SHARED_CAP to
+(NUM_TAG - 32 x NUM_FUNC) / NUM_FUNC, and CACHE to LOG2 = 1 and BASE = 2f.
 
 Event queue
 ~~~~~~~~~~~
@@ -1191,8 +1211,9 @@ Code   Event             Info
 
 The info of EV_RESET_DONE and EV_FATAL has one bit set for each cause that joined the reset: bit
 0 CC.EN cleared, 1 FLR, 2 VF disable, 3 abrupt shutdown, 4 enable check, 5 bus master cleared, 6
-SQ fetch error, 7 CQE write error and 8 admin queue setup failed. Hardware admin commands and Asynchronous Event Requests
-are never timed out.
+SQ fetch error, 7 CQE write error and 8 admin queue setup failed. EV_RESET_DONE carries only the
+causes of the reset itself. The cause of an earlier CSTS.CFS is given in its EV_FATAL. Hardware
+admin commands and Asynchronous Event Requests are never timed out.
 
 Where requests meet
 -------------------
