@@ -2,84 +2,93 @@ Known issues
 ============
 
 Every test that fails today, every target that is missed or not yet measured, and every feature
-or weakness still open is listed here, each with its reason and its figure. A bullet that begins
-with the name of a failing test in double backquotes, such as ``top:top:random_err`` (``long:top``
-for the list of ``make test-long``), makes the runner report that test as a known failure instead
-of failing the run. A formal task that fails, times out or stays undecided is named the same way
-as ``formal:harness/file:task``, and a missed coverage figure as ``coverage:`` followed by
-``lines``, ``branches`` or ``cover_points``. A tool error or missing result data fails the run
-whether it is listed or not.
+or weakness still open is listed here, each with its reason and its figure. A failing test is
+listed by a bullet that begins with its key in double backquotes, which is the mode, bench, test
+and seed (``long:top`` for the list of ``make test-long``, several seeds separated by commas),
+followed by the word expects and a second double-backquoted string that the test's log must
+contain. For example, ``top:top:random_err:seed_gentle_rain`` expects ``watchdog: test did not
+finish in``. The runner reports a failure as known only when both the key and the text match, so
+any other failure of a listed test fails the run. A listed test that passes, or one that is not
+in its list, also fails the run, and its bullet must then be removed. A formal task that fails,
+times out or stays undecided is named ``formal:harness/file:task``, and a missed coverage figure
+``coverage:`` followed by ``lines``, ``branches`` or ``cover_points``. A tool error or missing
+result data fails the run whether it is listed or not.
 
 Failing tests
 -------------
 
-* ``unit:arb:idle_latency``: the arbiter bench's idle doorbell-to-grant latency is 8 cycles
-  against the bench's limit of 6 (both seeds). The registered scheduler pick, built so that the
-  pick meets 400 MHz at 64 functions, adds one cycle for the registered candidates and one for the
-  pick register. The limit was set for the arbiter before that change and is not a figure of the
-  requirement, whose idle target of 80 cycles from doorbell to back-end dispatch is met at the top
-  level (``latency_idle``, 34 cycles). The limit has not been changed.
-* ``unit:arb:qd1_load``: the same two cycles take the queue-depth-1 grant latency beside seven
-  saturated functions to 28 cycles against the bench's limit of 24.
-* ``top:top:backpressure``: seed_gentle_rain stops on its cycle watchdog of 130,000. Run with a
-  watchdog of 400,000 it passes after 138,617 cycles, and seed_amber_hill passes within its own
-  (97,397 cycles). The extra cycles do not come from the translation cache. The test's streams draw
-  their command sizes and directions from the same random generator as the per-cycle port stalls, so
-  any change of timing gives a seed a different set of commands. With the cache's fill port,
-  seed_gentle_rain draws more commands that read host memory (2,845 memory reads and 421 KB of
-  written payload, against 1,994 and 591 KB with the cache before it). Their data returns through
-  the receive path, which this test stalls with 25% gaps and 128-byte completions. When both caches
-  are given the same 64 commands (the streams drawing from a generator of their own, a testbench
-  change that has not landed), seed_gentle_rain takes 92,235 cycles against 91,603 before, and
-  seed_amber_hill 92,283 against 92,178. In those runs the cache is almost idle. Hits take 2 cycles,
-  misses up to 84 (81 before), no miss is parked or replayed, and a ready waiter is held back in 8
-  of its 277 cycles. The watchdog has not been changed.
-* ``long:top:flr_containment_full``: at full length the FLR is done 4,980 cycles after its
-  ABORT_ACK (target 20,000), and the 62 loaded functions completed 2,873 commands before and 2,872
-  during the 300,000-cycle FLR window, but function 63 moved by 6.25% (48 commands before, 45
-  during), against the target of 5%. On the previous release the worst function moved 4.44% (47
-  and 45 commands). One command in such a window is about 2% of a function's count, so the figure
-  moves in steps of that size, and whether function 63's loss comes from the FLR or from the
-  stimulus that this release's timing gave it has not been analysed.
-* ``top:top:random_err``: seed_gentle_rain stops on its cycle watchdog of 130,000 in the
-  clean-clone run of this release. Run again with a watchdog of 400,000 it passes after 130,555
-  cycles, 0.4% past the limit, with 13 function resets, 35 faulty commands and 9 faulty
+* ``unit:arb:idle_latency:seed_gentle_rain,seed_cold_start`` expects ``idle latency 8 cycles``: the
+  arbiter bench's idle doorbell-to-grant latency is 8 cycles against the bench's limit of 6. The
+  registered scheduler pick, built so that the pick meets 400 MHz at 64 functions, adds one cycle
+  for the registered candidates and one for the pick register. The limit was set for the arbiter
+  before that change and is not a figure of the requirement, whose idle target of 80 cycles from
+  doorbell to back-end dispatch is met at the top level (``latency_idle``, 34 cycles). The limit has
+  not been changed.
+* ``unit:arb:qd1_load:seed_gentle_rain`` expects ``queue-depth-1 latency 28 cycles``: the same two
+  cycles take the queue-depth-1 grant latency beside seven saturated functions to 28 cycles
+  against the bench's limit of 24.
+* ``top:top:backpressure:seed_gentle_rain`` expects ``watchdog: test did not finish in``: the test
+  stops on its cycle watchdog of 130,000. Run with a watchdog of 400,000 it passes after 138,617
+  cycles, and seed_amber_hill passes within its own (97,397 cycles). The extra cycles do not come
+  from the translation cache. The test's streams draw their command sizes and directions from the
+  same random generator as the per-cycle port stalls, so any change of timing gives a seed a
+  different set of commands. With the cache's fill port, seed_gentle_rain draws more commands that
+  read host memory (2,845 memory reads and 421 KB of written payload, against 1,994 and 591 KB with
+  the cache before it). Their data returns through the receive path, which this test stalls with 25%
+  gaps and 128-byte completions. When both caches are given the same 64 commands (the streams
+  drawing from a generator of their own, a testbench change that has not landed), seed_gentle_rain
+  takes 92,235 cycles against 91,603 before, and seed_amber_hill 92,283 against 92,178. In those
+  runs the cache is almost idle. Hits take 2 cycles, misses up to 84 (81 before), no miss is parked
+  or replayed, and a ready waiter is held back in 8 of its 277 cycles. The watchdog has not been
+  changed.
+* ``long:top:flr_containment_full:seed_gentle_rain`` expects ``f63 throughput moved 6.25% during the
+  FLR``: at full length the FLR is done 4,980 cycles after its ABORT_ACK (target 20,000), and the 62
+  loaded functions completed 2,873 commands before and 2,872 during the 300,000-cycle FLR window,
+  but function 63 moved by 6.25% (48 commands before, 45 during), against the target of 5%. On the
+  previous release the worst function moved 4.44% (47 and 45 commands). One command in such a window
+  is about 2% of a function's count, so the figure moves in steps of that size, and whether function
+  63's loss comes from the FLR or from the stimulus that this release's timing gave it has not been
+  analysed.
+* ``top:top:random_err:seed_gentle_rain`` expects ``watchdog: test did not finish in``: the test
+  stops on its cycle watchdog of 130,000. Run again with a watchdog of 400,000 it passes after
+  130,555 cycles, 0.4% past the limit, with 13 function resets, 35 faulty commands and 9 faulty
   completions, so it is no hang. The same seed took 76,685 cycles on the translation cache branch
   before the other changes of this release were merged. The test draws its stimulus against the
   design's timing, so a change of timing gives a seed other resets and errors, and why this seed
-  now runs 70% longer has not been analysed. The bullet names the test, so it covers the other
-  five CI seeds too, which all passed in that run. The watchdog has not been changed.
-* ``top:top:latency_loaded_backend``: with the back end taking one COMMAND every 160 cycles
-  beside 63 loaded functions, the queue-depth-1 function's doorbell-to-dispatch latency is above
-  the 400-cycle p99 target: p99 1,019 controller cycles over 5 commands (p50 994) in the CI twin,
-  which also counts too few commands for a p99. Its grants are express. The fetch engine sends
-  express SQEs to the tracker's express lane on a stream of their own, and the SQE-to-COMMAND
-  time is p50 223, p99 224. The doorbell-to-SQE-read time is p50 775, p99 796, because a normal
-  grant that waits for a fetch slot holds the express grant behind it. Two changes were built and
-  measured on this design and have not landed. With an arbiter whose normal grants leave 4 fetch
-  slots for express and admin grants, the doorbell-to-SQE-read time was p50 26 and p99 341 and the
-  whole p99 615, but ``fairness`` failed (5.08% off in its arbiter-bound window 2, against 3.71%
-  on this design), and ``bnv_arb`` cannot yet be timed. The slow reads then waited in the fetch
-  engine's issue queue behind up to 37 normal MRds held by TX. With an express slot's MRd also
-  sent ahead of that queue, the doorbell-to-SQE-read p99 was 43 and the whole p99 354 over the 6
-  commands, but its unit timing run did not finish within 30 minutes on the loaded machine. Keeping
-  separate slots for admin grants with one admin fetch in flight per function, as the architecture
-  has it, broke ``aer_isolation`` (481 cycles against 272) and ``admin_lane_full`` (333 against
-  272). The rest is the wait at the back-end port. The
-  testbench's back-end model holds ``be_cmd_ready`` low for 159 of every 160 cycles while a
-  COMMAND is offered, so the express COMMAND waits for the one already offered and then for its
-  own turn, up to 320 cycles, which the port rule allows. The interface specification has the back
-  end deassert ready only briefly, so the test is harder than the specification requires.
-  ``latency_loaded_backend_hold`` runs the same load with a back end that takes every COMMAND at
-  once and meets the target. The queue-depth-1 function gets only one command per 33,333 cycles
-  in this test, against one per 769 in that one, and the cause of that and of the one slow SQE
-  read (297 cycles) has not been analysed.
-* ``long:top:latency_loaded_backend``: the full-length run of the test above, p99 1,019
+  now runs 70% longer has not been analysed. The watchdog has not been changed.
+* ``top:top:latency_loaded_backend:seed_gentle_rain`` expects ``p99 1019 controller cycles, target
+  400``: with the back end taking one COMMAND every 160 cycles beside 63 loaded functions, the
+  queue-depth-1 function's doorbell-to-dispatch latency is above the 400-cycle p99 target: p99 1,019
+  controller cycles over 5 commands (p50 994) in the CI twin, which also counts too few commands for
+  a p99. Its grants are express. The fetch engine sends express SQEs to the tracker's express lane
+  on a stream of their own, and the SQE-to-COMMAND time is p50 223, p99 224. The
+  doorbell-to-SQE-read time is p50 775, p99 796, because a normal grant that waits for a fetch slot
+  holds the express grant behind it. Two changes were built and measured on this design and have not
+  landed. With an arbiter whose normal grants leave 4 fetch slots for express and admin grants, the
+  doorbell-to-SQE-read time was p50 26 and p99 341 and the whole p99 615, but ``fairness`` failed
+  (5.08% off in its arbiter-bound window 2, against 3.71% on this design), and ``bnv_arb`` cannot
+  yet be timed. The slow reads then waited in the fetch engine's issue queue behind up to 37 normal
+  MRds held by TX. With an express slot's MRd also sent ahead of that queue, the
+  doorbell-to-SQE-read p99 was 43 and the whole p99 354 over the 6 commands, but its unit timing run
+  did not finish within 30 minutes on the loaded machine. Keeping separate slots for admin grants
+  with one admin fetch in flight per function, as the architecture has it, broke ``aer_isolation``
+  (481 cycles against 272) and ``admin_lane_full`` (333 against 272). The rest is the wait at the
+  back-end port. The testbench's back-end model holds ``be_cmd_ready`` low for 159 of every 160
+  cycles while a COMMAND is offered, so the express COMMAND waits for the one already offered and
+  then for its own turn, up to 320 cycles, which the port rule allows. The interface specification
+  has the back end deassert ready only briefly, so the test is harder than the specification
+  requires. ``latency_loaded_backend_hold`` runs the same load with a back end that takes every
+  COMMAND at once and meets the target. The queue-depth-1 function gets only one command per 33,333
+  cycles in this test, against one per 769 in that one, and the cause of that and of the one slow
+  SQE read (297 cycles) has not been analysed.
+* ``long:top:latency_loaded_backend:seed_gentle_rain`` expects ``p99 1019 controller cycles,
+  target 400``: the full-length run of the test above, p99 1,019
   controller cycles over 57 commands (p50 628), with the doorbell-to-SQE-read time at p99 798 and
   the SQE-to-COMMAND time at p99 310 (1,659 over 58 commands before the express SQE stream).
-* ``top:top:share_drain_guest``: every backlogged function stays within 2% of its share, but the
-  guest (function 0, weight 1), which rings one command each time its in-flight count reaches
-  zero, dispatched 191 commands against a share of 56.9. The interface specification gives such a
+* ``top:top:share_drain_guest:seed_gentle_rain`` expects ``f0 off its weighted share by 263.87% in
+  window 0``: every backlogged function stays within 2% of its share, but the guest (function 0,
+  weight 1), which rings one command each time its in-flight count reaches zero, dispatched 207
+  commands against a share of 56.9. The interface specification gives such a
   guest an express grant every time and keeps its debt down to one quantum while it has nothing
   waiting. A rule that grants express only while the debt is below one quantum was built and
   measured on a branch: the guest then took 56 commands against its share of 56.9, but function 5
@@ -89,45 +98,6 @@ Failing tests
   for backlogged functions and its latency target is for a queue-depth-1 function, so for a
   weight-1 function at queue depth 1 the test's guest check and the requirement's latency target
   cannot both hold. The rule was not kept, and the test has not been changed.
-* ``top:top:ats_miss_flood``: beside a function whose reads always miss in the translation cache
-  (function 0, 64 in flight, answers after 2,000 cycles), a queue-depth-1 function whose
-  translations are all cached (function 1) keeps its doorbell-to-dispatch p99 within 4 cycles of
-  its run alone (34 and 38), but its COMMAND-to-CQE p99 grows from 169 to 251 cycles (worst 302),
-  above the test's allowance of 80. A probe on every transfer of function 1 splits the time as
-  follows (p99 beside function 0, against alone).
-
-  ============================================ ================== =======
-  Step                                         Beside function 0  Alone
-  ============================================ ================== =======
-  XFER waits in the DMA queue                  5 (worst 6)        4
-  Translation request to answer                2                  2
-  Translation answer to first MWr planned      2 (worst 14)       2
-  Last MWr planned to XFER_DONE                148 (worst 191)    80
-  COMPLETE to CQE                              18                 14
-  ============================================ ================== =======
-
-  The growth is the shared controller-to-host mover. MWr leave in plan order, and function 0's
-  segments, which become ready together because its translations come back together, fill the
-  8 KiB of the staging ring while function 1 is idle, so function 1's MWr wait behind up to 36 of
-  function 0's. The DMA queue adds one cycle, and translation fills taking lookup slots add none
-  at the p99. With the DMA queue's order before this release the p99 is 243 (worst 262) and the
-  test passes, because function 0's transfers then start and come back in another pattern, while
-  function 1's own wait in the queue is still 4 cycles. With the translation cache whose fills
-  have a write port of their own, which is not in this release, the p99 is 254 (worst 302) with
-  the same split, so the fills' share is within the spread between runs. Two limits on the mover were
-  built and not kept. A limit of 32 lines planned ahead per function while another function
-  offers left the p99 at 251, because function 0 fills the ring while it is alone, and it moved
-  the DMA bench's byte shares (``dma_share``, weights 1 to 4) to 0.109, 0.215, 0.340 and 0.336.
-  A limit of weight x 32 lines at all times gave a p99 of 254 (worst 257) and shares of 0.092,
-  0.188, 0.311 and 0.410, outside that test's 5%. A flat limit of 64 lines gave 0.105, 0.232,
-  0.336 and 0.326. The ring is where the weights of the transfer order take effect, so a limit has
-  to follow each active function's weighted share of it, and at equal weights a fair share still
-  lets function 0 move 4 KiB while function 1's 4 KiB waits or interleaves, about 80 cycles, the
-  whole allowance. On this release, whose translation cache decides its waiter delivery from
-  flops and leaves a client's missed translations out of every cycle in which that client has a
-  lookup in the compare stage, the test passes with a p99 of 223 against 169 alone (a growth of
-  54). Why that change moves the mover's pattern has not been analysed, and the cause found above
-  is not fixed, so the test stays listed as a breach of latency isolation between functions.
 * Fair share within 5% over every 16,384-command window is met in all three regimes (see the
   README), in the link-bound regime only by ``make test-long``. The CI twin of ``fairness_link``
   checks the pairwise share bound over 800,000 cycles, and each weight class's summed COMMANDs
@@ -304,6 +274,45 @@ Checks
 Weaknesses
 ----------
 
+* ``ats_miss_flood`` passes on this release, but the latency isolation that it measures rests on
+  a cause that is not fixed. Beside a function whose reads always miss in the translation cache
+  (function 0, 64 in flight, answers after 2,000 cycles), a queue-depth-1 function whose
+  translations are all cached (function 1) kept its doorbell-to-dispatch p99 within 4 cycles of
+  its run alone (34 and 38) on the previous release, but its COMMAND-to-CQE p99 grew from 169 to
+  251 cycles (worst 302), above the test's allowance of 80. A probe on every transfer of
+  function 1 splits the time as follows (p99 beside function 0, against alone).
+
+  ============================================ ================== =======
+  Step                                         Beside function 0  Alone
+  ============================================ ================== =======
+  XFER waits in the DMA queue                  5 (worst 6)        4
+  Translation request to answer                2                  2
+  Translation answer to first MWr planned      2 (worst 14)       2
+  Last MWr planned to XFER_DONE                148 (worst 191)    80
+  COMPLETE to CQE                              18                 14
+  ============================================ ================== =======
+
+  The growth is the shared controller-to-host mover. MWr leave in plan order, and function 0's
+  segments, which become ready together because its translations come back together, fill the
+  8 KiB of the staging ring while function 1 is idle, so function 1's MWr wait behind up to 36 of
+  function 0's. The DMA queue adds one cycle, and translation fills taking lookup slots add none
+  at the p99. With the DMA queue's order before this release the p99 is 243 (worst 262) and the
+  test passes, because function 0's transfers then start and come back in another pattern, while
+  function 1's own wait in the queue is still 4 cycles. With the translation cache whose fills
+  have a write port of their own, which is not in this release, the p99 is 254 (worst 302) with
+  the same split, so the fills' share is within the spread between runs. Two limits on the mover were
+  built and not kept. A limit of 32 lines planned ahead per function while another function
+  offers left the p99 at 251, because function 0 fills the ring while it is alone, and it moved
+  the DMA bench's byte shares (``dma_share``, weights 1 to 4) to 0.109, 0.215, 0.340 and 0.336.
+  A limit of weight x 32 lines at all times gave a p99 of 254 (worst 257) and shares of 0.092,
+  0.188, 0.311 and 0.410, outside that test's 5%. A flat limit of 64 lines gave 0.105, 0.232,
+  0.336 and 0.326. The ring is where the weights of the transfer order take effect, so a limit has
+  to follow each active function's weighted share of it, and at equal weights a fair share still
+  lets function 0 move 4 KiB while function 1's 4 KiB waits or interleaves, about 80 cycles, the
+  whole allowance. On this release, whose translation cache decides its waiter delivery from
+  flops and leaves a client's missed translations out of every cycle in which that client has a
+  lookup in the compare stage, the test passes with a p99 of 223 against 169 alone (a growth of
+  54). Why that change moves the mover's pattern has not been analysed.
 * An SQ is granted again only while fewer than 32 of its SQEs are in fetch, so one SQ gets at
   most about 32 commands per host round trip. With weight 1 and ``QSCALE`` 1 each grant carries
   one or two SQEs, so such a function spends a fetch slot and a read header on every command or

@@ -14,10 +14,6 @@ fi
 root=$(cd "$(dirname "$0")/.." && pwd)
 known="$root/doc/known_issues.rst"
 
-# A known failure is a bullet of the known issues that begins with its name in double backquotes
-listed() {
-  awk -v key="* \`\`$1\`\`" 'index($0, key) == 1 { found = 1 } END { exit !found }' "$known" 2>/dev/null
-}
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
 
@@ -26,6 +22,41 @@ build=$(cd "$build" && pwd)
 out=$build
 [ "$mode" = long ] && out=$build/long
 mkdir -p "$out"
+
+# Known failures, one line per seed: mode:bench:test, seed, the text that the log must contain.
+# A bullet keyed for a test list without a seed or an expected text fails the run.
+[ -f "$known" ] || { echo "$mode: $known is missing"; exit 1; }
+awk '
+  function flush(rest, stop, key, text, part, seeds, n, i) {
+    if (bullet == "") return
+    rest = substr(bullet, 5)
+    stop = index(rest, "``")
+    key = substr(rest, 1, stop - 1)
+    rest = substr(rest, stop + 2)
+    text = ""
+    if (substr(rest, 1, 11) == " expects ``") {
+      rest = substr(rest, 12)
+      stop = index(rest, "``")
+      if (stop > 1) text = substr(rest, 1, stop - 1)
+    }
+    if (split(key, part, ":") != 4 || part[4] == "" || text == "") {
+      print "BAD\t" key
+    } else {
+      n = split(part[4], seeds, ",")
+      for (i = 1; i <= n; i++) print part[1] ":" part[2] ":" part[3] "\t" seeds[i] "\t" text
+    }
+    bullet = ""
+  }
+  /^\* ``(unit|top|long):/ { flush(); bullet = $0; next }
+  bullet != "" && /^ +[^ ]/ { line = $0; sub(/^ +/, "", line); bullet = bullet " " line; next }
+  { flush() }
+  END { flush() }' "$known" >"$out/known.txt"
+if grep -q '^BAD' "$out/known.txt"; then
+  grep '^BAD' "$out/known.txt" | while IFS=$'\t' read -r _ key; do
+    echo "$mode: known issues bullet \`\`$key\`\` needs a seed in its key and an expected text"
+  done
+  exit 1
+fi
 
 sel_bench=${select%%:*}
 sel_test=""
@@ -162,6 +193,12 @@ if [ ! -s "$runs" ]; then
   echo "$mode: no test matches $select"
   exit 1
 fi
+# Every known failure of the selected tests must name a test and seed of the list
+stale=$(awk -v mode="$mode" -v bench="$sel_bench" -v test="$sel_test" '
+  FNR == NR { run[$1 ":" $2 ":" $3] = 1; next }
+  { split($0, field, "\t"); split(field[1], key, ":") }
+  key[1] == mode && (bench == "" || key[2] == bench) && (test == "" || key[3] == test) &&
+    !((key[2] ":" key[3] ":" field[2]) in run) { print field[1] ":" field[2] }' "$runs" "$out/known.txt")
 # Longest limits first, so the long tests overlap with the rest instead of finishing last
 sort -s -k4,4nr "$runs" -o "$runs"
 
@@ -191,7 +228,7 @@ run_one() {
   # Every top-level line carries its own cycle watchdog, so a hang ends on the testbench's limit
   if [ "$name" = top ] && [[ " $extra " != *" +max_cycles="* ]]; then
     echo "FAIL $name:$t $s 0 0 (no +max_cycles in the test list)"
-    listed "$mode:$name:$t" || touch "$out/stop"
+    touch "$out/stop"
     return
   fi
   covarg=()
@@ -203,9 +240,15 @@ run_one() {
   rc=$?
   took=$(awk -v a="$start" -v b="$(date +%s.%N)" 'BEGIN { printf "%.1f", b - a }')
   cpu=$(cpu_of "$log.cpu")
+  expected=$(awk -F'\t' -v key="$mode:$name:$t" -v seed="$s" \
+    '$1 == key && $2 == seed { print $3; exit }' "$out/known.txt")
   if [ $rc -eq 0 ] && grep -q "^TEST PASSED: " "$log" && ! grep -q "TEST FAILED" "$log"; then
     [ "$name" = top ] && mv "$dat.part" "$dat.dat"
-    echo "PASS $name:$t $s $took $cpu"
+    if [ -n "$expected" ]; then
+      echo "LISTED $name:$t $s $took $cpu (passes, so its known issues bullet must be removed)"
+    else
+      echo "PASS $name:$t $s $took $cpu"
+    fi
     return
   fi
   rm -f "$dat.part"
@@ -215,12 +258,19 @@ run_one() {
     why=$(grep -m1 -E 'TEST FAILED|%Error|Assertion|ASSERT' "$log" | cut -c1-160)
     why=${why:-exit $rc}
   fi
-  echo "FAIL $name:$t $s $took $cpu ($why)"
-  # A known failure does not stop the run
-  listed "$mode:$name:$t" || touch "$out/stop"
+  # A known failure is one whose log holds the expected text, and it does not stop the run
+  if [ -n "$expected" ] && grep -qF -- "$expected" "$log"; then
+    echo "KNOWN $name:$t $s $took $cpu ($why)"
+  elif [ -n "$expected" ]; then
+    echo "FAIL $name:$t $s $took $cpu ($why; the known issues expect \"$expected\")"
+    touch "$out/stop"
+  else
+    echo "FAIL $name:$t $s $took $cpu ($why)"
+    touch "$out/stop"
+  fi
 }
-export -f run_one cpu_of listed
-export mode known
+export -f run_one cpu_of
+export mode
 
 xargs -d '\n' -P "$jobs" -I{} bash -c 'run_one "$@"' _ {} <"$runs" | sort -k2 >"$out/results.txt"
 
@@ -230,6 +280,7 @@ passed=0
 known_count=0
 failed=0
 skipped=0
+stale_count=0
 while read -r verdict id seed took cpu rest; do
   case "$verdict" in
     PASS)
@@ -241,18 +292,28 @@ while read -r verdict id seed took cpu rest; do
       skipped=$((skipped + 1))
       status=1
       ;;
+    KNOWN)
+      printf 'known fail  %-36s %-20s %7ss %6ss cpu %s\n' "$id" "$seed" "$took" "$cpu" "$rest"
+      known_count=$((known_count + 1))
+      ;;
+    LISTED)
+      printf 'LISTED      %-36s %-20s %7ss %6ss cpu %s\n' "$id" "$seed" "$took" "$cpu" "$rest"
+      passed=$((passed + 1))
+      stale_count=$((stale_count + 1))
+      status=1
+      ;;
     *)
-      if listed "$mode:$id"; then
-        printf 'known fail  %-36s %-20s %7ss %6ss cpu %s\n' "$id" "$seed" "$took" "$cpu" "$rest"
-        known_count=$((known_count + 1))
-      else
-        printf 'FAIL        %-36s %-20s %7ss %6ss cpu %s\n' "$id" "$seed" "$took" "$cpu" "$rest"
-        failed=$((failed + 1))
-        status=1
-      fi
+      printf 'FAIL        %-36s %-20s %7ss %6ss cpu %s\n' "$id" "$seed" "$took" "$cpu" "$rest"
+      failed=$((failed + 1))
+      status=1
       ;;
   esac
 done <"$out/results.txt"
+for key in $stale; do
+  echo "LISTED      $key is in the known issues but not in the test list"
+  stale_count=$((stale_count + 1))
+  status=1
+done
 
 # Time for a CI estimate: build and test CPU seconds, and the same spread over two cores, which
 # can be no shorter than the longest build followed by the longest test, both in CPU seconds
@@ -269,6 +330,7 @@ awk -v mode="$mode" '
   }' "$out/build.txt" "$out/results.txt"
 [ $known_count -eq 0 ] || echo "$mode: $known_count known failures listed in doc/known_issues.rst"
 [ $skipped -eq 0 ] || echo "$mode: $skipped tests not run after a failure"
+[ $stale_count -eq 0 ] || echo "$mode: $stale_count known issues bullets name a test that passes or is not run"
 echo "$mode: $passed passed, $failed failed"
 [ "$mode" = top ] && [ -z "$select" ] && touch "$build/complete"
 exit $status

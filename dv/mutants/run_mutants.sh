@@ -63,10 +63,13 @@ run_row() {
     echo -e "$id\tTEST MISSING ($test)\t$took"
   elif grep -q "^BUILD FAILED" "$dir/build/build.txt" 2>/dev/null; then
     echo -e "$id\tbuild error\t$took"
-  elif [ $rc -ne 0 ]; then
+  elif grep -q '^FAIL ' "$dir/tests.log"; then
     echo -e "$id\tkilled by $(awk '$1 == "FAIL" {print $2; exit}' "$dir/tests.log")\t$took"
     rm -rf "$dir/build"
+  elif [ $rc -ne 0 ] && ! grep -q '^LISTED ' "$dir/tests.log"; then
+    echo -e "$id\tRUN ERROR (see $dir/tests.log)\t$took"
   else
+    # A known failure that the mutant turns into a pass is no kill
     echo -e "$id\tSURVIVED\t$took"
     rm -rf "$dir/build"
   fi
@@ -85,7 +88,7 @@ done | xargs -d '\n' -P "$jobs" -I{} bash -c 'run_row "$1"' _ {} | sort >"$out/r
 
 grep -P '\twaived' "$rows" | cut -f1 | sed 's/$/\twaived\t0/' >>"$out/results.txt"
 awk -F'\t' '{ printf "%-6s %-48s %5ss\n", $1, $2, $3 }' "$out/results.txt"
-bad=$(grep -c -E 'SURVIVED|build error|PROOF|line gone|TEST MISSING' "$out/results.txt")
+bad=$(grep -c -E 'SURVIVED|build error|PROOF|line gone|TEST MISSING|RUN ERROR' "$out/results.txt")
 echo "mutants: $(grep -c killed "$out/results.txt") killed, $(grep -c 'proved equivalent' \
   "$out/results.txt") proved equivalent, $waived waived, $bad not killed"
 awk -F'\t' '{ t += $3 } END { printf "mutants: %d s of runs in all\n", t }' "$out/results.txt"

@@ -187,13 +187,16 @@ within 5%, and the 400-cycle p99. `make test-long` reuses the top-level binary w
 than every source, keeps its logs and results in `build/top/long`, and leaves the coverage data of
 the CI list alone. It also runs 24 more seeds of `random_err`.
 
-A failing test, a missed coverage figure, a missed cover point or a formal task that fails, times
-out or stays undecided does not fail the run when `doc/known_issues.rst` has a bullet that begins
-with its name in double backquotes (``mode:bench:test`` for a test, with ``long:top`` for the long
-list, ``coverage:lines``, ``coverage:branches`` or ``coverage:cover_points`` for coverage, and
-``formal:harness/file:task`` for a formal task). The runners then print it as a known failure or
-known miss. A tool error, a missing status or missing coverage data fails the run whether it is
-listed or not.
+A failing test does not fail the run when `doc/known_issues.rst` has a bullet that begins with
+its mode, bench, test and seed and the text it fails with, and that text is in the test's log.
+For example, ``top:top:random_err:seed_gentle_rain`` expects ``watchdog: test did not finish
+in``. The runner then prints it as a known failure. Any other failure of a listed test fails the
+run. Because the tests run on fixed seeds, a listed test that passes, or one that is not in its
+list, fails the run too, until its bullet is removed. A missed coverage figure or cover point
+and a formal task that fails, times out or stays undecided are listed by name alone
+(``coverage:lines``, ``coverage:branches``, ``coverage:cover_points`` and
+``formal:harness/file:task``) and printed as a known miss or known failure. A tool error, a
+missing status or missing coverage data fails the run whether it is listed or not.
 
 ### Formal tasks
 
