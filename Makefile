@@ -15,7 +15,7 @@ YOSYS ?= yosys
 #   simulation still drives a defined value.
 SLANG_WAIVERS := -Wno-useless-cast -Wno-case-redundant-default
 
-.PHONY: all lint elab test test-model test-unit test-top test-long formal coverage model mutants synth synth-unit pnr pnr-unit pnr-report clean
+.PHONY: all lint elab test test-model test-unit test-top test-long formal coverage model mutants synth synth-unit pnr pnr-unit pnr-report gate-x clean
 
 all: lint elab test
 
@@ -84,6 +84,10 @@ synth-unit:
 
 pnr:
 	syn/run_flow.sh pnr $(BUILD)/flow
+
+# The reduced-size netlist of make pnr's configuration, simulated from X through reset
+gate-x:
+	syn/gate_x.sh $(BUILD)/gate_x
 
 pnr-unit:
 	syn/run_flow.sh unit-pnr $(BUILD)/unit_pnr/$(UNIT) $(UNIT)

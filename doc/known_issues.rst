@@ -263,6 +263,13 @@ Checks
   pending events only at steps 14 and 16, so at its depth those cases are not checked. Depth 16 did
   not finish in 6 minutes. ``arb_ring bmc`` (depth 20) does not reach the grant at the wrap within
   24 steps.
+* The control outputs are checked for X only by ``make gate-x``, outside CI, because the
+  top-level tests run in Verilator, which simulates two states. On this release the reduced-size
+  netlist leaves reset with every control output known in each of 2,000 cycles (README, gate-level
+  reset check). Its inputs stay idle, so an X that traffic could carry from an unreset flop or an
+  unwritten RAM word to a control output is not checked.
+* The synthesized netlist has not passed a top-level test, which a release needs. The top-level
+  testbench runs in Verilator only and has not been built against a netlist.
 * The full-CQ rule and the phase check run as concurrent assertions only through
   ``bnv_top_ring_fv_sva`` (room in the CQ counted from accepted head doorbells). The host model of
   the testbench checks the phase it finds at every slot.

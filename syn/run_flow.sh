@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Run the stock OpenROAD flow on bnv_top
-# usage: syn/run_flow.sh synth|link BUILD_DIR UNITS_DIR, syn/run_flow.sh crossings|pnr BUILD_DIR,
+# usage: syn/run_flow.sh synth|link BUILD_DIR UNITS_DIR, syn/run_flow.sh crossings|pnr|gate BUILD_DIR,
 #   or syn/run_flow.sh unit|unit-pnr|unit-report BUILD_DIR MODULE
 set -euo pipefail
 step=$1
@@ -76,6 +76,9 @@ case "$step" in
     ;;
   pnr)
     (cd "$FLOW_HOME" && "${flow[@]}" BNV_SIZE=reduced)
+    ;;
+  gate)
+    (cd "$FLOW_HOME" && "${flow[@]}" BNV_SIZE=reduced "$build/results/asap7/bnv_reduced/base/1_2_yosys.v")
     ;;
   unit)
     unit=$3

@@ -101,35 +101,6 @@ module tb_port_check
             tb.ats_in_ready
             ));
 
-  // Control outputs are known outside reset
-  assert property (@(posedge tb.clk) disable iff (in_reset) !$isunknown(
-      {
-        tb.pcie_tx_valid,
-        tb.be_cmd_valid,
-        tb.ats_req_valid,
-        tb.ats_cpl_valid,
-        tb.axi_awvalid,
-        tb.axi_wvalid,
-        tb.axi_arvalid,
-        tb.axi_bready,
-        tb.axi_rready,
-        tb.be_rsp_ready,
-        tb.fw_irq,
-        tb.fn_flr_done
-      }
-  ))
-  else tb_fail("a control output is X outside reset");
-
-  assert property (@(posedge tb.clk) disable iff (in_reset) tb.pcie_tx_valid |-> !$isunknown(
-      {tb.pcie_tx_sop, tb.pcie_tx_eop, tb.pcie_tx_dw_en}
-  ))
-  else tb_fail("pcie_tx framing is X on a valid beat");
-
-  assert property (@(posedge tb.clk) disable iff (in_reset) tb.be_cmd_valid |-> !$isunknown(
-      tb.be_cmd.kind
-  ))
-  else tb_fail("be_cmd kind is X on a valid message");
-
   // Bus master cutoff
   localparam int unsigned BME_CUTOFF = 8;
   localparam int unsigned NF = $bits(tb.fn_bme);

@@ -35,10 +35,10 @@ a target of 400 MHz on ASAP7.
 | Path | Content |
 | --- | --- |
 | `rtl/` | RTL, file list `rtl/bnv.f`, bound assertion checkers in `rtl/sva/` |
-| `dv/` | Unit testbenches (`dv/unit/`), top-level testbench (`dv/tb/`), reference model (`dv/model/`), test lists and mutation tables |
+| `dv/` | Unit testbenches (`dv/unit/`), top-level testbench (`dv/tb/`), gate-level reset testbench (`dv/gate/`), reference model (`dv/model/`), test lists and mutation tables |
 | `doc/` | Interface specification, architecture, design review, known issues |
 | `model/` | Murphi models of the translation protocol |
-| `syn/` | Elaboration check, OpenROAD flow configuration, unit and chip timing scripts, crossing check, macro simulation models |
+| `syn/` | Elaboration check, OpenROAD flow configuration, unit and chip timing scripts, crossing check, gate-level reset check, macro simulation models |
 | `sw/` | C register header for host drivers and firmware |
 
 ## Running
@@ -64,6 +64,7 @@ every Verilator build compiles with two.
 | `make crossings` | The table of combinational crossings between units, from a Yosys cone check of each unit (outside CI) |
 | `make synth-unit UNIT=<module>` | The same flow on one module at its default parameters, timed at the slow corner (outside CI) |
 | `make pnr` | OpenROAD flow layout of the reduced-size configuration (outside CI) |
+| `make gate-x` | Synthesis of the reduced-size configuration, and its netlist simulated from X through reset in Icarus Verilog, failing on a control output that is not 0 or 1 (outside CI) |
 | `make pnr-unit UNIT=<module>` | OpenROAD flow layout of one module at its default parameters, on a die sized by `UNIT_UTIL` (percent, 8 by default) so that its perimeter holds every pin (outside CI) |
 | `make pnr-report UNIT=<module>` | Stage reached, cells, area, utilization, macros, router DRC count, and worst setup and hold slack with TNS at both corners of a unit layout, "not reached" for a stage the run has not reached (outside CI) |
 
@@ -558,6 +559,32 @@ unit has a share it can be designed to.
 The unit runs do not check these shares, because they give every input the same 750 ps. The
 whole-chip run times the chains as linked, and its route list names the units that each worst
 path passes through.
+
+### Gate-level reset check
+
+`make gate-x` checks that the synthesized logic leaves reset with every control output known,
+which the top-level tests cannot show because Verilator simulates two states. It synthesizes
+`bnv_top` in the reduced-size configuration of `make pnr` (`BNV_SIZE=reduced` in
+`syn/config.mk`, with NUM_FUNC 4, NUM_POOL 16 and NUM_TAG 256) with the flow's own synthesis
+step, and simulates the netlist in Icarus Verilog with the flow's ASAP7 cell models and the macro
+models in `syn/models`. Neither has an initial value, so every flop and macro word starts X. The
+testbench (`dv/gate/tb_gate_x.sv`) holds `rst_n` low for 20 cycles with every input at an idle
+value (valids low, readies high, bus mastering and VFs enabled), releases it, and checks in each
+of the next 2,000 cycles that these outputs are 0 or 1:
+
+- every valid and ready (`pcie_rx_ready`, `pcie_tx_valid`, `ats_req_valid`, `ats_in_ready`,
+  `ats_cpl_valid`, `be_cmd_valid`, `be_rsp_ready` and the AXI valids and readies)
+- `pcie_tx_sop`, `pcie_tx_eop` and `pcie_tx_dw_en` while `pcie_tx_valid` is high, and the kind of
+  `be_cmd` while `be_cmd_valid` is high
+- `apb_pready`, `apb_pslverr`, `fw_irq` and `fn_flr_done`
+
+The first X of each port is printed with its cycle after the release, and any X fails the run.
+Data outputs such as `pcie_tx_data` and `axi_wdata` are still X after reset in this run, as the
+unreset datapath flops behind them should be.
+
+| Run | Cells | Area (square microns) | Macros | Synthesis | Simulation | Result |
+| --- | --- | --- | --- | --- | --- | --- |
+| `make gate-x` | 830,031 | 164,380 | 199 register files | 2,473 s (1,876 CPU-seconds, 2.2 GB) | 16 minutes with the compile, 3.4 GB | every control output known in all 2,000 cycles |
 
 ## Known issues
 
