@@ -78,11 +78,26 @@ class tb_knobs;
   int unsigned ats_latency = 60;
   int unsigned ats_req_stall_pct = 0;
   int unsigned ats_cpl_stall_pct = 0;
+  // Answer delay drawn from ats_latency to ats_latency_max when the latter is set. An answer is
+  // worked out when its request is taken and may then be overtaken by an invalidation, so a test
+  // that moves pages leaves this at 0.
+  int unsigned ats_latency_max = 0;
+  // Invalidations of pages in use, one per ats_inval_period cycles on average, with this share of
+  // ranges of 2 to 256 pages and of whole functions
+  int unsigned ats_inval_period = 0;
+  int unsigned ats_inval_limit = 30;
+  int unsigned ats_inval_range_pct = 0;
+  int unsigned ats_inval_all_pct = 0;
+  // Checks of invalidation completion order and of one outstanding request per page
+  bit ats_check_order = 0;
+  bit ats_check_one_request = 0;
   // Back end
   int unsigned be_latency = 20;
   int unsigned be_xfer_chunk = 0;
   int unsigned be_cmd_stall_pct = 0;
   int unsigned be_rsp_gap_pct = 0;
+  // Share of data commands whose transfer is split in two XFERs at a 64-byte boundary
+  int unsigned be_split_pct = 0;
   int unsigned lba_size = 512;
   // AXI buffer
   int unsigned axi_latency = 8;

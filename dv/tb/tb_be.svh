@@ -30,6 +30,8 @@ class be_tag_t;
   longint unsigned media_addr;
   int total;
   int next_off;
+  // Offset where the first XFER ends when the transfer is split, else 0
+  int split_at;
   bit xfer_out;
   int xfer_off;
   int xfer_len;
@@ -227,6 +229,9 @@ class back_end;
         default: ;
       endcase
     end
+    t.split_at = 0;
+    if (t.has_data && t.total >= 128 && knobs.be_split_pct > 0 && rng.chance(knobs.be_split_pct))
+      t.split_at = 64 * int'(rng.range(1, (t.total - 1) / 64));
     if (t.held) return;
     if (hold_interval != 0) begin
       be_wait_t w;
@@ -332,6 +337,8 @@ class back_end;
     if (a.kind == 0) begin
       int chunk = (knobs.be_xfer_chunk == 0) ? t.total : int'(knobs.be_xfer_chunk);
       if (chunk > t.total - t.next_off) chunk = t.total - t.next_off;
+      if (t.next_off < t.split_at && chunk > t.split_at - t.next_off)
+        chunk = t.split_at - t.next_off;
       t.xfer_off = t.next_off;
       t.xfer_len = chunk;
       t.xfer_buf = buf_base(a.tag) + t.next_off;

@@ -134,6 +134,8 @@ class pcie_bfm;
 
   // TX held low by a test until this cycle, on top of the random stalls
   longint unsigned tx_hold_until;
+  // Functions whose read completions are held back until the test clears them
+  bit cpl_hold[int];
   // Translated TLPs that used the old physical page of a moved page
   longint unsigned old_translation_tlps;
 
@@ -265,6 +267,12 @@ class pcie_bfm;
     end
   endfunction
 
+  function int reads_waiting(int func);
+    int n = 0;
+    foreach (pending[i]) if (pending[i].func == func) n++;
+    return n;
+  endfunction
+
   function bit bme_late(int func);
     return bme_check && bme_low_since.exists(func) && longint'(cyc) - bme_low_since[func] > 8;
   endfunction
@@ -295,7 +303,8 @@ class pcie_bfm;
     int idx;
     int chunk;
     longint unsigned addr;
-    foreach (pending[i]) if (pending[i].due <= cyc) ready_idx.push_back(i);
+    foreach (pending[i])
+    if (pending[i].due <= cyc && !cpl_hold.exists(pending[i].func)) ready_idx.push_back(i);
     if (ready_idx.size() == 0) return null;
     idx = ready_idx[rng.range(0, ready_idx.size()-1)];
     r = pending[idx];
