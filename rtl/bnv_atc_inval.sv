@@ -2,13 +2,14 @@
 // Invalidation requests are taken off the ATS stream at once into 32 entries. An entry is applied
 // through the lookup pipeline after every earlier entry of its function and every translation
 // response that arrived before it, and once its function has a free epoch. The pick is
-// registered and always takes the next p0 slot. An entry completes when the epoch it closed and
-// every older one have drained.
+// registered and always takes the next p0 slot. An entry is done when the epoch it closed and
+// every older one have drained, and done entries complete in arrival order per function.
 module bnv_atc_inval
   import bnv_pkg::*;
 #(
-    parameter int unsigned NUM_FUNC  = bnv_pkg::FULL_NUM_FUNC,
-    parameter int unsigned RSP_CNT_W = 7
+    parameter  int unsigned NUM_FUNC  = bnv_pkg::FULL_NUM_FUNC,
+    parameter  int unsigned RSP_CNT_W = 7,
+    localparam int unsigned RANGE_W   = 6
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,6 +28,7 @@ module bnv_atc_inval
     output logic [FUNC_W-1:0] apply_func,
     output logic [PAGE_W-1:0] apply_page,
     output logic apply_range,
+    output logic [RANGE_W-1:0] apply_range_log2,
 
     // Function state
     input logic [NUM_FUNC-1:0][EPOCH_W-1:0] epoch_cur,
@@ -42,11 +44,12 @@ module bnv_atc_inval
     output logic inval_overflow
 );
 
-  typedef enum logic [1:0] {
-    INV_FREE = 2'd0,
-    INV_PEND = 2'd1,
-    INV_SETTLE = 2'd2,
-    INV_APPLIED = 2'd3
+  typedef enum logic [2:0] {
+    INV_FREE = 3'd0,
+    INV_PEND = 3'd1,
+    INV_SETTLE = 3'd2,
+    INV_APPLIED = 3'd3,
+    INV_DONE = 3'd4
   } inv_state_e;
 
   typedef struct packed {
@@ -54,6 +57,7 @@ module bnv_atc_inval
     logic [INV_W-1:0] id;
     logic [PAGE_W-1:0] page;
     logic range;
+    logic [RANGE_W-1:0] range_log2;
     logic [RSP_CNT_W-1:0] rsp_mark;
     logic [EPOCH_W-1:0] closed;
   } inv_entry_t;
@@ -62,11 +66,15 @@ module bnv_atc_inval
   inv_entry_t [NUM_INV-1:0] entry_q;
   logic [NUM_INV-1:0][NUM_INV-1:0] older_q;
   logic [NUM_INV-1:0][NUM_INV-1:0] before_same_q;
+  logic [NUM_INV-1:0] rsp_passed_q;
 
   logic [NUM_INV-1:0] used;
   logic [NUM_INV-1:0] blocking;
   logic [NUM_INV-1:0] eligible;
+  logic [NUM_INV-1:0] rsp_clear;
+  logic [NUM_INV-1:0] drained;
   logic [NUM_INV-1:0] done;
+  logic [NUM_INV-1:0] done_first;
   logic [NUM_INV-1:0] same_func_new;
   logic push_has_room;
   logic [INV_W-1:0] push_slot;
@@ -83,24 +91,27 @@ module bnv_atc_inval
   // Entry conditions
   always_comb begin
     for (int i = 0; i < NUM_INV; i++) begin
-      logic [  EPOCH_W-1:0] f_cur;
-      logic [  EPOCH_W-1:0] f_old;
-      logic [RSP_CNT_W-1:0] rsp_left;
+      logic [EPOCH_W-1:0] f_cur;
+      logic [EPOCH_W-1:0] f_old;
       f_cur = epoch_cur[entry_q[i].func];
       f_old = epoch_oldest[entry_q[i].func];
-      rsp_left = entry_q[i].rsp_mark - rsp_out_count;
       used[i] = (state_q[i] != INV_FREE);
       blocking[i] = (state_q[i] == INV_PEND) || (state_q[i] == INV_SETTLE);
       same_func_new[i] = used[i] && (entry_q[i].func == inval_push.func);
-      // Responses that arrived before the entry must be through the response stage. The entry
-      // in the pick register is applied in this cycle and is not picked again.
+      // The narrow response count keeps running while the entry waits, so the flag holds the
+      // result from the cycle the count meets the mark
+      rsp_clear[i] = rsp_passed_q[i] || (entry_q[i].rsp_mark == rsp_out_count);
+      // The entry in the pick register is applied in this cycle and is not picked again
       eligible[i] = (state_q[i] == INV_PEND) && !(|(before_same_q[i] & blocking)) &&
-          !(apply_valid_q && (apply_slot_q == INV_W'(i))) &&
-          ((rsp_left == '0) || rsp_left[RSP_CNT_W-1]) && epoch_room[entry_q[i].func] &&
-          (!entry_q[i].range || gen_room[entry_q[i].func]);
-      // The closed epoch has retired once it is outside the window from the oldest to the current
-      done[i] = (state_q[i] == INV_APPLIED) &&
+          !(apply_valid_q && (apply_slot_q == INV_W'(i))) && rsp_clear[i] &&
+          epoch_room[entry_q[i].func] && (!entry_q[i].range || gen_room[entry_q[i].func]);
+      // The closed epoch has retired once it is outside the window from the oldest to the
+      // current. Later invalidations can take the ring round to the same number, so the result
+      // is kept in the state.
+      drained[i] = (state_q[i] == INV_APPLIED) &&
           (EPOCH_W'(entry_q[i].closed - f_old) >= EPOCH_W'(f_cur - f_old));
+      done[i] = (state_q[i] == INV_DONE);
+      done_first[i] = done[i] && !(|(before_same_q[i] & used));
     end
   end
 
@@ -127,7 +138,8 @@ module bnv_atc_inval
 
   assign inval_overflow = inval_push_valid && !push_has_room;
 
-  // Oldest eligible entry goes first
+  // Oldest eligible entry goes first, and so does the oldest done entry that has no open
+  // entry of its function ahead of it
   always_comb begin
     apply_pick_valid = 1'b0;
     apply_pick = '0;
@@ -138,9 +150,7 @@ module bnv_atc_inval
         apply_pick_valid = 1'b1;
         apply_pick = INV_W'(i);
       end
-    end
-    for (int i = NUM_INV - 1; i >= 0; i--) begin
-      if (done[i]) begin
+      if (done_first[i] && !(|(older_q[i] & done_first))) begin
         done_pick_valid = 1'b1;
         done_pick = INV_W'(i);
       end
@@ -162,6 +172,7 @@ module bnv_atc_inval
       apply_func <= entry_q[apply_pick].func;
       apply_page <= entry_q[apply_pick].page;
       apply_range <= entry_q[apply_pick].range;
+      apply_range_log2 <= entry_q[apply_pick].range_log2;
     end
   end
 
@@ -175,10 +186,17 @@ module bnv_atc_inval
       state_q <= {NUM_INV{INV_FREE}};
       older_q <= '0;
       before_same_q <= '0;
+      rsp_passed_q <= '0;
     end else begin
       for (int i = 0; i < NUM_INV; i++) begin
         if (state_q[i] == INV_SETTLE) begin
           state_q[i] <= INV_APPLIED;
+        end
+        if (drained[i]) begin
+          state_q[i] <= INV_DONE;
+        end
+        if (state_q[i] == INV_PEND) begin
+          rsp_passed_q[i] <= rsp_clear[i];
         end
       end
       if (apply_valid_q) begin
@@ -191,6 +209,7 @@ module bnv_atc_inval
         state_q[push_slot] <= INV_PEND;
         older_q[push_slot] <= used;
         before_same_q[push_slot] <= same_func_new;
+        rsp_passed_q[push_slot] <= (rsp_in_count == rsp_out_count);
         for (int i = 0; i < NUM_INV; i++) begin
           older_q[i][push_slot] <= 1'b0;
           before_same_q[i][push_slot] <= 1'b0;
@@ -206,6 +225,7 @@ module bnv_atc_inval
           id: inval_push.id,
           page: inval_push.page,
           range: (inval_push.range_log2 != '0),
+          range_log2: inval_push.range_log2,
           rsp_mark: rsp_in_count,
           closed: '0
       };

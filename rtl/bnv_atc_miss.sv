@@ -18,6 +18,7 @@ module bnv_atc_miss
     parameter int unsigned SET_W = 7,
     parameter int unsigned MSHR_FN_CAP = 8,
     parameter int unsigned RSP_CNT_W = 7,
+    localparam int unsigned RANGE_W = 6,
     localparam int unsigned NUM_ID = 1 << ID_W,
     localparam int unsigned NUM_WAITER = NUM_CLIENT * NUM_ID,
     localparam int unsigned WAITER_W = CLIENT_W + ID_W,
@@ -52,6 +53,8 @@ module bnv_atc_miss
     // Invalidation applied or function flushed
     input logic close_valid,
     input logic [FUNC_W-1:0] close_func,
+    input logic [PAGE_W-1:0] close_page,
+    input logic [RANGE_W-1:0] close_range_log2,
     input logic [NUM_FUNC-1:0] flush_fn,
     input logic [NUM_FUNC-1:0] fn_blocked,
     input logic [NUM_FUNC-1:0][EPOCH_W-1:0] epoch_cur,
@@ -149,6 +152,8 @@ module bnv_atc_miss
   logic [NUM_FUNC-1:0] fn_room;
   logic [MSHR_W-1:0] mshr_alloc_idx;
   logic [NUM_MSHR-1:0] mshr_match;
+  logic [PAGE_W-1:0] close_mask;
+  logic [NUM_MSHR-1:0] close_hit;
   logic [MSHR_W-1:0] mshr_match_idx;
   logic mshr_hit;
   logic mshr_done_hit;
@@ -629,11 +634,24 @@ module bnv_atc_miss
       mshr_q[drop_pick].ok_read <= 1'b0;
       mshr_q[drop_pick].ok_write <= 1'b0;
     end
-    // Invalidations and flushes close the function's MSHRs: no more merges and no fill
+    // Invalidations close the MSHRs of their pages, and flushes every MSHR of the function. A
+    // closed MSHR takes no more merges and does not fill.
     for (int m = 0; m < NUM_MSHR; m++) begin
-      if ((close_valid && (mshr_q[m].func == close_func)) || flush_fn[mshr_q[m].func]) begin
+      if (close_hit[m] || flush_fn[mshr_q[m].func]) begin
         mshr_q[m].closed <= 1'b1;
       end
+    end
+  end
+
+  // An invalidation covers the aligned block of 2^range_log2 pages that holds its page, and
+  // every page of the function from 52 on
+  always_comb begin
+    for (int b = 0; b < PAGE_W; b++) begin
+      close_mask[b] = (RANGE_W'(b) >= close_range_log2);
+    end
+    for (int m = 0; m < NUM_MSHR; m++) begin
+      close_hit[m] = close_valid && (mshr_q[m].func == close_func) &&
+          (((mshr_q[m].page ^ close_page) & close_mask) == '0);
     end
   end
 

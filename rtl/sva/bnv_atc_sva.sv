@@ -7,6 +7,7 @@ module bnv_atc_sva
     parameter int unsigned CLIENT_W = 2,
     parameter int unsigned ID_W = 6,
     parameter int unsigned MSHR_FN_CAP = 8,
+    parameter int unsigned RSP_CNT_W = 7,
     localparam int unsigned NUM_WAITER = NUM_CLIENT << ID_W
 ) (
     input logic clk,
@@ -17,7 +18,12 @@ module bnv_atc_sva
     input logic ats_req_valid,
     input logic ats_req_ready,
     input ats_req_t ats_req,
+    input logic ats_in_valid,
     input logic ats_in_ready,
+    // Only the invalidation fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input ats_in_t ats_in,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic ats_cpl_valid,
     input logic ats_cpl_ready,
     input ats_cpl_t ats_cpl,
@@ -45,7 +51,11 @@ module bnv_atc_sva
     input logic p1_hit,
     input logic [$clog2(ATC_WAYS)-1:0] p1_hit_index,
     input logic [3:0] p1_cgen,
-    input logic [3:0] p1_cgen_ref
+    input logic [3:0] p1_cgen_ref,
+    input logic [NUM_INV-1:0][2:0] inval_state_q,
+    input logic [NUM_INV-1:0] inval_rsp_clear,
+    input logic [RSP_CNT_W-1:0] rsp_in_count,
+    input logic [RSP_CNT_W-1:0] rsp_out_count
 );
 
   logic reset_seen;
@@ -98,12 +108,48 @@ module bnv_atc_sva
   assert property (@(posedge clk) out_of_reset_q |-> ats_in_ready)
   else $error("ATS stream not ready outside reset");
 
-  assert property (@(posedge clk) !rst_n && reset_seen |->
-                   !ats_in_ready)
+  assert property (@(posedge clk) !rst_n && reset_seen |-> !ats_in_ready)
   else $error("ATS stream ready in reset");
 
   assert property (@(posedge clk) disable iff (!rst_n) !inval_overflow)
   else $error("more than 32 invalidations outstanding");
+
+  // Only the response register lies between the two counts, so with the counts equal every
+  // waiting invalidation is past the responses that arrived before it
+  for (genvar i = 0; i < NUM_INV; i++) begin : g_inval
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (rsp_in_count == rsp_out_count) && (inval_state_q[i] == 3'd1) |-> inval_rsp_clear[i])
+    else $error("invalidation %0d waits for responses that have passed", i);
+  end
+
+  // Completions of one function leave in arrival order
+  int inval_seq[NUM_INV];
+  int fn_inval_in[NUM_FUNC];
+  int fn_inval_out[NUM_FUNC];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int f = 0; f < NUM_FUNC; f++) begin
+        fn_inval_in[f]  <= 0;
+        fn_inval_out[f] <= 0;
+      end
+    end else begin
+      if (ats_in_valid && ats_in_ready && ats_in.inval) begin
+        inval_seq[ats_in.id] <= fn_inval_in[ats_in.func];
+        fn_inval_in[ats_in.func] <= fn_inval_in[ats_in.func] + 1;
+      end
+      if (ats_cpl_valid && ats_cpl_ready) begin
+        assert (inval_seq[ats_cpl.id] == fn_inval_out[ats_cpl.func])
+        else
+          $error(
+              "invalidation %0d of function %0d completed ahead of an older one",
+              ats_cpl.id,
+              ats_cpl.func
+          );
+        fn_inval_out[ats_cpl.func] <= fn_inval_out[ats_cpl.func] + 1;
+      end
+    end
+  end
 
   // Responses only for requests that were sent
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> mshr_state_q[rsp_idx] == 2'd2)
@@ -189,7 +235,8 @@ bind bnv_atc bnv_atc_sva #(
     .NUM_CLIENT(NUM_CLIENT),
     .CLIENT_W(CLIENT_W),
     .ID_W(ID_W),
-    .MSHR_FN_CAP(MSHR_FN_CAP)
+    .MSHR_FN_CAP(MSHR_FN_CAP),
+    .RSP_CNT_W(RSP_CNT_W)
 ) u_bnv_atc_sva (
     .clk(clk),
     .rst_n(rst_n),
@@ -199,7 +246,9 @@ bind bnv_atc bnv_atc_sva #(
     .ats_req_valid(ats_req_valid),
     .ats_req_ready(ats_req_ready),
     .ats_req(ats_req),
+    .ats_in_valid(ats_in_valid),
     .ats_in_ready(ats_in_ready),
+    .ats_in(ats_in),
     .ats_cpl_valid(ats_cpl_valid),
     .ats_cpl_ready(ats_cpl_ready),
     .ats_cpl(ats_cpl),
@@ -227,5 +276,9 @@ bind bnv_atc bnv_atc_sva #(
     .p1_hit(p1_hit),
     .p1_hit_index(p1_hit_index),
     .p1_cgen(p1_cgen_q),
-    .p1_cgen_ref(cgen_q[p1_req_q.func])
+    .p1_cgen_ref(cgen_q[p1_req_q.func]),
+    .inval_state_q(u_inval.state_q),
+    .inval_rsp_clear(u_inval.rsp_clear),
+    .rsp_in_count(rsp_in_count),
+    .rsp_out_count(rsp_out_count)
 );
