@@ -170,14 +170,54 @@ module tb_atc;
 
   typedef struct {
     int func;
-    bit range;
+    int range_log2;
     longint unsigned page;
     int new_ver;
     bit open;
   } inval_t;
   inval_t inval_tab[NUM_INV];
+  int block_ver[NUM_INV][$];
+  int inval_order[NUM_FUNC][$];
   int inval_sent;
   int inval_done;
+
+  // Responses held back by a test, so that an invalidation can overtake them
+  typedef struct {
+    ats_in_t item;
+    longint unsigned page;
+  } gated_t;
+  bit rsp_gate;
+  gated_t gated_q[$];
+
+  // A page may be requested again while its request is outstanding only once an invalidation
+  // of the page or a flush of the function has closed the first request's MSHR. The MSHR can
+  // have been opened up to latency_limit cycles before its request went out, and an
+  // invalidation closes MSHRs between its arrival and its completion.
+  typedef struct {
+    int func;
+    longint unsigned page;
+    int range_log2;
+    longint unsigned last;
+    int inval_id;
+  } closure_t;
+  closure_t closures[$];
+  longint unsigned ats_id_page[NUM_MSHR];
+  longint unsigned ats_id_sent[NUM_MSHR];
+
+  function automatic bit closure_covers(closure_t e, int f, longint unsigned page);
+    if (e.func != f) return 0;
+    if (e.range_log2 >= 52) return 1;
+    return (page >> e.range_log2) == (e.page >> e.range_log2);
+  endfunction
+
+  function automatic bit request_closed(int m);
+    foreach (closures[k]) begin
+      if (closure_covers(closures[k], ats_id_func[m], ats_id_page[m]) &&
+          ((closures[k].inval_id >= 0) || (closures[k].last + latency_limit >= ats_id_sent[m])))
+        return 1;
+    end
+    return 0;
+  endfunction
 
   function automatic void stream_push(ats_in_t item);
     longint unsigned due;
@@ -211,8 +251,16 @@ module tb_atc;
     if (rst_n && ats_req_valid && ats_req_ready) begin
       ats_in_t r;
       if (ats_id_busy[ats_req.id]) fail("ATS request id reused while outstanding");
+      for (int m = 0; m < NUM_MSHR; m++) begin
+        if (ats_id_busy[m] && (ats_id_func[m] == int'(ats_req.func)) &&
+            (ats_id_page[m] == longint'(ats_req.page)) && !request_closed(m))
+          fail($sformatf("second translation request for function %0d page %0h", ats_req.func,
+                         ats_req.page));
+      end
       ats_id_busy[ats_req.id] = 1'b1;
       ats_id_func[ats_req.id] = int'(ats_req.func);
+      ats_id_page[ats_req.id] = longint'(ats_req.page);
+      ats_id_sent[ats_req.id] = cycle;
       ats_requests[ats_req.func]++;
       ats_open[ats_req.func]++;
       if (ats_open[ats_req.func] > ats_open_max[ats_req.func])
@@ -229,7 +277,36 @@ module tb_atc;
         r.read_ok  = 1'b1;
         r.write_ok = !page_read_only(ats_req.page);
       end
-      stream_push(r);
+      if (rsp_gate) gated_q.push_back('{item: r, page: ats_req.page});
+      else stream_push(r);
+    end
+  end
+
+  // A held response goes out with the mapping of the time it is sent
+  task automatic release_gated();
+    while (gated_q.size() > 0) begin
+      gated_t g;
+      g = gated_q.pop_front();
+      g.item.page = xlate(int'(g.item.func), g.page);
+      stream_push(g.item);
+    end
+    rsp_gate = 1'b0;
+  endtask
+
+  // Closures from flushes and ATS disables, and old ones dropped
+  logic [NUM_FUNC-1:0] ats_en_seen;
+  always @(posedge clk) begin
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      if ((life_atc_flush_valid && (int'(life_atc_flush_func) == f)) ||
+          (ats_en_seen[f] && !fn_ats_en[f]))
+        closures.push_back('{func: f, page: 0, range_log2: 52, last: cycle, inval_id: -1});
+    end
+    ats_en_seen = fn_ats_en;
+    for (int k = 0; k < closures.size(); k++) begin
+      if ((closures[k].inval_id < 0) && (closures[k].last + 20000 < cycle)) begin
+        closures.delete(k);
+        k--;
+      end
     end
   end
 
@@ -248,32 +325,48 @@ module tb_atc;
       if (!ats_in.inval) begin
         ats_id_busy[ats_in.id] = 1'b0;
         ats_open[ats_id_func[ats_in.id]]--;
+      end else begin
+        closures.push_back('{func: int'(ats_in.func), page: ats_in.page,
+                           range_log2: int'(ats_in.range_log2), last: cycle,
+                           inval_id: int'(ats_in.id)});
       end
       void'(stream_q.pop_front());
     end
   end
 
-  task automatic send_inval(input int f, input bit range, input longint unsigned page);
+  // A range below 52 pages bumps the version of each page of its aligned block
+  task automatic send_inval_log2(input int f, input int range_log2, input longint unsigned page);
     ats_in_t r;
     int id;
+    longint unsigned base;
     id = -1;
     for (int i = 0; i < NUM_INV; i++) if (id < 0 && !inval_tab[i].open) id = i;
     if (id < 0) fail("test ran out of invalidation tags");
-    if (range) begin
+    block_ver[id].delete();
+    if (range_log2 >= 52) begin
       fver[f]++;
-      inval_tab[id] = '{func: f, range: 1, page: 0, new_ver: fver[f], open: 1};
+      inval_tab[id] = '{func: f, range_log2: range_log2, page: page, new_ver: fver[f], open: 1};
     end else begin
-      pver[pkey(f, page)] = pver_of(f, page) + 1;
-      inval_tab[id] = '{func: f, range: 0, page: page, new_ver: pver_of(f, page), open: 1};
+      base = (page >> range_log2) << range_log2;
+      for (longint unsigned p = base; p < base + (64'd1 << range_log2); p++) begin
+        pver[pkey(f, p)] = pver_of(f, p) + 1;
+        block_ver[id].push_back(pver_of(f, p));
+      end
+      inval_tab[id] = '{func: f, range_log2: range_log2, page: base, new_ver: 0, open: 1};
     end
     r = '0;
     r.inval = 1'b1;
     r.id = MSHR_W'(id);
     r.func = FUNC_W'(f);
     r.page = PAGE_W'(page);
-    r.range_log2 = range ? 6'd52 : 6'd0;
+    r.range_log2 = 6'(range_log2);
     stream_push(r);
+    inval_order[f].push_back(id);
     inval_sent++;
+  endtask
+
+  task automatic send_inval(input int f, input bit range, input longint unsigned page);
+    send_inval_log2(f, range ? 52 : 0, page);
   endtask
 
   // Translations in use by the clients
@@ -302,8 +395,24 @@ module tb_atc;
       inval_t iv;
       iv = inval_tab[ats_cpl.id];
       if (!iv.open || iv.func != int'(ats_cpl.func)) fail("completion for no open invalidation");
-      if (iv.range) fver_floor[iv.func] = iv.new_ver;
-      else pver_floor[pkey(iv.func, iv.page)] = iv.new_ver;
+      if (inval_order[iv.func][0] != int'(ats_cpl.id))
+        fail($sformatf("invalidation %0d of function %0d completed before the older %0d",
+                       ats_cpl.id, iv.func, inval_order[iv.func][0]));
+      void'(inval_order[iv.func].pop_front());
+      foreach (closures[k]) begin
+        if (closures[k].inval_id == int'(ats_cpl.id)) begin
+          closures[k].inval_id = -1;
+          closures[k].last = cycle;
+        end
+      end
+      if (iv.range_log2 >= 52) begin
+        fver_floor[iv.func] = iv.new_ver;
+      end else begin
+        foreach (block_ver[ats_cpl.id][k]) begin
+          if (pfloor_of(iv.func, iv.page + k) < block_ver[ats_cpl.id][k])
+            pver_floor[pkey(iv.func, iv.page + k)] = block_ver[ats_cpl.id][k];
+        end
+      end
       inval_tab[ats_cpl.id].open = 0;
       inval_done++;
       foreach (in_use[i]) begin
@@ -481,8 +590,9 @@ module tb_atc;
     return (c == 2) ? 2 : 4;
   endfunction
 
-  // Releases, at most one per port and cycle
+  // Releases, at most one per port and cycle. A function in fn_hold keeps every translation.
   bit release_held;
+  bit [NUM_FUNC-1:0] fn_hold;
   always @(negedge clk) begin
     bit [NUM_PORT-1:0] port_used;
     rel_valid = '0;
@@ -490,7 +600,8 @@ module tb_atc;
     port_used = '0;
     if (rst_n) begin
       for (int i = 0; i < in_use.size(); i++) begin
-        if ((in_use[i].due <= cycle) && (!in_use[i].held || release_held)) begin
+        if ((in_use[i].due <= cycle) && (!in_use[i].held || release_held) &&
+            !fn_hold[in_use[i].func]) begin
           int p;
           p = release_port(in_use[i].client);
           if (!port_used[p]) begin
@@ -902,7 +1013,10 @@ module tb_atc;
     rst_n = 1'b0;
     stream_q.delete();
     in_use.delete();
+    gated_q.delete();
+    closures.delete();
     ats_id_busy = '0;
+    for (int f = 0; f < NUM_FUNC; f++) inval_order[f].delete();
     for (int c = 0; c < NUM_CLIENT; c++) begin
       pend_q[c].delete();
       pend_hold[c].delete();
@@ -1097,6 +1211,207 @@ module tb_atc;
     end
   endtask
 
+  task automatic wait_stream(input int limit);
+    int n;
+    n = 0;
+    while (stream_q.size() != 0) begin
+      @(negedge clk);
+      if (++n > limit) fail("ATS stream not drained");
+    end
+  endtask
+
+  task automatic wait_inval_done(input int count, input int limit, input string what);
+    int n;
+    n = 0;
+    while (inval_done < count) begin
+      @(negedge clk);
+      if (++n > limit)
+        fail($sformatf("%s: %0d of %0d invalidations completed", what, inval_done, count));
+    end
+  endtask
+
+  // Function 0 holds a translation in each of three epochs, so its fourth invalidation finds no
+  // free epoch and waits, with two more behind it. 100 translation responses of functions 1 and
+  // 2 pass while it waits, and then the stream goes quiet. Once the epochs drain, all six must
+  // complete.
+  task automatic test_inval_wrap();
+    int sent_before;
+    hold_max = 0;
+    ats_ready_pct = 100;
+    cpl_ready_pct = 100;
+    fn_hold[0] = 1'b1;
+    for (int k = 0; k < 3; k++) begin
+      request(k, 0, 'h2000 + k, 0, 0);
+      wait_responses(500);
+      send_inval(0, 0, 'h2000 + k);
+      wait_stream(500);
+      repeat (20) @(negedge clk);
+    end
+    for (int k = 3; k < 6; k++) send_inval(0, 0, 'h2000 + k);
+    wait_stream(500);
+    repeat (20) @(negedge clk);
+    if (inval_done != 0) fail("an invalidation completed while its epoch was held");
+
+    sent_before = ats_requests[1] + ats_requests[2];
+    for (int p = 0; p < 100; p++) request(p % 4, 1 + p % 2, 'h3000 + p, 0, 0);
+    wait_responses(5000);
+    wait_stream(500);
+    if (ats_requests[1] + ats_requests[2] - sent_before != 100)
+      fail($sformatf("%0d responses passed, expected 100",
+                     ats_requests[1] + ats_requests[2] - sent_before));
+    repeat (50) @(negedge clk);
+    if (inval_done != 0) fail("an invalidation completed while its epoch was held");
+
+    fn_hold[0] = 1'b0;
+    wait_inval_done(6, 500, "after the epochs drained");
+  endtask
+
+  // Function 1's older invalidation sits in a higher slot than its younger one, and both become
+  // done while the completion register holds another function's completion. The older one must
+  // leave first.
+  task automatic test_inval_order();
+    hold_max = 0;
+    ats_ready_pct = 100;
+    cpl_ready_pct = 100;
+
+    // Slot 0 for function 2, slot 1 for function 1, each waiting on a held translation
+    fn_hold[2] = 1'b1;
+    fn_hold[1] = 1'b1;
+    request(0, 2, 'h2200, 0, 0);
+    request(1, 1, 'h2100, 0, 0);
+    wait_responses(500);
+    send_inval(2, 0, 'h2200);
+    send_inval(1, 0, 'h2100);
+    wait_stream(500);
+    repeat (20) @(negedge clk);
+    if (inval_done != 0) fail("an invalidation completed while its page was in use");
+
+    // Function 2's completion waits in the register and frees slot 0 for function 1's next one
+    cpl_ready_pct = 0;
+    fn_hold[2] = 1'b0;
+    repeat (30) @(negedge clk);
+    if (!ats_cpl_valid || ats_cpl.func != 2) fail("function 2's completion is not waiting");
+    send_inval(1, 1, 'h2180);
+    wait_stream(500);
+    repeat (20) @(negedge clk);
+
+    // Both of function 1's invalidations drain behind the waiting completion
+    fn_hold[1] = 1'b0;
+    repeat (30) @(negedge clk);
+    cpl_ready_pct = 100;
+    wait_inval_done(3, 200, "after the drain");
+  endtask
+
+  // A page invalidation of function 3, and ranges beside and over the page, while the
+  // function's request for one page is outstanding. A miss on the page after an invalidation
+  // that does not cover it joins the outstanding request. The answer is held back, so the
+  // invalidations overtake it on the stream.
+  task automatic test_inval_mshr();
+    longint unsigned page;
+    int sent_start;
+    ats_ready_pct = 100;
+    hold_max = 0;
+    for (int round = 0; round < 4; round++) begin
+      int range_log2;
+      longint unsigned inval_page;
+      bit covers;
+      page = 'h7013 + 'h40 * round;
+      case (round)
+        0: begin
+          range_log2 = 0;
+          inval_page = page + 1;
+        end
+        1: begin
+          range_log2 = 4;
+          inval_page = page + 'h10;
+        end
+        2: begin
+          range_log2 = 4;
+          inval_page = page - 3;
+        end
+        default: begin
+          range_log2 = 0;
+          inval_page = page;
+        end
+      endcase
+      covers = (inval_page >> range_log2) == (page >> range_log2);
+      sent_start = ats_requests[3];
+      rsp_gate = 1'b1;
+      request(0, 3, page, 0, 0);
+      while (ats_requests[3] == sent_start) @(negedge clk);
+      send_inval_log2(3, range_log2, inval_page);
+      wait_inval_done(inval_sent, 500, "invalidation beside an outstanding request");
+      for (int c = 1; c < 4; c++) request(c, 3, page, c % 2, 0);
+      repeat (30) @(negedge clk);
+      $display("inval_mshr: range %0d, page %0s, %0d requests for the page", range_log2,
+               covers ? "covered" : "beside", ats_requests[3] - sent_start);
+      if (!covers && (ats_requests[3] - sent_start != 1))
+        fail($sformatf("invalidation of range %0d at %0h sent a second request for page %0h",
+                       range_log2, inval_page, page));
+      release_gated();
+      wait_quiet(2000);
+    end
+  endtask
+
+  // Function 0 takes its epoch ring once around with four invalidations while the completion
+  // port is stalled behind another function's completion. A fifth invalidation then closes the
+  // epoch number of the first while a translation is held in it. The first four must still
+  // complete, in order, and the fifth waits for the held translation.
+  task automatic test_inval_lap();
+    hold_max = 0;
+    ats_ready_pct = 100;
+    cpl_ready_pct = 0;
+    send_inval(1, 0, 'h2300);
+    wait_stream(500);
+    repeat (20) @(negedge clk);
+    if (!ats_cpl_valid || ats_cpl.func != 1) fail("function 1's completion is not waiting");
+    for (int k = 0; k < 4; k++) begin
+      send_inval(0, 0, 'h2400 + k);
+      wait_stream(500);
+      repeat (20) @(negedge clk);
+    end
+    fn_hold[0] = 1'b1;
+    request(0, 0, 'h2500, 0, 0);
+    wait_responses(500);
+    send_inval(0, 0, 'h2500);
+    wait_stream(500);
+    repeat (20) @(negedge clk);
+    cpl_ready_pct = 100;
+    wait_inval_done(5, 200, "with a translation held in the reused epoch");
+    repeat (200) @(negedge clk);
+    if (inval_done != 5) fail("invalidation completed while a translation it covers was held");
+    fn_hold[0] = 1'b0;
+    wait_inval_done(6, 200, "after the release");
+  endtask
+
+  // Like random_slow, with invalidations of one page, of aligned blocks of 2 to 64 pages and of
+  // whole functions, so that many land beside outstanding requests of their function
+  task automatic test_inval_mix();
+    hold_max = 80;
+    latency_limit = 2000;
+    ats_delay_min = 100;
+    for (int i = 0; i < 1500; i++) begin
+      int f;
+      f = $urandom % NUM_FUNC;
+      request($urandom % 4, f, 'h40 * f + ($urandom % 24), $urandom % 2, 0);
+      if ($urandom % 20 == 0 && (inval_sent - inval_done) < 24) begin
+        int g;
+        int range_log2;
+        g = $urandom % NUM_FUNC;
+        case ($urandom % 4)
+          0: range_log2 = 0;
+          1: range_log2 = 1 + $urandom % 3;
+          2: range_log2 = 4 + $urandom % 3;
+          default: range_log2 = ($urandom % 2) ? 0 : 52;
+        endcase
+        send_inval_log2(g, range_log2, 'h40 * g + ($urandom % 24));
+      end
+      repeat ($urandom % 12) @(negedge clk);
+    end
+    wait_quiet(50000);
+    ats_delay_min = 0;
+  endtask
+
   task automatic final_checks();
     release_held = 1'b1;
     wait_quiet(20000);
@@ -1132,6 +1447,9 @@ module tb_atc;
     blocked_fails = 0;
     rsp_seen_on = 0;
     ats_id_busy = '0;
+    ats_en_seen = '1;
+    rsp_gate = 1'b0;
+    fn_hold = '0;
     for (int f = 0; f < NUM_FUNC; f++) begin
       fver[f] = 0;
       fver_floor[f] = 0;
@@ -1167,6 +1485,11 @@ module tb_atc;
       "rw_same": test_rw_same();
       "b2b_ports": test_b2b_ports();
       "latency": test_latency();
+      "inval_wrap": test_inval_wrap();
+      "inval_order": test_inval_order();
+      "inval_mshr": test_inval_mshr();
+      "inval_lap": test_inval_lap();
+      "inval_mix": test_inval_mix();
       default: fail("unknown test");
     endcase
     final_checks();
