@@ -133,6 +133,9 @@ class ats_agent;
     last_req_cycle[int'(req.func)] = longint'(cyc);
     if (!vif.fn_ats_en[req.func])
       tb_fail($sformatf("ATS request from f%0d with ATS disabled", req.func));
+    if (trace)
+      tb_info($sformatf("ATS request %0d f%0d page 0x%0h write %0b", req.id, req.func, req.page,
+                        req.write));
     if (knobs.ats_check_one_request) check_one_request(req);
     begin
       ats_open_t open;
@@ -234,6 +237,7 @@ class ats_agent;
       rm.ats_inval(int'(msg.func), longint'(msg.page), int'(msg.range_log2));
       cov.inval_start(int'(msg.id), int'(msg.func), longint'(msg.page), int'(msg.range_log2));
     end else begin
+      if (trace) tb_info($sformatf("ATS response %0d f%0d taken", msg.id, msg.func));
       responses++;
       foreach (open_reqs[i])
       if (open_reqs[i].func == int'(msg.func) && open_reqs[i].id == int'(msg.id)) begin
