@@ -487,10 +487,22 @@ module bnv_dma
       for (int unsigned c = 0; c < NUM_CTX; c++) begin
         logic seg_push;
         logic seg_pop;
+        logic stop_now;
+        logic status_open;
         logic [OUTST_W-1:0] outst_inc;
         logic [OUTST_W-1:0] outst_dec;
         seg_push = prp_dma_seg_valid && (prp_dma_seg.ctx == CTX_W'(c));
         seg_pop  = 1'b0;
+
+        // A transfer keeps the status of the first stop or error that ended it. A stop wins a tie
+        // with an error, because a failure that follows a reset or an abort is an answer the
+        // transfer's owner has already given up on.
+        stop_now = busy_q[c] && !stop_q[c] &&
+            ((track_dma_abort_valid && (track_dma_abort_tag == xfer_q[c].tag)) ||
+             (xfer_q[c].gen != life_fn_gen[xfer_q[c].func]) ||
+             (life_fn_state[xfer_q[c].func] == FN_FATAL) ||
+             !fn_bme[xfer_q[c].func[FUNC_IDX_W-1:0]]);
+        status_open = !stop_q[c] && !err_q[c] && !stop_now;
 
         // Stop conditions, which also bring bus mastering to the offer a cycle late
         if (busy_q[c] && !stop_q[c]) begin
@@ -530,7 +542,9 @@ module bnv_dma
           if (segq_q[c][segq_rd_q[c]].err || stop_q[c] || err_q[c]) begin
             if (segq_q[c][segq_rd_q[c]].err && !err_q[c]) begin
               err_q[c] <= 1'b1;
-              status_q[c] <= segq_q[c][segq_rd_q[c]].status;
+              if (status_open) begin
+                status_q[c] <= segq_q[c][segq_rd_q[c]].status;
+              end
             end
           end else begin
             seg_state_q[c] <= SEG_XLATE;
@@ -570,7 +584,9 @@ module bnv_dma
             seg_state_q[c] <= SEG_NONE;
             if (!err_q[c]) begin
               err_q[c] <= 1'b1;
-              status_q[c] <= ST_DATA_XFER_ERROR;
+              if (status_open) begin
+                status_q[c] <= ST_DATA_XFER_ERROR;
+              end
             end
           end
         end
@@ -617,7 +633,9 @@ module bnv_dma
             (tx_dma_wr_hdr_valid && tx_dma_wr_hdr_cut && (wr_hdr_ctx_q == CTX_W'(c)))) begin
           if (!err_q[c]) begin
             err_q[c] <= 1'b1;
-            status_q[c] <= ST_DATA_XFER_ERROR;
+            if (status_open) begin
+              status_q[c] <= ST_DATA_XFER_ERROR;
+            end
           end
         end
 

@@ -327,6 +327,24 @@ module tb_dma;
   logic [7:0] bmem[BUF_BYTES];
   logic [7:0] bexp[BUF_BYTES];
 
+  // Stop and error races on one command (tag 0). Data translations take 30 cycles, and the cache
+  // model fails a translation of a function that is in reset when the answer is due, as the cache
+  // drops the misses of such a function. The stop comes 3 cycles after its trigger.
+  localparam int STOP_XLATE_DELAY = 30;
+  localparam int STOP_CPL_DELAY = 30;
+  localparam int STOP_AFTER = 3;
+  typedef enum {
+    STOP_NONE,
+    STOP_RESET_XLATE,
+    STOP_ABORT_XLATE,
+    STOP_ABORT_CPL,
+    STOP_ERROR_ABORT
+  } stop_kind_e;
+  stop_kind_e stop_kind = STOP_NONE;
+  int stop_trigger = -1;
+  int stop_cycle = -1;
+  int stop_fail_cycle = -1;
+
   // Translation model shared by both clients
   longint unsigned refuse_page = '1;
   int xl_open = 0;
@@ -352,8 +370,10 @@ module tb_dma;
       if (dma_atc_req_valid && dma_atc_req_ready) begin
         x.is_dma = 1;
         x.req = dma_atc_req;
-        x.delay = rnd(6);
+        x.delay = (stop_kind != STOP_NONE) ? STOP_XLATE_DELAY : rnd(6);
         xl_q.push_back(x);
+        if ((stop_kind inside {STOP_RESET_XLATE, STOP_ABORT_XLATE}) && stop_trigger < 0)
+          stop_trigger = cycle_count;
       end
       if (prp_atc_rel_valid) xl_open--;
       if (dma_atc_rel_valid) xl_open--;
@@ -362,7 +382,12 @@ module tb_dma;
         atc_rsp_t r;
         bit ok;
         x = xl_q.pop_front();
-        ok = (longint'(x.req.page) != refuse_page);
+        ok = (longint'(x.req.page) != refuse_page) &&
+            !((stop_kind != STOP_NONE) && (life_fn_state[x.req.func] == FN_RESET));
+        if (x.is_dma && !ok && stop_fail_cycle < 0) begin
+          stop_fail_cycle = cycle_count;
+          if (stop_kind == STOP_ERROR_ABORT) stop_trigger = cycle_count;
+        end
         r.id = x.req.id;
         r.page = x.req.page ^ PAGE_W'(XLATE >> 12);
         r.at = 1'b1;
@@ -389,6 +414,7 @@ module tb_dma;
     int wait_cycles;
     logic [15:0] rid;
     bit is_prp;
+    bit ur;
   } read_t;
   read_t reads[$];
   int delay_first_data_read = 0;
@@ -443,6 +469,13 @@ module tb_dma;
     r.wait_cycles = (mrd_fast && !is_prp) ? 0 : 4 + rnd(40);
     r.rid = fn_rid[h.func];
     r.is_prp = is_prp;
+    r.ur = 0;
+    // Data reads of the completion error race stay open past the abort and end with UR
+    if (stop_kind == STOP_ABORT_CPL && !is_prp) begin
+      r.wait_cycles = STOP_CPL_DELAY;
+      r.ur = 1;
+      if (stop_trigger < 0) stop_trigger = cycle_count;
+    end
     // Function 1's reads stay open long enough to be cut in the cut test, and its first data read
     // is held past the cut, so every seed has a read to cut
     if (cut_test && h.func == 1) begin
@@ -663,6 +696,20 @@ module tb_dma;
     if (flush_test && cycle_count > FLUSH_CYCLE + 1 && flush_idle < 0 && !dma_fn_busy[0]) begin
       flush_idle = cycle_count;
       flush_others_busy = (dma_fn_busy[NUM_FUNC-1:1] != '0);
+    end
+  end
+
+  // The stop of a race test: a reset of function 0, or an abort of tag 0
+  always @(posedge clk) begin
+    if (stop_trigger >= 0 && stop_cycle < 0 && cycle_count == stop_trigger + STOP_AFTER) begin
+      stop_cycle = cycle_count;
+      if (stop_kind == STOP_RESET_XLATE) begin
+        life_fn_state[0] <= FN_RESET;
+        life_fn_gen[0] <= life_fn_gen[0] + 1'b1;
+      end else begin
+        abort_pending_tag = 0;
+        abort_wait = 0;
+      end
     end
   end
 
@@ -908,6 +955,19 @@ module tb_dma;
           rx_chunk = (left < to_rcb) ? left : (coin(cpl_rcb_pct) ? to_rcb : left);
           rx_chunk_sent = 0;
         end
+      end
+      if (rx_read >= 0 && reads[rx_read].ur) begin
+        rx_dma_cpl_valid <= 1'b1;
+        rx_cpl_beat <= '0;
+        rx_cpl_beat.tag <= reads[rx_read].tag;
+        rx_cpl_beat.req_id <= reads[rx_read].rid;
+        rx_cpl_beat.status <= CPL_UR;
+        rx_cpl_beat.byte_count <= 12'(reads[rx_read].bytes);
+        rx_cpl_beat.first <= 1'b1;
+        rx_cpl_beat.last <= 1'b1;
+        if (stop_fail_cycle < 0) stop_fail_cycle = cycle_count;
+        reads.delete(rx_read);
+        rx_read = -1;
       end
       if (rx_read >= 0) begin
         longint unsigned a;
@@ -1369,6 +1429,10 @@ module tb_dma;
           if (cmds[i].err_at >= 0 && cmds[i].err_at < cmds[i].next_off + l) begin
             want_status_of_tag[i] = cmds[i].err_status;
           end
+          if (stop_kind != STOP_NONE) begin
+            want_status_of_tag[i] = (stop_kind == STOP_ERROR_ABORT) ? ST_DATA_XFER_ERROR :
+                ST_ABORT_REQUESTED;
+          end
           if (cmds[i].abort_at_xfer == 0) begin
             abort_pending_tag = i;
             abort_wait = 20 + rnd(200);
@@ -1740,6 +1804,16 @@ module tb_dma;
       ready_pct = 100;
       cpl_delay_pct = 0;
       add_cmd(0, 1, 2048, 0, 0, 1);
+    end else if (test_name == "dma_reset_xlate" || test_name == "dma_abort_xlate" ||
+                 test_name == "dma_abort_cpl_err" || test_name == "dma_error_abort") begin
+      // One 36 KiB read of the host with a PRP list, stopped while a failure is on its way, or
+      // failed before an abort. The first to arrive decides the status.
+      stop_kind = (test_name == "dma_reset_xlate") ? STOP_RESET_XLATE :
+          (test_name == "dma_abort_xlate") ? STOP_ABORT_XLATE :
+          (test_name == "dma_abort_cpl_err") ? STOP_ABORT_CPL : STOP_ERROR_ABORT;
+      add_cmd(0, 1, 36864, 0, 'h40, 1);
+      if (stop_kind inside {STOP_ABORT_XLATE, STOP_ERROR_ABORT})
+        refuse_page = cmds[0].ptrs[0] >> 12;
     end else if (test_name == "dma_abort") begin
       add_cmd(0, 0, 131072, 'h8, 'h40, 2);
       cmds[0].abort_at_xfer = 0;
@@ -1921,6 +1995,14 @@ module tb_dma;
         if (lat_aw - lat_cpl_done > AW_LATENCY_MAX) fail("AXI burst later than planned");
       end
       if (cmds[0].failed) fail("latency command failed");
+    end
+    if (stop_kind != STOP_NONE) begin
+      $display("STOP %s: stop at cycle %0d, failure at cycle %0d", test_name, stop_cycle,
+               stop_fail_cycle);
+      if (stop_cycle < 0 || stop_fail_cycle < 0) fail("the stop or the failure never came");
+      else if ((stop_kind == STOP_ERROR_ABORT) != (stop_fail_cycle < stop_cycle))
+        fail("the stop and the failure came in the wrong order for this test");
+      if (!cmds[0].failed) fail("the stopped command passed");
     end
     if (test_name == "dma_abort" && !cmds[0].failed && !cmds[1].failed)
       fail("no transfer was aborted");
