@@ -1,4 +1,4 @@
-// Round robin of the DMA engine's PRP chunk requests over its transfer contexts
+// PRP chunk requests of the DMA engine: served round robin, answered only for open chunks
 module bnv_dma_fv_sva
   import bnv_pkg::*;
 (
@@ -7,7 +7,11 @@ module bnv_dma_fv_sva
     input logic [NUM_XCTX-1:0] want_prp,
     input logic dma_prp_req_valid,
     input logic dma_prp_req_ready,
-    input logic [XCTX_W-1:0] dma_prp_req_ctx
+    input logic [XCTX_W-1:0] dma_prp_req_ctx,
+    input logic [NUM_XCTX-1:0] busy_q,
+    input logic [NUM_XCTX-1:0] chunk_open_q,
+    input logic prp_dma_seg_valid,
+    input logic [XCTX_W-1:0] prp_dma_seg_ctx
 );
 
   // The search starts one past the last context taken, and only a taken request moves it
@@ -44,6 +48,12 @@ module bnv_dma_fv_sva
   else $error("PRP request for context %0d, but context %0d is next in turn", dma_prp_req_ctx,
               expect_ctx);
 
+  // A segment answers a chunk its context asked for
+  a_prp_segment_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   prp_dma_seg_valid |-> busy_q[prp_dma_seg_ctx] && chunk_open_q[prp_dma_seg_ctx])
+  else $error("PRP segment for context %0d, which has no open chunk", prp_dma_seg_ctx);
+
 endmodule
 
 bind bnv_dma bnv_dma_fv_sva u_bnv_dma_fv_sva (
@@ -52,5 +62,9 @@ bind bnv_dma bnv_dma_fv_sva u_bnv_dma_fv_sva (
     .want_prp(want_prp),
     .dma_prp_req_valid(dma_prp_req_valid),
     .dma_prp_req_ready(dma_prp_req_ready),
-    .dma_prp_req_ctx(dma_prp_req.ctx)
+    .dma_prp_req_ctx(dma_prp_req.ctx),
+    .busy_q(busy_q),
+    .chunk_open_q(chunk_open_q),
+    .prp_dma_seg_valid(prp_dma_seg_valid),
+    .prp_dma_seg_ctx(prp_dma_seg.ctx)
 );

@@ -419,8 +419,9 @@ module m25_miter
       (gold_dma_fn_busy == gate_dma_fn_busy);
 
   // Both copies start from one state, with reset asserted in the first cycle. The PRP engine
-  // sends segments only for a chunk it was asked for, an assumption of the PRP port that no
-  // simulation checker asserts yet, and the queue hands out transfers of existing functions.
+  // sends segments only for a chunk it was asked for, an assumption of the PRP port that the
+  // engine's bound checker asserts in simulation (a_prp_segment_open), and the queue hands out
+  // transfers of existing functions.
   // Two functions keep the model small, and the flag under test is per context.
   logic started = 1'b0;
   always_ff @(posedge clk) started <= 1'b1;
