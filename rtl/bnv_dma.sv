@@ -205,7 +205,11 @@ module bnv_dma
   logic [NUM_CTX-1:0] want_rel;
   logic [NUM_CTX-1:0] want_done;
   logic [CTX_W-1:0] prp_ctx;
-  logic prp_found;
+  logic [CTX_W-1:0] prp_pick_ctx;
+  logic prp_pick_found;
+  prp_req_t prp_pick_req;
+  logic prp_req_valid_q;
+  prp_req_t prp_req_q;
   logic [CTX_W-1:0] atc_ctx;
   logic atc_found;
   logic [CTX_W-1:0] rel_ctx;
@@ -343,18 +347,36 @@ module bnv_dma
 
   // PRP chunk requests
   always_comb begin
-    prp_ctx = rr_pick(want_prp, prp_rr_q, prp_found);
-    dma_prp_req_valid = prp_found;
-    dma_prp_req.ctx = prp_ctx;
-    dma_prp_req.tag = xfer_q[prp_ctx].tag;
-    dma_prp_req.func = xfer_q[prp_ctx].func;
-    dma_prp_req.gen = xfer_q[prp_ctx].gen;
-    dma_prp_req.offset = xfer_q[prp_ctx].offset + 32'(req_pos_q[prp_ctx]);
-    dma_prp_req.length = chunk_len[prp_ctx];
-    dma_prp_req.total = xfer_q[prp_ctx].total;
-    dma_prp_req.prp1 = xfer_q[prp_ctx].prp1;
-    dma_prp_req.prp2 = xfer_q[prp_ctx].prp2;
+    prp_pick_ctx = rr_pick(want_prp, prp_rr_q, prp_pick_found);
+    prp_pick_req.ctx = prp_pick_ctx;
+    prp_pick_req.tag = xfer_q[prp_pick_ctx].tag;
+    prp_pick_req.func = xfer_q[prp_pick_ctx].func;
+    prp_pick_req.gen = xfer_q[prp_pick_ctx].gen;
+    prp_pick_req.offset = xfer_q[prp_pick_ctx].offset + 32'(req_pos_q[prp_pick_ctx]);
+    prp_pick_req.length = chunk_len[prp_pick_ctx];
+    prp_pick_req.total = xfer_q[prp_pick_ctx].total;
+    prp_pick_req.prp1 = xfer_q[prp_pick_ctx].prp1;
+    prp_pick_req.prp2 = xfer_q[prp_pick_ctx].prp2;
   end
+
+  // The pick is registered for timing and made again every cycle, so the port shows last cycle's
+  // choice. It is withdrawn once its context no longer wants a chunk, which drops a stopped
+  // context's request as before and leaves a bubble after every take.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prp_req_valid_q <= 1'b0;
+      prp_req_q <= '0;
+    end else begin
+      prp_req_valid_q <= prp_pick_found;
+      if (prp_pick_found) begin
+        prp_req_q <= prp_pick_req;
+      end
+    end
+  end
+
+  assign prp_ctx = prp_req_q.ctx;
+  assign dma_prp_req_valid = prp_req_valid_q && want_prp[prp_ctx];
+  assign dma_prp_req = prp_req_q;
 
   // Ready only once out of reset
   always_ff @(posedge clk or negedge rst_n) begin

@@ -17,6 +17,9 @@ module bnv_dma_fv_sva
   // The search starts one past the last context taken, and only a taken request moves it
   logic [XCTX_W-1:0] start_q;
   logic [XCTX_W-1:0] expect_ctx;
+  logic expect_found;
+  logic [XCTX_W-1:0] expect_ctx_q;
+  logic expect_found_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -26,27 +29,42 @@ module bnv_dma_fv_sva
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expect_found_q <= 1'b0;
+      expect_ctx_q   <= '0;
+    end else begin
+      expect_found_q <= expect_found;
+      expect_ctx_q   <= expect_ctx;
+    end
+  end
+
   always_comb begin
-    logic found;
-    found = 1'b0;
-    expect_ctx = '0;
+    expect_found = 1'b0;
+    expect_ctx   = '0;
     for (int i = 0; i < NUM_XCTX; i++) begin
-      if (!found && want_prp[XCTX_W'(start_q+XCTX_W'(i))]) begin
-        found = 1'b1;
-        expect_ctx = XCTX_W'(start_q + XCTX_W'(i));
+      if (!expect_found && want_prp[XCTX_W'(start_q+XCTX_W'(i))]) begin
+        expect_found = 1'b1;
+        expect_ctx   = XCTX_W'(start_q + XCTX_W'(i));
       end
     end
   end
 
+  // The port shows the previous cycle's pick, as long as that context still wants a chunk
   a_prp_request_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) dma_prp_req_valid == (want_prp != '0))
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   dma_prp_req_valid == (expect_found_q && want_prp[expect_ctx_q]))
   else $error("PRP request valid does not follow the waiting contexts");
 
   a_prp_round_robin :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   dma_prp_req_valid |-> dma_prp_req_ctx == expect_ctx)
-  else $error("PRP request for context %0d, but context %0d is next in turn", dma_prp_req_ctx,
-              expect_ctx);
+                   dma_prp_req_valid |-> dma_prp_req_ctx == expect_ctx_q)
+  else
+    $error(
+        "PRP request for context %0d, but context %0d is next in turn",
+        dma_prp_req_ctx,
+        expect_ctx_q
+    );
 
   // A segment answers a chunk its context asked for
   a_prp_segment_open :

@@ -391,6 +391,7 @@ module m25_miter
       end
     end
     same_misc = (gold.fn_ctx_q == gate.fn_ctx_q) && (gold.prp_rr_q == gate.prp_rr_q) &&
+        (gold.prp_req_valid_q == gate.prp_req_valid_q) && (gold.prp_req_q == gate.prp_req_q) &&
         (gold.atc_rr_q == gate.atc_rr_q) && (gold.atc_hold_q == gate.atc_hold_q) &&
         (gold.atc_hold_ctx_q == gate.atc_hold_ctx_q) && (gold.wr_hdr_pend_q == gate.wr_hdr_pend_q) &&
         (gold.wr_hdr_ctx_q == gate.wr_hdr_ctx_q) && (gold.run_q == gate.run_q) &&
