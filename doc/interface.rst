@@ -506,6 +506,10 @@ The back end must keep these rules.
 The block answers every XFER with exactly one XFER_DONE. The status is Successful Completion,
 Data Transfer Error (translation failure, completion error or timeout, AXI error, bus master
 disabled), Invalid PRP Offset, or Command Abort Requested for a transfer stopped by an abort.
+A transfer keeps the status of the first stop or error that ended it, and nothing that arrives
+later changes it. For example, when a function is reset while the translation of a transfer's
+data page is outstanding, the cache drops that miss and fails the translation, but the transfer
+still ends with Command Abort Requested.
 
 A command's CQE carries the back end's status, unless a transfer of the command ended with an
 error, in which case the first such error replaces it.
