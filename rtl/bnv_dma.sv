@@ -303,8 +303,12 @@ module bnv_dma
     end
   end
 
-  // Context allocation, counting the pop that is being placed this cycle
+  // Context allocation, counting the pop that is being placed this cycle. The room with and
+  // without that pop is worked out from flops, and the popped function only selects between the
+  // two, because pop_xfer comes late from the queue RAM and fans out widely.
   always_comb begin
+    logic free_one;
+    logic free_two;
     free_ctx   = '0;
     free_count = '0;
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
@@ -315,12 +319,18 @@ module bnv_dma
         free_count = free_count + 1'b1;
       end
     end
+    free_one = (free_count != '0);
+    free_two = (free_count > (CTX_W + 1)'(1));
     for (int unsigned f = 0; f < NUM_FUNC; f++) begin
-      logic [CTX_W:0] used;
       logic [CTX_W:0] limit;
-      used = fn_ctx_q[f] + ((pop_valid && (pop_xfer.func == FUNC_W'(f))) ? (CTX_W + 1)'(1) : '0);
+      logic room_now;
+      logic room_after_pop;
+      logic pop_here;
       limit = (fw_fn_cfg[f].xctx_limit == '0) ? (CTX_W + 1)'(1) : fw_fn_cfg[f].xctx_limit;
-      fn_can_start[f] = (used < limit) && (free_count > (pop_valid ? (CTX_W + 1)'(1) : '0));
+      room_now = (fn_ctx_q[f] < limit);
+      room_after_pop = ((fn_ctx_q[f] + 1'b1) < limit);
+      pop_here = pop_valid && (pop_xfer.func == FUNC_W'(f));
+      fn_can_start[f] = (pop_here ? room_after_pop : room_now) && (pop_valid ? free_two : free_one);
     end
   end
 
