@@ -213,24 +213,6 @@ Failing tests
   entry RAM read row to the list pointer, and ``bnv_fetch`` at +432 ps (was +495 ps), worst from
   the finished-slot register through the release pick to the picked function's one-hot copy.
   The tracker's margin is small.
-* ``bnv_dma`` misses 400 MHz by 17 ps on the RTL of this release. ``make synth-unit
-  UNIT=bnv_dma`` with the unit runs' input drive and output load gives -17 ps at the slow corner
-  (TNS -3.1 ns, 282,263 cells, 97,895 square microns, 229 register-file macros), worst from a
-  context's error flag (``err_q``) through the PRP request pick to the ``dma_prp_req`` output at
-  its 750 ps budget. The output load costs that path about 20 ps. Registering ``dma_prp_req`` in
-  the DMA engine would remove it, and has not been built. The run before the
-  ``dma_prp_ctx_live`` output and the new port model gave +4 ps at the slow corner (TNS 0, 282,551 cells, 99,198 square microns after
-  repair, 229 register-file macros), worst from the PRP source pick (``prp_rr_q``) to the
-  ``dma_prp_req`` output at its 750 ps budget, and +37 ps on its worst register path, the write
-  enable of the DMA queue's link RAM. Before this release it failed by 617 ps (TNS -97.2 ns) on
-  the path from the ``fn_bme`` input through a context's offer and the host-to-controller mover's
-  take into the context's byte position. Bus mastering now reaches the offer only through the
-  context's stop flag, a cycle after it falls, and the host-to-controller mover cuts a read that
-  it takes in that cycle instead of offering it. ``make synth-unit UNIT=bnv_dma_c2h`` times the
-  controller-to-host mover on its own ports at +280 ps (TNS 0, 43,286 cells, 10,402 square microns
-  after repair, 19 register-file macros), worst from the ``offer`` input at its 750 ps budget
-  through the planner's pick to its stage 1 registers. Inside ``bnv_dma`` the offer comes from
-  flops.
 * ``bnv_cpl`` has no whole-unit figure on its current RTL. ``make synth-unit UNIT=bnv_cpl`` on
   the RTL before its tag free gained a flop gives -3 ps at the slow corner (185,484 cells, 51,204
   square microns, 99 macros), on the path from the ``life_fn_gen`` input to the

@@ -340,8 +340,8 @@ says otherwise. Every test that fails is in the known issues.
 | Arbiter shares, weights 1 to 8, every 16,384-command window | within 5% | within 5% in all 4 windows | `make test` (`arb:share`) |
 | Arbiter grant rate under full load | 1 every 2 cycles | 0.50 per cycle | `make test` (`arb:grant_rate`) |
 | Queue-depth-1 doorbell to grant beside 7 saturated functions | none | 28 cycles (above the bench's own limit of 24, see the known issues) | `make test` (`arb:qd1_load`) |
-| DMA controller-to-host, beats per cycle at the TX port | none | 0.992, 0.985 with a PRP1 offset | `make test` (`dma:dma_rate_c2h`) |
-| DMA host-to-controller, beats per cycle at the AXI port | none | 0.956 | `make test` (`dma:dma_rate_h2c`) |
+| DMA controller-to-host, beats per cycle at the TX port | none | 0.992, 0.987 with a PRP1 offset | `make test` (`dma:dma_rate_c2h`) |
+| DMA host-to-controller, beats per cycle at the AXI port | none | 0.968 | `make test` (`dma:dma_rate_h2c`) |
 | RTL lines and branches covered by the top-level list | 90% each | 98.4% and 97.1%, in the clean-clone `.ci/run` | `make coverage` |
 | Test plan cover points hit | all | 100 of 100, in the clean-clone `.ci/run` | `make coverage` |
 
@@ -377,7 +377,7 @@ slack.
 | `bnv_cpl_msix` | +410 ps | 104,825 | 26,910 | 11,742 | 50 register files (409,600 bits) | Per-vector arrays and their decodes, 12,736 square microns, then the MSI-X table (32 macros) and the coalescing stamps (16 macros, 17 of 64 bits used) | `make synth-unit UNIT=bnv_cpl_msix` |
 | `bnv_cpl` (with `bnv_cpl_hold` and `bnv_cpl_msix`) | -3 ps (TNS -3 ps), from the `life_fn_gen` input to the `cpl_track_free_tag` output, on the RTL before the tag free gained its flop, and +173 ps on its worst register path (`ring_head_q`) | 185,484 | 51,204 | 24,307 | 99 register files | `bnv_cpl_msix`, 104,291 cells and 26,758 square microns (50 macros) | `make synth-unit UNIT=bnv_cpl` |
 | `bnv_cpl` (with `bnv_cpl_hold`, `bnv_cpl_msix` left out) | +345 ps, from the `atc_cpl_rsp` input to the `cpl_life_fatal_valid` output | 80,357 | 24,264 | 12,574 | 49 register files | The 49 macros of the CQ context, CQE ring, tail and phase, and held-tag links, 13,485 square microns | The flow's synthesis with `bnv_cpl_msix` as a black box and the unit timing script, not a make target, because the whole unit did not finish in time |
-| `bnv_dma` (with `bnv_dma_c2h`, `bnv_dma_h2c` and `bnv_dma_queue`) | -17 ps (TNS -3.1 ns) with driven inputs and loaded outputs, from a context's error flag (`err_q`) through the PRP request pick to the `dma_prp_req` output at its 750 ps budget. The run before the `dma_prp_ctx_live` output, with ideal input drivers, gave +4 ps (-617 ps before bus mastering reached the offer through the stop flag) | 282,263 | 97,895 | 31,150 | 229 register files | XFER queue (140 macros), the host-to-controller mover (70 macros) and the 16 transfer contexts | `make synth-unit UNIT=bnv_dma` |
+| `bnv_dma` (with `bnv_dma_c2h`, `bnv_dma_h2c` and `bnv_dma_queue`) | +131 ps (TNS 0) with driven inputs and loaded outputs, from a context's stop flag (`stop_q`) through the host-to-controller mover's take to the context's byte position. The run before the `dma_prp_req` output gained its register gave -17 ps (TNS -3.1 ns), from a context's error flag (`err_q`) through the PRP request pick to that output | 283,153 | 97,970 | 31,397 | 229 register files | XFER queue (140 macros), the host-to-controller mover (70 macros) and the 16 transfer contexts | `make synth-unit UNIT=bnv_dma` |
 | `bnv_dma_c2h` | +280 ps, from the `offer` input through the planner's pick to `p1_mps_q` | 43,286 | 10,402 | 4,119 | 19 register files | Staging ring in two banks of 8 macros, and the planner and stream logic | `make synth-unit UNIT=bnv_dma_c2h` |
 | `bnv_pcie_tx` | +449 ps with driven and buffered inputs, from `fetch_tx_valid` to `dma_tx_rd_ready` (+507 ps before) | 12,518 | 1,548 | 1,279 | 0 | The six-way select of 512-bit client beats into the hold register and the header and beat registers | `make synth-unit UNIT=bnv_pcie_tx` |
 | `bnv_arb_sq` | +416 ps, from the pointer RAM through stage B to `c_ptr_q` (-272 ps before the fetch done was registered and its counts moved into RAM) | 26,306 (was 116,691) | 14,764 (was 23,576) | 2,904 | 42 register files | Pointer, CQ and configuration RAMs and three count RAMs of 16 lanes, with the 1,088 SQ valid bits left in flops | `make synth-unit UNIT=bnv_arb_sq` |
