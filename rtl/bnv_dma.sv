@@ -205,7 +205,11 @@ module bnv_dma
   logic [NUM_CTX-1:0] want_rel;
   logic [NUM_CTX-1:0] want_done;
   logic [CTX_W-1:0] prp_ctx;
-  logic prp_found;
+  logic [CTX_W-1:0] prp_pick_ctx;
+  logic prp_pick_found;
+  prp_req_t prp_pick_req;
+  logic prp_req_valid_q;
+  prp_req_t prp_req_q;
   logic [CTX_W-1:0] atc_ctx;
   logic atc_found;
   logic [CTX_W-1:0] rel_ctx;
@@ -299,8 +303,12 @@ module bnv_dma
     end
   end
 
-  // Context allocation, counting the pop that is being placed this cycle
+  // Context allocation, counting the pop that is being placed this cycle. The room with and
+  // without that pop is worked out from flops, and the popped function only selects between the
+  // two, because pop_xfer comes late from the queue RAM and fans out widely.
   always_comb begin
+    logic free_one;
+    logic free_two;
     free_ctx   = '0;
     free_count = '0;
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
@@ -311,12 +319,18 @@ module bnv_dma
         free_count = free_count + 1'b1;
       end
     end
+    free_one = (free_count != '0);
+    free_two = (free_count > (CTX_W + 1)'(1));
     for (int unsigned f = 0; f < NUM_FUNC; f++) begin
-      logic [CTX_W:0] used;
       logic [CTX_W:0] limit;
-      used = fn_ctx_q[f] + ((pop_valid && (pop_xfer.func == FUNC_W'(f))) ? (CTX_W + 1)'(1) : '0);
+      logic room_now;
+      logic room_after_pop;
+      logic pop_here;
       limit = (fw_fn_cfg[f].xctx_limit == '0) ? (CTX_W + 1)'(1) : fw_fn_cfg[f].xctx_limit;
-      fn_can_start[f] = (used < limit) && (free_count > (pop_valid ? (CTX_W + 1)'(1) : '0));
+      room_now = (fn_ctx_q[f] < limit);
+      room_after_pop = ((fn_ctx_q[f] + 1'b1) < limit);
+      pop_here = pop_valid && (pop_xfer.func == FUNC_W'(f));
+      fn_can_start[f] = (pop_here ? room_after_pop : room_now) && (pop_valid ? free_two : free_one);
     end
   end
 
@@ -343,18 +357,36 @@ module bnv_dma
 
   // PRP chunk requests
   always_comb begin
-    prp_ctx = rr_pick(want_prp, prp_rr_q, prp_found);
-    dma_prp_req_valid = prp_found;
-    dma_prp_req.ctx = prp_ctx;
-    dma_prp_req.tag = xfer_q[prp_ctx].tag;
-    dma_prp_req.func = xfer_q[prp_ctx].func;
-    dma_prp_req.gen = xfer_q[prp_ctx].gen;
-    dma_prp_req.offset = xfer_q[prp_ctx].offset + 32'(req_pos_q[prp_ctx]);
-    dma_prp_req.length = chunk_len[prp_ctx];
-    dma_prp_req.total = xfer_q[prp_ctx].total;
-    dma_prp_req.prp1 = xfer_q[prp_ctx].prp1;
-    dma_prp_req.prp2 = xfer_q[prp_ctx].prp2;
+    prp_pick_ctx = rr_pick(want_prp, prp_rr_q, prp_pick_found);
+    prp_pick_req.ctx = prp_pick_ctx;
+    prp_pick_req.tag = xfer_q[prp_pick_ctx].tag;
+    prp_pick_req.func = xfer_q[prp_pick_ctx].func;
+    prp_pick_req.gen = xfer_q[prp_pick_ctx].gen;
+    prp_pick_req.offset = xfer_q[prp_pick_ctx].offset + 32'(req_pos_q[prp_pick_ctx]);
+    prp_pick_req.length = chunk_len[prp_pick_ctx];
+    prp_pick_req.total = xfer_q[prp_pick_ctx].total;
+    prp_pick_req.prp1 = xfer_q[prp_pick_ctx].prp1;
+    prp_pick_req.prp2 = xfer_q[prp_pick_ctx].prp2;
   end
+
+  // The pick is registered for timing and made again every cycle, so the port shows last cycle's
+  // choice. It is withdrawn once its context no longer wants a chunk, which drops a stopped
+  // context's request as before and leaves a bubble after every take.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prp_req_valid_q <= 1'b0;
+      prp_req_q <= '0;
+    end else begin
+      prp_req_valid_q <= prp_pick_found;
+      if (prp_pick_found) begin
+        prp_req_q <= prp_pick_req;
+      end
+    end
+  end
+
+  assign prp_ctx = prp_req_q.ctx;
+  assign dma_prp_req_valid = prp_req_valid_q && want_prp[prp_ctx];
+  assign dma_prp_req = prp_req_q;
 
   // Ready only once out of reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -487,10 +519,22 @@ module bnv_dma
       for (int unsigned c = 0; c < NUM_CTX; c++) begin
         logic seg_push;
         logic seg_pop;
+        logic stop_now;
+        logic status_open;
         logic [OUTST_W-1:0] outst_inc;
         logic [OUTST_W-1:0] outst_dec;
         seg_push = prp_dma_seg_valid && (prp_dma_seg.ctx == CTX_W'(c));
         seg_pop  = 1'b0;
+
+        // A transfer keeps the status of the first stop or error that ended it. A stop wins a tie
+        // with an error, because a failure that follows a reset or an abort is an answer the
+        // transfer's owner has already given up on.
+        stop_now = busy_q[c] && !stop_q[c] &&
+            ((track_dma_abort_valid && (track_dma_abort_tag == xfer_q[c].tag)) ||
+             (xfer_q[c].gen != life_fn_gen[xfer_q[c].func]) ||
+             (life_fn_state[xfer_q[c].func] == FN_FATAL) ||
+             !fn_bme[xfer_q[c].func[FUNC_IDX_W-1:0]]);
+        status_open = !stop_q[c] && !err_q[c] && !stop_now;
 
         // Stop conditions, which also bring bus mastering to the offer a cycle late
         if (busy_q[c] && !stop_q[c]) begin
@@ -530,7 +574,9 @@ module bnv_dma
           if (segq_q[c][segq_rd_q[c]].err || stop_q[c] || err_q[c]) begin
             if (segq_q[c][segq_rd_q[c]].err && !err_q[c]) begin
               err_q[c] <= 1'b1;
-              status_q[c] <= segq_q[c][segq_rd_q[c]].status;
+              if (status_open) begin
+                status_q[c] <= segq_q[c][segq_rd_q[c]].status;
+              end
             end
           end else begin
             seg_state_q[c] <= SEG_XLATE;
@@ -570,7 +616,9 @@ module bnv_dma
             seg_state_q[c] <= SEG_NONE;
             if (!err_q[c]) begin
               err_q[c] <= 1'b1;
-              status_q[c] <= ST_DATA_XFER_ERROR;
+              if (status_open) begin
+                status_q[c] <= ST_DATA_XFER_ERROR;
+              end
             end
           end
         end
@@ -617,7 +665,9 @@ module bnv_dma
             (tx_dma_wr_hdr_valid && tx_dma_wr_hdr_cut && (wr_hdr_ctx_q == CTX_W'(c)))) begin
           if (!err_q[c]) begin
             err_q[c] <= 1'b1;
-            status_q[c] <= ST_DATA_XFER_ERROR;
+            if (status_open) begin
+              status_q[c] <= ST_DATA_XFER_ERROR;
+            end
           end
         end
 
