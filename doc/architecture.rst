@@ -244,13 +244,18 @@ Data movement
 ``bnv_prp`` keeps a cursor per tag, so a command that the back end splits into several XFERs
 continues its PRP walk where it stopped. The XFER carries the command's total length, because
 only the total says whether PRP2 is a data pointer or a list pointer. List pages are prefetched
-in blocks of up to 512 bytes.
+in blocks of up to 512 bytes. Each list read takes a free tag from the PRP engine's 32, not a tag
+of its context, so a tag quarantined after a timeout or a bad completion keeps only itself out of
+use and the context takes its next walk at once.
 
 A walk can fail while the prefetcher is translating or sending the next block of its list. We
 drop such a block once its walk has ended or its context has taken a new walk, and the walker does
 not pick a context whose list read is ready for TX or waits in the header register. A segment
 that ends the walk therefore never overtakes the walk's own list read, and every list read of a
 failed transfer is on TX ahead of its XFER_DONE. A walk that fails at intake starts no prefetch.
+A read is loaded into the header register only while its walk has a chunk open. Since the walker
+then waits for the read to leave, the chunk cannot close, and the transfer cannot end, while the
+read waits for TX. A read prepared between chunks waits for the next one.
 
 A transfer can also end outside the PRP engine, for example on an AXI error or an abort. The DMA
 engine drives a live bit per context from its own context flags (``dma_prp_ctx_live``), and we

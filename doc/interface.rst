@@ -579,8 +579,10 @@ function reset, a cleared bus master enable or a fatal function, and it fails on
 failed data read or a refused translation of a data page. The DMA engine asks the PRP engine for
 the segments of a transfer in pieces of up to 4 KiB, and the XFER_DONE waits until the piece it
 asked for last is complete. A stopped walk therefore still reads a list block when it has no
-entries left and needs one to complete that piece, but it prefetches no further block. A list block
-that was chosen but not yet sent when the context stopped being live is dropped.
+entries left and needs one to complete that piece, but it prefetches no further block. A list read
+is offered to TX only while its walk has a piece open, and the walk does not go on until the TX port
+has taken the read, so every list read of a transfer is taken before its XFER_DONE. A block chosen
+between two pieces waits for the next piece and is dropped if the context stops being live first.
 
 The walk is not kept from one XFER to the next, so each XFER of a command that the back end
 splits reads its current list block again. For example, when a 1 MiB command with a page-aligned
@@ -625,6 +627,10 @@ Read completion timeout
 A read whose completion has not fully arrived within ``READ_TIMEOUT`` cycles ends with an error.
 Its tag is quarantined until the completion arrives, which is then dropped, or until a further
 ``QUARANTINE_TIMEOUT`` cycles pass. A late completion can never be taken as data for a new read.
+A quarantined tag keeps only itself out of use. The transfer context or SQ that issued the read is
+free for other work as soon as the read has ended, and later reads take other free tags of the
+owner's range. For example, a PRP list read takes any free tag of 64 to 95, whichever transfer
+context it serves.
 
 An MRd cut at the bus master cutoff never reaches the host, so no completion can come for it. Its
 read ends with an error within 160 cycles of the cut, without waiting for ``READ_TIMEOUT``, and

@@ -343,11 +343,6 @@ Weaknesses
   reset needs up to two laps, so in the worst case 3,616 cycles of the 20,000-cycle budget are
   left for the queue clear, the host round trip and those lost cycles. The budget is asserted in
   every top-level test (``bnv_top_reset_sva``), but no test drives the sweep to its worst case.
-* The PRP engine stops choosing list reads of a context in the cycle the DMA engine ends or stops
-  its transfer, but a read that was placed in the PRP engine's header register in the cycle before
-  is still sent. It is offered no later than the XFER_DONE leaves the DMA engine. Its order against
-  the command's CQE then rests on the TX arbiter, which has not been checked with TX held back at
-  that moment.
 * A walk is not kept across the XFERs of a command, so when the back end splits a command, each
   XFER after the first reads its current list block again from the cursor. The cost in list reads
   and latency has not been measured.

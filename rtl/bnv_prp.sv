@@ -106,8 +106,10 @@ module bnv_prp
   logic [TLP_W-1:0] fetch_tx_data;
   logic fetch_tx_last;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [CTX_W-1:0] fetch_tx_ctx;
   logic tx_valid_q;
   tx_hdr_t tx_hdr_q;
+  logic [CTX_W-1:0] tx_ctx_q;
 
   // Fetcher interface
   logic start_valid;
@@ -305,6 +307,7 @@ module bnv_prp
       .start_func(start_func),
       .start_gen(start_gen),
       .ctx_run(active_q | (keep_q & dma_prp_ctx_live)),
+      .ctx_active(active_q),
       .ctx_live(dma_prp_ctx_live),
       .ctx_busy(busy_q),
       .ring_rp(rp_q),
@@ -329,6 +332,7 @@ module bnv_prp
       .prp_tx_hdr(fetch_tx_hdr),
       .prp_tx_data(fetch_tx_data),
       .prp_tx_last(fetch_tx_last),
+      .prp_tx_ctx(fetch_tx_ctx),
       .rx_prp_cpl_valid(rx_prp_cpl_valid),
       .rx_cpl_beat(rx_cpl_beat),
       .tx_rd_drop_valid(tx_rd_drop_valid),
@@ -348,8 +352,10 @@ module bnv_prp
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tx_valid_q <= 1'b0;
+      tx_ctx_q   <= '0;
     end else if (fetch_tx_ready) begin
       tx_valid_q <= fetch_tx_valid;
+      tx_ctx_q   <= fetch_tx_ctx;
     end
   end
 
@@ -369,7 +375,7 @@ module bnv_prp
   // the read has gone to TX.
   always_comb begin
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
-      tx_reg_ctx[c] = tx_valid_q && (CTX_W'(tx_hdr_q.tag - 8'(PRP_TAG_BASE)) == CTX_W'(c));
+      tx_reg_ctx[c] = tx_valid_q && (tx_ctx_q == CTX_W'(c));
       ready[c] = active_q[c] && !busy_q[c] && !fetch_tx_wait[c] && !tx_reg_ctx[c] &&
           !((phase_q[c] == PHASE_LIST) && !cur_ok_q[c] && !err_q[c] && (list_left_q[c] != '0) &&
             (ring_fill[c] == rp_q[c]) && !fetch_err[c]);

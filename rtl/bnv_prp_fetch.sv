@@ -3,6 +3,8 @@
 // translated through the cache, while it has room for a full block, so the walker rarely waits.
 // A block never crosses the list page end or a 4 KiB granule, and when it ends on the last qword of
 // a list page that still has data behind it, that qword is the chain to the next list page.
+// List reads take their tags from a pool of 32, so a tag quarantined after a timeout holds back
+// only itself and its context is free for the next walk at once.
 module bnv_prp_fetch
   import bnv_pkg::*;
 #(
@@ -25,6 +27,7 @@ module bnv_prp_fetch
     input logic [FUNC_W-1:0] start_func,
     input logic [GEN_W-1:0] start_gen,
     input logic [NUM_CTX-1:0] ctx_run,
+    input logic [NUM_CTX-1:0] ctx_active,
     input logic [NUM_CTX-1:0] ctx_live,
     input logic [NUM_CTX-1:0] ctx_busy,
     input logic [NUM_CTX-1:0][RING_PTR_W-1:0] ring_rp,
@@ -54,8 +57,10 @@ module bnv_prp_fetch
     output tx_hdr_t prp_tx_hdr,
     output logic [TLP_W-1:0] prp_tx_data,
     output logic prp_tx_last,
+    output logic [CTX_W-1:0] prp_tx_ctx,
     input logic rx_prp_cpl_valid,
-    // Beat position comes from the byte count, so the lower address is not needed
+    // Beat position comes from the byte count, so the lower address is not needed, and the tag
+    // range is decoded by the receiver
     /* verilator lint_off UNUSEDSIGNAL */
     input rx_cpl_t rx_cpl_beat,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -78,6 +83,9 @@ module bnv_prp_fetch
   localparam int unsigned QW_W = 7;
   localparam int unsigned BYTES_W = 10;
   localparam int unsigned TIMER_W = 24;
+  localparam int unsigned NUM_LIST_TAG = DATA_TAG_BASE - PRP_TAG_BASE;
+  localparam int unsigned LIST_TAG_W = $clog2(NUM_LIST_TAG);
+  localparam int unsigned STAMP_W = 25;
   localparam int unsigned FUNC_IDX_W = (NUM_FUNC > 1) ? $clog2(NUM_FUNC) : 1;
 
   typedef enum logic [2:0] {
@@ -85,9 +93,14 @@ module bnv_prp_fetch
     FETCH_CALC = 3'd1,
     FETCH_ATC  = 3'd2,
     FETCH_TX   = 3'd3,
-    FETCH_READ = 3'd4,
-    FETCH_QUAR = 3'd5
+    FETCH_READ = 3'd4
   } fetch_state_e;
+
+  typedef enum logic [1:0] {
+    TAG_FREE = 2'd0,
+    TAG_READ = 2'd1,
+    TAG_QUAR = 2'd2
+  } tag_state_e;
 
   // Per-context fetch state
   fetch_state_e [NUM_CTX-1:0] state_q;
@@ -116,6 +129,25 @@ module bnv_prp_fetch
   logic [NUM_CTX-1:0][TIMER_W-1:0] timer_q;
   logic [NUM_CTX-1:0][63:0] chain_q;
   logic [NUM_CTX-1:0] chained_q;
+  logic [NUM_CTX-1:0][LIST_TAG_W-1:0] rd_tag_q;
+
+  // List read tags
+  tag_state_e [NUM_LIST_TAG-1:0] tag_state_q;
+  logic [NUM_LIST_TAG-1:0][CTX_W-1:0] tag_ctx_q;
+  logic [NUM_LIST_TAG-1:0][STAMP_W-1:0] tag_stamp_q;
+  logic [LIST_TAG_W-1:0] next_tag_q;
+  logic next_tag_ok_q;
+  logic [LIST_TAG_W-1:0] free_tag;
+  logic free_found;
+  logic [STAMP_W-1:0] now_q;
+  logic end_valid;
+  logic end_quar;
+  logic [LIST_TAG_W-1:0] end_tag;
+  logic [LIST_TAG_W-1:0] sweep_ptr_q;
+  logic sweep_restamp_s1_q;
+  logic [LIST_TAG_W-1:0] sweep_tag_s1_q;
+  logic [STAMP_W-1:0] sweep_elapsed_s1_q;
+  logic sweep_free;
 
   // Block selection
   logic [NUM_CTX-1:0] want;
@@ -156,8 +188,12 @@ module bnv_prp_fetch
 
   // Completion pipeline
   logic cpl_s0_valid;
+  logic [LIST_TAG_W-1:0] cpl_s0_tag;
   logic [CTX_W-1:0] cpl_s0_ctx;
   logic cpl_s0_own;
+  logic cpl_s0_late_end;
+  logic cur_ok_q;
+  logic [CTX_W-1:0] cur_ctx_q;
   logic cpl_s0_bad;
   logic [RING_PTR_W-1:0] cpl_s0_pos;
   logic [10:0] cpl_s0_dw_left;
@@ -187,8 +223,8 @@ module bnv_prp_fetch
 
   // Release and timeouts
   logic [NUM_CTX-1:0] timeout_read;
-  logic [NUM_CTX-1:0] timeout_quar;
   logic [NUM_CTX-1:0] timeout_take;
+
   logic rel_pending;
   logic [CTX_W-1:0] rel_ctx;
 
@@ -295,7 +331,9 @@ module bnv_prp_fetch
   end
 
   // A block whose walk has ended or been replaced is never sent. A read is also held back while
-  // the walker has a segment of its context in flight, because that segment can end the walk.
+  // the walker has a segment of its context in flight, because that segment can end the walk, and
+  // while the walk has no chunk open. The walker then cannot close the chunk before the read is on
+  // TX, so the read always leaves ahead of the transfer's XFER_DONE.
   always_comb begin
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
       dead[c] = !ctx_run[c] || discard_q[c] || (start_valid && (start_ctx == CTX_W'(c)));
@@ -303,11 +341,34 @@ module bnv_prp_fetch
     end
   end
 
+  // Tag pool. The next free tag is chosen a cycle ahead, so a read waiting for ready keeps its tag.
+  always_comb begin
+    free_found = 1'b0;
+    free_tag   = '0;
+    for (int unsigned t = 0; t < NUM_LIST_TAG; t++) begin
+      if (!free_found && (tag_state_q[t] == TAG_FREE) &&
+          !(next_tag_ok_q && (next_tag_q == LIST_TAG_W'(t)))) begin
+        free_found = 1'b1;
+        free_tag   = LIST_TAG_W'(t);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_tag_q <= '0;
+      next_tag_ok_q <= 1'b0;
+    end else if (!next_tag_ok_q || tx_fire) begin
+      next_tag_q <= free_tag;
+      next_tag_ok_q <= free_found;
+    end
+  end
+
   // List read issue
   always_comb begin
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
-      tx_want[c] = (state_q[c] == FETCH_TX) && fn_bme[rd_func_q[c][FUNC_IDX_W-1:0]] && !dead[c] &&
-          !ctx_busy[c];
+      tx_want[c] = (state_q[c] == FETCH_TX) && next_tag_ok_q && ctx_active[c] &&
+          fn_bme[rd_func_q[c][FUNC_IDX_W-1:0]] && !dead[c] && !ctx_busy[c];
     end
     tx_found = 1'b0;
     tx_ctx   = '0;
@@ -344,10 +405,11 @@ module bnv_prp_fetch
     prp_tx_hdr.len_dw = 10'({block_qw_q[tx_ctx], 1'b0});
     prp_tx_hdr.first_be = 4'hf;
     prp_tx_hdr.last_be = 4'hf;
-    prp_tx_hdr.tag = 8'(PRP_TAG_BASE) + 8'(tx_ctx);
+    prp_tx_hdr.tag = 8'(PRP_TAG_BASE) + 8'(next_tag_q);
     prp_tx_hdr.req_id = fn_rid[rd_func_q[tx_ctx]];
     prp_tx_data = '0;
     prp_tx_last = 1'b1;
+    prp_tx_ctx = tx_ctx;
   end
 
   assign tx_fire = prp_tx_valid && prp_tx_ready;
@@ -356,10 +418,12 @@ module bnv_prp_fetch
   always_comb begin
     logic [11:0] block_bytes;
     logic [ 3:0] beat_qw;
-    cpl_s0_ctx = rx_cpl_beat.tag[CTX_W-1:0];
-    cpl_s0_valid = rx_prp_cpl_valid &&
-        (rx_cpl_beat.tag >= 8'(PRP_TAG_BASE)) && (rx_cpl_beat.tag < 8'(PRP_TAG_BASE + NUM_CTX));
-    cpl_s0_own = cpl_s0_valid && (state_q[cpl_s0_ctx] == FETCH_READ);
+    cpl_s0_tag = rx_cpl_beat.tag[LIST_TAG_W-1:0];
+    cpl_s0_ctx = tag_ctx_q[cpl_s0_tag];
+    cpl_s0_valid = rx_prp_cpl_valid;
+    // A later beat is used only when the first beat of its completion was
+    cpl_s0_own = cpl_s0_valid && (tag_state_q[cpl_s0_tag] == TAG_READ) &&
+        (rx_cpl_beat.first || cur_ok_q);
     block_bytes = 12'({block_qw_q[cpl_s0_ctx], 3'b000});
     // Raw completion fields: a byte count of 0 is 4,096 and a length of 0 is 1,024 dwords
     cpl_s0_byte_count = (rx_cpl_beat.byte_count == '0) ? 13'd4096 : 13'(rx_cpl_beat.byte_count);
@@ -384,6 +448,26 @@ module bnv_prp_fetch
     cpl_s0_tlp_final = rx_cpl_beat.last &&
         ((rx_cpl_beat.status != CPL_SC) || !rx_cpl_beat.has_data ||
          (cpl_s0_byte_count <= {cpl_s0_len_dw, 2'b00}));
+    // Late completion of a quarantined tag, dropped
+    cpl_s0_late_end = cpl_s0_valid && (tag_state_q[cpl_s0_tag] == TAG_QUAR) && cpl_s0_tlp_final;
+  end
+
+  // Whether the completion in progress had its first beat accepted. A read that ends between its
+  // beats clears it, because its tag may be given to another read before the rest arrives.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_ok_q  <= 1'b0;
+      cur_ctx_q <= '0;
+    end else if (cpl_s0_valid) begin
+      if (rx_cpl_beat.first) begin
+        cur_ok_q  <= cpl_s0_own && !cpl_s0_bad && !rx_cpl_beat.last;
+        cur_ctx_q <= cpl_s0_ctx;
+      end else begin
+        cur_ok_q <= cur_ok_q && !rx_cpl_beat.last;
+      end
+    end else if (timeout_take[cur_ctx_q]) begin
+      cur_ok_q <= 1'b0;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -465,8 +549,9 @@ module bnv_prp_fetch
   // A list read cut at TX by bus master off never gets a completion. It is abandoned like a read
   // that was never sent, without quarantine.
   assign cut_hit = tx_rd_drop_valid && (tx_rd_drop_tag >= RD_TAG_W'(PRP_TAG_BASE)) &&
-      (tx_rd_drop_tag < RD_TAG_W'(PRP_TAG_BASE + NUM_CTX));
-  assign cut_ctx = CTX_W'(tx_rd_drop_tag - RD_TAG_W'(PRP_TAG_BASE));
+      (tx_rd_drop_tag < RD_TAG_W'(DATA_TAG_BASE)) &&
+      (tag_state_q[tx_rd_drop_tag[LIST_TAG_W-1:0]] == TAG_READ);
+  assign cut_ctx = tag_ctx_q[tx_rd_drop_tag[LIST_TAG_W-1:0]];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -486,7 +571,6 @@ module bnv_prp_fetch
   always_comb begin
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
       timeout_read[c] = (state_q[c] == FETCH_READ) && (timer_q[c] >= fw_glb_cfg.read_timeout);
-      timeout_quar[c] = (state_q[c] == FETCH_QUAR) && (timer_q[c] >= fw_glb_cfg.quarantine_timeout);
       // A translated read that bus mastering no longer allows, or whose walk is gone, is dropped
       // before it is sent
       abandon[c] = ((state_q[c] == FETCH_TX) && (!fn_bme[rd_func_q[c][FUNC_IDX_W-1:0]] || dead[c]) &&
@@ -540,6 +624,67 @@ module bnv_prp_fetch
   assign prp_atc_rel_valid = rel_valid_q;
   assign prp_atc_rel = rel_q;
 
+  // A read that ends frees its tag, or quarantines it when a completion can still arrive
+  always_comb begin
+    end_valid = rel_pending && (state_q[rel_ctx] == FETCH_READ);
+    end_tag   = rd_tag_q[rel_ctx];
+    if (cpl_s1_done_q) begin
+      end_quar = 1'b0;
+    end else if (cpl_s1_bad_q) begin
+      end_quar = !cpl_s1_tlp_final_q;
+    end else begin
+      end_quar = !abandon[rel_ctx];
+    end
+  end
+
+  // Quarantine sweep, one tag per cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_ptr_q <= '0;
+      sweep_tag_s1_q <= '0;
+      sweep_elapsed_s1_q <= '0;
+      sweep_restamp_s1_q <= 1'b0;
+    end else begin
+      sweep_ptr_q <= sweep_ptr_q + 1'b1;
+      sweep_tag_s1_q <= sweep_ptr_q;
+      sweep_elapsed_s1_q <= now_q - tag_stamp_q[sweep_ptr_q];
+      sweep_restamp_s1_q <= end_valid && end_quar && (end_tag == sweep_ptr_q);
+    end
+  end
+
+  assign sweep_free = !sweep_restamp_s1_q && (tag_state_q[sweep_tag_s1_q] == TAG_QUAR) &&
+      (sweep_elapsed_s1_q >= STAMP_W'(fw_glb_cfg.quarantine_timeout));
+
+  // Tag states
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_q <= '0;
+      for (int unsigned t = 0; t < NUM_LIST_TAG; t++) begin
+        tag_state_q[t] <= TAG_FREE;
+        tag_ctx_q[t]   <= '0;
+        tag_stamp_q[t] <= '0;
+      end
+    end else begin
+      now_q <= now_q + 1'b1;
+      for (int unsigned t = 0; t < NUM_LIST_TAG; t++) begin
+        if ((cpl_s0_late_end && (cpl_s0_tag == LIST_TAG_W'(t))) ||
+            (sweep_free && (sweep_tag_s1_q == LIST_TAG_W'(t)))) begin
+          tag_state_q[t] <= TAG_FREE;
+        end
+        if (end_valid && (end_tag == LIST_TAG_W'(t))) begin
+          tag_state_q[t] <= end_quar ? TAG_QUAR : TAG_FREE;
+          if (end_quar) begin
+            tag_stamp_q[t] <= now_q;
+          end
+        end
+        if (tx_fire && (next_tag_q == LIST_TAG_W'(t))) begin
+          tag_state_q[t] <= TAG_READ;
+          tag_ctx_q[t]   <= tx_ctx;
+        end
+      end
+    end
+  end
+
   // Per-context state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -570,11 +715,11 @@ module bnv_prp_fetch
         timer_q[c] <= '0;
         chain_q[c] <= '0;
         chained_q[c] <= 1'b0;
+        rd_tag_q[c] <= '0;
       end
     end else begin
       for (int unsigned c = 0; c < NUM_CTX; c++) begin
-        // Timers run while a read or its quarantine is open
-        if ((state_q[c] == FETCH_READ) || (state_q[c] == FETCH_QUAR)) begin
+        if (state_q[c] == FETCH_READ) begin
           timer_q[c] <= timer_q[c] + 1'b1;
         end
 
@@ -627,20 +772,16 @@ module bnv_prp_fetch
 
         // Read sent
         if (tx_fire && (tx_ctx == CTX_W'(c))) begin
-          state_q[c] <= FETCH_READ;
-          timer_q[c] <= '0;
+          state_q[c]  <= FETCH_READ;
+          timer_q[c]  <= '0;
+          rd_tag_q[c] <= next_tag_q;
         end
 
         // Completion beats
-        if (cpl_s0_valid && (cpl_s0_ctx == CTX_W'(c))) begin
-          if (cpl_s0_own) begin
-            recv_q[c] <= recv_q[c] + BYTES_W'({cpl_s0_qw, 3'b000});
-            cpl_pos_q[c] <= cpl_s0_pos + RING_PTR_W'(cpl_s0_qw);
-            tlp_dw_left_q[c] <= cpl_s0_dw_left - 11'd16;
-          end else if ((state_q[c] == FETCH_QUAR) && cpl_s0_tlp_final) begin
-            // Late completion of a timed-out read, dropped
-            state_q[c] <= FETCH_IDLE;
-          end
+        if (cpl_s0_own && (cpl_s0_ctx == CTX_W'(c))) begin
+          recv_q[c] <= recv_q[c] + BYTES_W'({cpl_s0_qw, 3'b000});
+          cpl_pos_q[c] <= cpl_s0_pos + RING_PTR_W'(cpl_s0_qw);
+          tlp_dw_left_q[c] <= cpl_s0_dw_left - 11'd16;
         end
         if (cpl_s1_valid_q && (cpl_s1_ctx_q == CTX_W'(c)) && cpl_s1_write_q &&
             cpl_s1_chain_hit) begin
@@ -651,8 +792,7 @@ module bnv_prp_fetch
             err_q[c] <= 1'b1;
             err_status_q[c] <= ST_DATA_XFER_ERROR;
           end
-          state_q[c] <= cpl_s1_tlp_final_q ? FETCH_IDLE : FETCH_QUAR;
-          timer_q[c] <= '0;
+          state_q[c] <= FETCH_IDLE;
         end
         if (cpl_s1_done_q && (cpl_s1_ctx_q == CTX_W'(c))) begin
           state_q[c] <= FETCH_IDLE;
@@ -669,17 +809,13 @@ module bnv_prp_fetch
           end
         end
 
-        // Timeouts: the tag stays quarantined until its completion or the second timer
+        // Read timeout or abandon. The tag alone stays quarantined.
         if (timeout_take[c]) begin
-          state_q[c] <= abandon[c] ? FETCH_IDLE : FETCH_QUAR;
-          timer_q[c] <= '0;
+          state_q[c] <= FETCH_IDLE;
           if (!discard_q[c]) begin
             err_q[c] <= 1'b1;
             err_status_q[c] <= ST_DATA_XFER_ERROR;
           end
-        end
-        if (timeout_quar[c]) begin
-          state_q[c] <= FETCH_IDLE;
         end
         if (no_bme[c] && !discard_q[c]) begin
           err_q[c] <= 1'b1;
@@ -734,12 +870,12 @@ module bnv_prp_fetch
     end
   end
 
-  // Busy while a list read of the function waits for data. A quarantined read takes none, so it
+  // Busy while a list read of the function waits for data. A quarantined tag takes none, so it
   // does not hold the function's reset.
   always_comb begin
     prp_fn_busy = '0;
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
-      if ((state_q[c] != FETCH_IDLE) && (state_q[c] != FETCH_QUAR)) begin
+      if (state_q[c] != FETCH_IDLE) begin
         prp_fn_busy[rd_func_q[c][FUNC_IDX_W-1:0]] = 1'b1;
       end
     end

@@ -2,7 +2,9 @@
 module bnv_prp_sva
   import bnv_pkg::*;
 #(
-    parameter int unsigned NUM_FUNC = bnv_pkg::FULL_NUM_FUNC
+    parameter int unsigned NUM_FUNC = bnv_pkg::FULL_NUM_FUNC,
+    localparam int unsigned NUM_LIST_TAG = bnv_pkg::DATA_TAG_BASE - bnv_pkg::PRP_TAG_BASE,
+    localparam int unsigned LIST_TAG_W = $clog2(NUM_LIST_TAG)
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,10 +23,27 @@ module bnv_prp_sva
     input logic fetch_tx_valid,
     input logic fetch_tx_ready,
     input tx_hdr_t fetch_tx_hdr,
-    input logic fetch_tx_held
+    input logic fetch_tx_held,
+    input logic [NUM_XCTX-1:0] walk_active,
+    input logic [XCTX_W-1:0] tx_ctx,
+    input logic [NUM_XCTX-1:0][2:0] fetch_state,
+    input logic [NUM_XCTX-1:0][LIST_TAG_W-1:0] fetch_rd_tag,
+    input logic [NUM_LIST_TAG-1:0][1:0] tag_state,
+    input logic [NUM_LIST_TAG-1:0][XCTX_W-1:0] tag_ctx,
+    input logic fetch_tx_fire,
+    input logic [LIST_TAG_W-1:0] next_tag,
+    input logic atc_prp_rsp_valid,
+    input logic atc_prp_rsp_ok,
+    input logic [ATC_REQ_ID_W-1:0] atc_prp_rsp_id,
+    input logic rel_pending,
+    input logic [XCTX_W-1:0] rel_ctx
 );
 
   localparam int unsigned FUNC_IDX_W = (NUM_FUNC > 1) ? $clog2(NUM_FUNC) : 1;
+  localparam logic [2:0] FETCH_ATC = 3'd2;
+  localparam logic [2:0] FETCH_READ = 3'd4;
+  localparam logic [1:0] TAG_FREE = 2'd0;
+  localparam logic [1:0] TAG_READ = 2'd1;
 
   // Bus mastering and the hold state as the header register saw them when it was loaded
   logic [NUM_FUNC-1:0] bme_q;
@@ -53,6 +72,9 @@ module bnv_prp_sva
     prp_tx_valid && !prp_tx_ready |=> prp_tx_valid && $stable(
       prp_tx_hdr
   ));
+
+  // A list read waits at TX only while its walk has a chunk open, so the transfer cannot end first
+  assert property (@(posedge clk) disable iff (!rst_n) prp_tx_valid |-> walk_active[tx_ctx]);
   assert property (@(posedge clk) disable iff (!rst_n)
     fetch_tx_valid && !fetch_tx_ready |=> fetch_tx_valid && $stable(
       fetch_tx_hdr
@@ -74,6 +96,41 @@ module bnv_prp_sva
   // A list read is chosen only with bus mastering on, unless it was offered before the clear
   assert property (@(posedge clk) disable iff (!rst_n)
     prp_tx_valid && !tx_held_q |-> bme_q[prp_tx_hdr.func[FUNC_IDX_W-1:0]] || load_held_q);
+
+  // Tag ownership: a tag in use belongs to exactly the context whose read carries it
+  for (genvar t = 0; t < NUM_LIST_TAG; t++) begin : g_tag
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (tag_state[t] == TAG_READ) |->
+        (fetch_state[tag_ctx[t]] == FETCH_READ) && (fetch_rd_tag[tag_ctx[t]] == LIST_TAG_W'(t)));
+  end
+  for (genvar c = 0; c < NUM_XCTX; c++) begin : g_ctx
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (fetch_state[c] == FETCH_READ) |->
+        (tag_state[fetch_rd_tag[c]] == TAG_READ) && (tag_ctx[fetch_rd_tag[c]] == XCTX_W'(c)));
+  end
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_tx_fire |-> tag_state[next_tag] == TAG_FREE);
+
+  // One release per translated list block
+  logic [NUM_XCTX-1:0] xlate_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xlate_held_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NUM_XCTX; c++) begin
+        if (rel_pending && (rel_ctx == XCTX_W'(c))) begin
+          xlate_held_q[c] <= 1'b0;
+        end
+        if (atc_prp_rsp_valid && atc_prp_rsp_ok && (atc_prp_rsp_id == ATC_REQ_ID_W'(c)) &&
+            (fetch_state[c] == FETCH_ATC)) begin
+          xlate_held_q[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) rel_pending |-> xlate_held_q[rel_ctx]);
 
   // The output FIFO never overflows, because stage 0 counts the pipeline
   assert property (@(posedge clk) disable iff (!rst_n) out_push_valid |-> out_push_ready);
@@ -100,5 +157,18 @@ bind bnv_prp bnv_prp_sva #(
     .fetch_tx_valid(fetch_tx_valid),
     .fetch_tx_ready(fetch_tx_ready),
     .fetch_tx_hdr(fetch_tx_hdr),
-    .fetch_tx_held(u_fetch.tx_hold_q)
+    .fetch_tx_held(u_fetch.tx_hold_q),
+    .walk_active(active_q),
+    .tx_ctx(tx_ctx_q),
+    .fetch_state(u_fetch.state_q),
+    .fetch_rd_tag(u_fetch.rd_tag_q),
+    .tag_state(u_fetch.tag_state_q),
+    .tag_ctx(u_fetch.tag_ctx_q),
+    .fetch_tx_fire(u_fetch.tx_fire),
+    .next_tag(u_fetch.next_tag_q),
+    .atc_prp_rsp_valid(atc_prp_rsp_valid),
+    .atc_prp_rsp_ok(atc_prp_rsp.ok),
+    .atc_prp_rsp_id(atc_prp_rsp.id),
+    .rel_pending(u_fetch.rel_pending),
+    .rel_ctx(u_fetch.rel_ctx)
 );
