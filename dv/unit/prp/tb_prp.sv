@@ -149,6 +149,7 @@ module tb_prp;
     int sent;
     int wait_cycles;
     logic [15:0] rid;
+    int bad_kind;
   } read_t;
   read_t reads[$];
   bit delay_first = 0;
@@ -159,6 +160,18 @@ module tb_prp;
   bit len0_active = 0;
   int len0_reads = 0;
   int rx_beats_left = 0;
+
+  // A list read answered by one two-beat completion whose first beat fails a check: 1 for a byte
+  // count 4 above the payload, 2 for 4 below, 3 for a wrong requester ID
+  int bad_cpl_at[longint unsigned];
+  int bad_cpl_sent = 0;
+  int rx_bad_kind = 0;
+
+  // The first list read of function 0 is answered only after lost_cycles, long after its timeout
+  bit lost_first = 0;
+  int lost_cycles = 0;
+  int lost_tag = -1;
+  bit lost_answered = 0;
   int rx_read = -1;
   int rx_chunk_bytes = 0;
   int rx_chunk_sent = 0;
@@ -211,6 +224,19 @@ module tb_prp;
         delay_first   = 0;
       end
       r.rid = fn_rid[prp_tx_hdr.func];
+      r.bad_kind = 0;
+      if (bad_cpl_at.exists(r.addr)) begin
+        r.bad_kind = bad_cpl_at[r.addr];
+        bad_cpl_at.delete(r.addr);
+      end
+      // The lost read keeps its tag quarantined, so no other read may carry it until it is answered
+      if (lost_tag >= 0 && !lost_answered && int'(prp_tx_hdr.tag) == lost_tag)
+        fail($sformatf("quarantined tag %0d reused", lost_tag));
+      if (lost_first && prp_tx_hdr.func == '0) begin
+        lost_first = 0;
+        lost_tag = int'(prp_tx_hdr.tag);
+        r.wait_cycles = lost_cycles;
+      end
       // Function 1's list reads stay open long enough to be cut in the bus master test
       if (test_name == "prp_bme" && prp_tx_hdr.func == 1) r.wait_cycles = 100 + rnd(300);
       reads_seen++;
@@ -218,29 +244,48 @@ module tb_prp;
     end
   end
 
-  // Every list read lies in a list page of a command that used its context and had not ended
-  // before the read was offered
+  // The command whose list holds a read, as list pages are never shared
+  function automatic int list_cmd(longint unsigned addr, int bytes, int func);
+    foreach (cmds[ci]) if (cmds[ci].func == func && in_lists(ci, addr, bytes)) return ci;
+    return -1;
+  endfunction
+
+  // Every list read lies in a list page of a command that had not ended when the read was first
+  // offered. In every cycle it is offered, a context must hold a transfer of that command that the
+  // DMA side still runs, or whose chunk is still open, and the command must not have failed.
+  int snap_cmd[NUM_XCTX];
+  bit snap_ok[NUM_XCTX];
+  int late_reads = 0;
+
+  always @(negedge clk) begin
+    for (int k = 0; k < NUM_XCTX; k++) begin
+      snap_cmd[k] = (ctx_job[k] >= 0) ? jobs[ctx_job[k]].cmd : -1;
+      snap_ok[k]  = (ctx_job[k] >= 0) && ((!ctx_stop[k]) || jobs[ctx_job[k]].waiting);
+    end
+  end
+
   always @(posedge clk) begin
-    if (rst_n && prp_tx_valid && !tx_held_q && prp_tx_hdr.tag >= 8'(PRP_TAG_BASE) &&
-        prp_tx_hdr.tag < 8'(PRP_TAG_BASE + NUM_XCTX)) begin
-      int c;
+    if (rst_n && prp_tx_valid) begin
       longint unsigned a;
       int bytes;
-      bit found;
-      c = int'(prp_tx_hdr.tag) - PRP_TAG_BASE;
+      int ci;
+      bit held;
       a = prp_tx_hdr.addr ^ XLATE;
       bytes = int'(prp_tx_hdr.len_dw) * 4;
-      found = 0;
-      if (ctx_err_open[c])
-        fail($sformatf("list read of context %0d after its error %h", c, ctx_err_status[c]));
-      foreach (ctx_cmds[c][k]) begin
-        int ci;
-        bit live;
-        ci   = ctx_cmds[c][k];
-        live = (cmd_end[ci] < 0) || (cmd_end[ci] >= $time);
-        if (live && cmds[ci].func == int'(prp_tx_hdr.func) && in_lists(ci, a, bytes)) found = 1;
+      ci = list_cmd(a, bytes, int'(prp_tx_hdr.func));
+      if (ci < 0) begin
+        fail($sformatf("list read at %h in no list of its function", a));
+      end else begin
+        if (!tx_held_q && cmd_end[ci] >= 0 && cmd_end[ci] < $time)
+          fail($sformatf("list read of command %0d at %h after it ended", ci, a));
+        if (cmd_err_open.exists(ci)) fail($sformatf("list read of command %0d after its error", ci));
+        held = 0;
+        foreach (snap_cmd[k]) if (snap_cmd[k] == ci && snap_ok[k]) held = 1;
+        if (!held) begin
+          late_reads++;
+          fail($sformatf("list read of command %0d at %h offered after its transfer ended", ci, a));
+        end
       end
-      if (!found) fail($sformatf("list read of context %0d at %h in no running list", c, a));
     end
   end
 
@@ -263,6 +308,14 @@ module tb_prp;
             left = reads[rx_read].bytes - reads[rx_read].sent;
             rx_chunk_bytes = (left < to_rcb) ? left : ((rnd(2) == 0) ? to_rcb : left);
             rx_chunk_sent = 0;
+            rx_bad_kind = 0;
+            if (reads[rx_read].bad_kind != 0 && reads[rx_read].sent == 0) begin
+              rx_chunk_bytes = left;
+              rx_bad_kind = reads[rx_read].bad_kind;
+              bad_cpl_sent++;
+              if (left != 128 || (a % 64) != 0) fail("bad completion is not one of two whole beats");
+            end
+            if (int'(reads[rx_read].tag) == lost_tag) lost_answered = 1;
             // A completion of a 512-byte list read whose Length field is 0 (1,024 dwords), with one
             // extra beat, so a decoder that reads the field as zero sees a complete block
             len0_active = 0;
@@ -281,10 +334,11 @@ module tb_prp;
         a = reads[rx_read].addr + reads[rx_read].sent;
         rx_prp_cpl_valid <= 1'b1;
         rx_cpl_beat.tag <= reads[rx_read].tag;
-        rx_cpl_beat.req_id <= reads[rx_read].rid;
+        rx_cpl_beat.req_id <= reads[rx_read].rid ^ ((rx_bad_kind == 3) ? 16'h0004 : 16'h0000);
         rx_cpl_beat.status <= CPL_SC;
         rx_cpl_beat.byte_count <= len0_active ? 12'd512 :
-            12'(reads[rx_read].bytes - reads[rx_read].sent + rx_chunk_sent);
+            12'(reads[rx_read].bytes - reads[rx_read].sent + rx_chunk_sent +
+                ((rx_bad_kind == 1) ? 4 : 0) - ((rx_bad_kind == 2) ? 4 : 0));
         rx_cpl_beat.lower_addr <= 7'(a - rx_chunk_sent);
         rx_cpl_beat.len_dw <= len0_active ? 10'd0 : 10'(rx_chunk_bytes / 4);
         rx_cpl_beat.has_data <= 1'b1;
@@ -506,10 +560,7 @@ module tb_prp;
   assign prp_dma_seg_ready = rst_n && (stall_seg == 0);
 
   always @(posedge clk) begin
-    if (rst_n && dma_prp_req_valid && dma_prp_req_ready) begin
-      ctx_err_open[req_q[0].ctx] <= 1'b0;
-      void'(req_q.pop_front());
-    end
+    if (rst_n && dma_prp_req_valid && dma_prp_req_ready) void'(req_q.pop_front());
     stall_seg <= (rnd(5) == 0) ? 1 : 0;
   end
 
@@ -537,8 +588,7 @@ module tb_prp;
   // Walk ends. From the cycle a transfer's error segment is first offered, no list read of its
   // context may wait at TX or be offered until the context takes its next request.
   bit seg_held_q = 0;
-  bit ctx_err_open[NUM_XCTX];
-  logic [STATUS_W-1:0] ctx_err_status[NUM_XCTX];
+  bit cmd_err_open[int];
   longint cmd_end[$];
   int ctx_cmds[NUM_XCTX][$];
 
@@ -549,11 +599,11 @@ module tb_prp;
     j = ctx_job[c];
     if (j < 0) return;
     if (prp_dma_seg.err) begin
-      if (prp_tx_valid && prp_tx_hdr.tag == 8'(PRP_TAG_BASE + c))
+      if (prp_tx_valid &&
+          in_lists(jobs[j].cmd, prp_tx_hdr.addr ^ XLATE, int'(prp_tx_hdr.len_dw) * 4))
         fail($sformatf(
              "list read of context %0d waits as its walk ends with %h", c, prp_dma_seg.status));
-      ctx_err_open[c]   <= 1'b1;
-      ctx_err_status[c] <= prp_dma_seg.status;
+      cmd_err_open[jobs[j].cmd] = 1;
       cmd_end[jobs[j].cmd] = $time;
     end else if (prp_dma_seg.last && jobs[j].sent == jobs[j].xfer_off + jobs[j].xfer_len &&
                  cmd_xfer_lens[jobs[j].cmd].size() == 0) begin
@@ -639,6 +689,11 @@ module tb_prp;
   int cmd_busy[$];
   int cmd_xfer_lens[$][$];
   int cmd_skip[$];
+  int cmd_after[$];
+  int cmd_ready_at[$];
+  int cmd_done_cycle[$];
+  bit ctx_lowest = 0;
+  int xfer_gap = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -655,14 +710,18 @@ module tb_prp;
             cmd_xfer_lens[jobs[j].cmd] = {};
           end
           cmd_busy[jobs[j].cmd] = 0;
+          cmd_ready_at[jobs[j].cmd] = cycle_count + xfer_gap;
+          if (cmd_xfer_lens[jobs[j].cmd].size() == 0) cmd_done_cycle[jobs[j].cmd] = cycle_count;
         end
       end
       foreach (cmds[i]) begin
-        if (!cmd_busy[i] && cmd_xfer_lens[i].size() > 0) begin
+        if (!cmd_busy[i] && cmd_xfer_lens[i].size() > 0 && cycle_count >= cmd_ready_at[i] &&
+            (cmd_after[i] < 0 || cmd_done_cycle[cmd_after[i]] >= 0)) begin
           int free_ctx;
           free_ctx = -1;
           for (int k = 0; k < NUM_XCTX; k++)
-          if (ctx_job[k] < 0 && ctx_rest[k] == 0 && free_ctx < 0 && rnd(3) == 0) free_ctx = k;
+          if (ctx_job[k] < 0 && ctx_rest[k] == 0 && free_ctx < 0 && (ctx_lowest || rnd(3) == 0))
+            free_ctx = k;
           if (free_ctx >= 0) begin
             job_t jb;
             jb.cmd = i;
@@ -725,6 +784,9 @@ module tb_prp;
     cmd_busy.push_back(0);
     cmd_xfer_lens.push_back(lens);
     cmd_skip.push_back(0);
+    cmd_after.push_back(-1);
+    cmd_ready_at.push_back(0);
+    cmd_done_cycle.push_back(-1);
     cmd_end.push_back(-1);
     xfers_total += lens.size();
   endtask
@@ -762,6 +824,7 @@ module tb_prp;
 
   // Walks that fail while a list read of their context is chosen but not yet sent
   int race_cmds[$];
+  int bad_cmds[$];
   int race_hits[int];
   int stale_pending = 0;
 
@@ -1022,6 +1085,47 @@ module tb_prp;
           end
         end
       join_none
+    end else if (test_name == "prp_quar_tag") begin
+      // Function 0's first list read is lost and its tag stays quarantined for far longer than the
+      // test. Function 1 then runs twenty list commands one after another, every one of them on the
+      // lowest free context, which is the one the lost read was sent from.
+      fw_glb_cfg.quarantine_timeout = 24'd1_000_000;
+      ctx_lowest = 1;
+      lost_first = 1;
+      lost_cycles = 60000;
+      add_cmd(0, 32768, 0, 0, 0, 1);
+      cmds[0].expect_err_at = 4096;
+      cmds[0].expect_status = ST_DATA_XFER_ERROR;
+      for (int i = 1; i <= 20; i++) begin
+        add_cmd(1, 24576, 0, 8 * rnd(500), 0, 1);
+        cmd_after[i] = i - 1;
+      end
+    end else if (test_name == "prp_cpl_bad_beat") begin
+      // Function 1's walks leave its list entries in the ring of context 0. Each command of
+      // function 0 then takes that context, and its first list read of 128 bytes is answered by one
+      // two-beat completion whose first beat fails a check. Unwritten slots would hand function
+      // 1's pages to function 0.
+      ctx_lowest = 1;
+      fn_mrrs[0] = 3'd0;
+      for (int v = 0; v < 3; v++) begin
+        add_cmd(1, 65536, 0, 0, 0, 1);
+        if (cmds.size() > 1) cmd_after[cmds.size()-1] = cmds.size() - 2;
+        add_cmd(0, 131072, 0, 0, 0, 1);
+        cmd_after[cmds.size()-1] = cmds.size() - 2;
+        bad_cpl_at[cmds[cmds.size()-1].prp2] = v + 1;
+        bad_cmds.push_back(cmds.size() - 1);
+        cmds[cmds.size()-1].expect_err_at = 4096;
+        cmds[cmds.size()-1].expect_status = ST_DATA_XFER_ERROR;
+      end
+      // A good command of function 0 on the same context afterwards
+      add_cmd(0, 65536, 0, 'h40, 0, 2);
+      cmd_after[cmds.size()-1] = cmds.size() - 2;
+    end else if (test_name == "prp_xfer_end") begin
+      // Commands split into several XFERs, with a pause between them, so a prefetch read chosen
+      // just before a transfer ends and held at TX is seen while no transfer of its command runs
+      xfer_gap = 50;
+      for (int i = 0; i < 24; i++)
+      add_cmd(0, 1024 * 1024, 4 * rnd(1024), 8 * rnd(512), 0, 6 + rnd(6));
     end else if (test_name == "prp_quarantine") begin
       // The list read times out and its completion comes long after both transfers have ended
       add_cmd(0, 65536, 0, 'h40, 0, 1);
@@ -1097,6 +1201,33 @@ module tb_prp;
       if (stop_active == 0) fail("no transfer was stopped with a chunk open");
       if (stop_kept == 0) fail("no transfer was stopped between chunks");
     end
+    if (test_name == "prp_quar_tag") begin
+      int last_done;
+      last_done = 0;
+      foreach (cmd_done_cycle[i]) if (cmd_done_cycle[i] > last_done) last_done = cmd_done_cycle[i];
+      $display("prp: lost read tag %0d, last command done at cycle %0d", lost_tag, last_done);
+      if (lost_tag < 0) fail("no list read of function 0 was lost");
+      if (!lost_answered) fail("the lost read was never answered");
+      if (!cmd_failed(0)) fail("the command of the lost read did not fail");
+      // Far below the quarantine time and the late answer
+      if (last_done == 0 || last_done > 30000)
+        fail($sformatf("commands of function 1 done only at cycle %0d", last_done));
+      foreach (ctx_cmds[0][k]) if (ctx_cmds[0][k] == 1) lost_tag = -2;
+      if (lost_tag != -2) fail("function 1 never ran on the context of the lost read");
+    end
+    if (test_name == "prp_cpl_bad_beat") begin
+      $display("prp: %0d completions with a bad first beat sent", bad_cpl_sent);
+      if (bad_cpl_sent != 3) fail("not every bad completion was sent");
+      foreach (bad_cmds[k])
+      if (!cmd_failed(bad_cmds[k])) fail($sformatf("command %0d did not fail", bad_cmds[k]));
+      foreach (bad_cmds[k]) begin
+        bit on_zero;
+        on_zero = 0;
+        foreach (ctx_cmds[0][i]) if (ctx_cmds[0][i] == bad_cmds[k]) on_zero = 1;
+        if (!on_zero) fail($sformatf("command %0d did not run on context 0", bad_cmds[k]));
+      end
+    end
+    if (test_name == "prp_xfer_end") $display("prp: %0d list reads offered late", late_reads);
     if (test_name == "prp_stale" && stale_errors == 0)
       fail("no list walk of the reset function ended with Command Abort Requested");
     if (test_name == "prp_timeout") begin
