@@ -242,11 +242,18 @@ Data movement
 -------------
 
 ``bnv_prp`` keeps a cursor per tag, so a command that the back end splits into several XFERs
-continues its PRP walk where it stopped. The XFER carries the command's total length, because
-only the total says whether PRP2 is a data pointer or a list pointer. List pages are prefetched
-in blocks of up to 512 bytes. Each list read takes a free tag from the PRP engine's 32, not a tag
-of its context, so a tag quarantined after a timeout or a bad completion keeps only itself out of
-use and the context takes its next walk at once.
+continues its PRP walk where it stopped. The XFER carries the command's total length, because only
+the total says whether PRP2 is a data pointer or a list pointer. List pages are prefetched in blocks
+of up to 512 bytes. Each list read takes a free tag from the PRP engine's 32, not a tag of its
+context, so a tag quarantined after a timeout or a bad completion keeps only itself out of use and
+the context takes its next walk at once. A list read that is still open when its walk ends is handed
+to its tag in the same way, and the context is idle as soon as no beat of the read is in the
+completion pipeline. The tag keeps the read's function and translation epoch. It drops the
+completion when it arrives, is quarantined once ``READ_TIMEOUT`` has passed since the read's issue,
+and releases the translation to the cache after either event. For example, when function 0's
+transfer is stopped between chunks with a list read open and the host never answers it, function
+63's next walk on that context reads its list at once instead of waiting ``READ_TIMEOUT`` for
+function 0's read.
 
 A walk can fail while the prefetcher is translating or sending the next block of its list. We
 drop such a block once its walk has ended or its context has taken a new walk, and the walker does

@@ -630,7 +630,10 @@ Its tag is quarantined until the completion arrives, which is then dropped, or u
 A quarantined tag keeps only itself out of use. The transfer context or SQ that issued the read is
 free for other work as soon as the read has ended, and later reads take other free tags of the
 owner's range. For example, a PRP list read takes any free tag of 64 to 95, whichever transfer
-context it serves.
+context it serves. A PRP list read that is still open when its transfer ends frees its transfer
+context at once. The read keeps its tag, its completion is dropped on arrival, and its tag is
+quarantined as above if the completion has not fully arrived within ``READ_TIMEOUT`` cycles of the
+read's issue.
 
 An MRd cut at the bus master cutoff never reaches the host, so no completion can come for it. Its
 read ends with an error within 160 cycles of the cut, without waiting for ``READ_TIMEOUT``, and

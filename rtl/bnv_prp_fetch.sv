@@ -4,7 +4,8 @@
 // A block never crosses the list page end or a 4 KiB granule, and when it ends on the last qword of
 // a list page that still has data behind it, that qword is the chain to the next list page.
 // List reads take their tags from a pool of 32, so a tag quarantined after a timeout holds back
-// only itself and its context is free for the next walk at once.
+// only itself. A read still open when its walk ends is handed to its tag, which then drops the
+// completion, times the read out and releases its translation, and the context is free at once.
 module bnv_prp_fetch
   import bnv_pkg::*;
 #(
@@ -97,9 +98,10 @@ module bnv_prp_fetch
   } fetch_state_e;
 
   typedef enum logic [1:0] {
-    TAG_FREE = 2'd0,
-    TAG_READ = 2'd1,
-    TAG_QUAR = 2'd2
+    TAG_FREE   = 2'd0,
+    TAG_READ   = 2'd1,
+    TAG_QUAR   = 2'd2,
+    TAG_ORPHAN = 2'd3
   } tag_state_e;
 
   // Per-context fetch state
@@ -135,6 +137,12 @@ module bnv_prp_fetch
   tag_state_e [NUM_LIST_TAG-1:0] tag_state_q;
   logic [NUM_LIST_TAG-1:0][CTX_W-1:0] tag_ctx_q;
   logic [NUM_LIST_TAG-1:0][STAMP_W-1:0] tag_stamp_q;
+  logic [NUM_LIST_TAG-1:0][FUNC_W-1:0] tag_func_q;
+  logic [NUM_LIST_TAG-1:0][EPOCH_W-1:0] tag_epoch_q;
+  logic [NUM_LIST_TAG-1:0] tag_owed_q;
+  logic [NUM_LIST_TAG-1:0] tag_handoff;
+  logic [NUM_LIST_TAG-1:0] tag_stamp_wr;
+  logic [NUM_LIST_TAG-1:0] tag_ended;
   logic [LIST_TAG_W-1:0] next_tag_q;
   logic next_tag_ok_q;
   logic [LIST_TAG_W-1:0] free_tag;
@@ -148,6 +156,10 @@ module bnv_prp_fetch
   logic [LIST_TAG_W-1:0] sweep_tag_s1_q;
   logic [STAMP_W-1:0] sweep_elapsed_s1_q;
   logic sweep_free;
+  logic sweep_expire;
+  logic orphan_cut;
+  logic owed_found;
+  logic [LIST_TAG_W-1:0] owed_tag;
 
   // Block selection
   logic [NUM_CTX-1:0] want;
@@ -224,8 +236,10 @@ module bnv_prp_fetch
   // Release and timeouts
   logic [NUM_CTX-1:0] timeout_read;
   logic [NUM_CTX-1:0] timeout_take;
+  logic [NUM_CTX-1:0] handoff;
 
   logic rel_pending;
+  logic rel_ctx_valid;
   logic [CTX_W-1:0] rel_ctx;
 
   logic [NUM_CTX-1:0] ctx_bme_q;
@@ -346,7 +360,7 @@ module bnv_prp_fetch
     free_found = 1'b0;
     free_tag   = '0;
     for (int unsigned t = 0; t < NUM_LIST_TAG; t++) begin
-      if (!free_found && (tag_state_q[t] == TAG_FREE) &&
+      if (!free_found && (tag_state_q[t] == TAG_FREE) && !tag_owed_q[t] &&
           !(next_tag_ok_q && (next_tag_q == LIST_TAG_W'(t)))) begin
         free_found = 1'b1;
         free_tag   = LIST_TAG_W'(t);
@@ -448,8 +462,9 @@ module bnv_prp_fetch
     cpl_s0_tlp_final = rx_cpl_beat.last &&
         ((rx_cpl_beat.status != CPL_SC) || !rx_cpl_beat.has_data ||
          (cpl_s0_byte_count <= {cpl_s0_len_dw, 2'b00}));
-    // Late completion of a quarantined tag, dropped
-    cpl_s0_late_end = cpl_s0_valid && (tag_state_q[cpl_s0_tag] == TAG_QUAR) && cpl_s0_tlp_final;
+    // Late completion of a quarantined or handed-off tag, dropped
+    cpl_s0_late_end = cpl_s0_valid && cpl_s0_tlp_final &&
+        ((tag_state_q[cpl_s0_tag] == TAG_QUAR) || (tag_state_q[cpl_s0_tag] == TAG_ORPHAN));
   end
 
   // Whether the completion in progress had its first beat accepted. A read that ends between its
@@ -465,7 +480,7 @@ module bnv_prp_fetch
       end else begin
         cur_ok_q <= cur_ok_q && !rx_cpl_beat.last;
       end
-    end else if (timeout_take[cur_ctx_q]) begin
+    end else if (timeout_take[cur_ctx_q] || handoff[cur_ctx_q]) begin
       cur_ok_q <= 1'b0;
     end
   end
@@ -552,6 +567,9 @@ module bnv_prp_fetch
       (tx_rd_drop_tag < RD_TAG_W'(DATA_TAG_BASE)) &&
       (tag_state_q[tx_rd_drop_tag[LIST_TAG_W-1:0]] == TAG_READ);
   assign cut_ctx = tag_ctx_q[tx_rd_drop_tag[LIST_TAG_W-1:0]];
+  assign orphan_cut = tx_rd_drop_valid && (tx_rd_drop_tag >= RD_TAG_W'(PRP_TAG_BASE)) &&
+      (tx_rd_drop_tag < RD_TAG_W'(DATA_TAG_BASE)) &&
+      (tag_state_q[tx_rd_drop_tag[LIST_TAG_W-1:0]] == TAG_ORPHAN);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -575,21 +593,28 @@ module bnv_prp_fetch
       // before it is sent
       abandon[c] = ((state_q[c] == FETCH_TX) && (!fn_bme[rd_func_q[c][FUNC_IDX_W-1:0]] || dead[c]) &&
           !(tx_hold_q && (tx_hold_ctx_q == CTX_W'(c)))) || ((state_q[c] == FETCH_READ) && cut_q[c]);
+      // A sent read whose walk is gone goes to its tag. It waits while a beat of it is in the
+      // completion pipeline, and a timeout or cut in the same cycle ends it here instead.
+      handoff[c] = (state_q[c] == FETCH_READ) && dead[c] && !timeout_read[c] && !cut_q[c] &&
+          !(cut_hit && (cut_ctx == CTX_W'(c))) &&
+          !(cpl_s0_valid && (cpl_s0_ctx == CTX_W'(c))) &&
+          !(cpl_s1_valid_q && (cpl_s1_ctx_q == CTX_W'(c)));
     end
   end
 
-  // One release per list read: on its last completion, on an error or on its timeout
+  // One release per list read: on its last completion, on an error or on its timeout. Reads held
+  // by a context go first, and a handed-off read releases from its tag when the port is free.
   always_comb begin
-    rel_pending = 1'b0;
+    rel_ctx_valid = 1'b0;
     rel_ctx = cpl_s1_ctx_q;
     if (cpl_s1_done_q || cpl_s1_bad_q) begin
-      rel_pending = 1'b1;
+      rel_ctx_valid = 1'b1;
     end else begin
       for (int unsigned c = 0; c < NUM_CTX; c++) begin
-        if (!rel_pending && (timeout_read[c] || abandon[c]) &&
+        if (!rel_ctx_valid && (timeout_read[c] || abandon[c]) &&
             !(cpl_s0_valid && (cpl_s0_ctx == CTX_W'(c))) &&
             !(cpl_s1_valid_q && (cpl_s1_ctx_q == CTX_W'(c)))) begin
-          rel_pending = 1'b1;
+          rel_ctx_valid = 1'b1;
           rel_ctx = CTX_W'(c);
         end
       end
@@ -597,9 +622,22 @@ module bnv_prp_fetch
   end
 
   always_comb begin
+    owed_found = 1'b0;
+    owed_tag   = '0;
+    for (int unsigned t = 0; t < NUM_LIST_TAG; t++) begin
+      if (!owed_found && tag_owed_q[t]) begin
+        owed_found = 1'b1;
+        owed_tag   = LIST_TAG_W'(t);
+      end
+    end
+  end
+
+  assign rel_pending = rel_ctx_valid || owed_found;
+
+  always_comb begin
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
-      timeout_take[c] = (timeout_read[c] || abandon[c]) && !(cpl_s1_done_q || cpl_s1_bad_q) &&
-          (rel_ctx == CTX_W'(c));
+      timeout_take[c] = rel_ctx_valid && (timeout_read[c] || abandon[c]) &&
+          !(cpl_s1_done_q || cpl_s1_bad_q) && (rel_ctx == CTX_W'(c));
     end
   end
 
@@ -614,9 +652,12 @@ module bnv_prp_fetch
       rel_q <= '0;
     end else begin
       rel_valid_q <= rel_pending;
-      if (rel_pending) begin
+      if (rel_ctx_valid) begin
         rel_q.func  <= rd_func_q[rel_ctx];
         rel_q.epoch <= epoch_q[rel_ctx];
+      end else if (owed_found) begin
+        rel_q.func  <= tag_func_q[owed_tag];
+        rel_q.epoch <= tag_epoch_q[owed_tag];
       end
     end
   end
@@ -626,7 +667,7 @@ module bnv_prp_fetch
 
   // A read that ends frees its tag, or quarantines it when a completion can still arrive
   always_comb begin
-    end_valid = rel_pending && (state_q[rel_ctx] == FETCH_READ);
+    end_valid = rel_ctx_valid && (state_q[rel_ctx] == FETCH_READ);
     end_tag   = rd_tag_q[rel_ctx];
     if (cpl_s1_done_q) begin
       end_quar = 1'b0;
@@ -637,7 +678,23 @@ module bnv_prp_fetch
     end
   end
 
-  // Quarantine sweep, one tag per cycle
+  // Per-tag events. A handed-off read ends on its last completion, on a cut at TX or on its read
+  // timeout, and then owes its release.
+  always_comb begin
+    for (int unsigned t = 0; t < NUM_LIST_TAG; t++) begin
+      tag_handoff[t] = (tag_state_q[t] == TAG_READ) && handoff[tag_ctx_q[t]];
+      tag_stamp_wr[t] = (tx_fire && (next_tag_q == LIST_TAG_W'(t))) ||
+          (end_valid && end_quar && (end_tag == LIST_TAG_W'(t))) ||
+          (sweep_expire && (sweep_tag_s1_q == LIST_TAG_W'(t)));
+      tag_ended[t] = (tag_state_q[t] == TAG_ORPHAN) &&
+          ((cpl_s0_late_end && (cpl_s0_tag == LIST_TAG_W'(t))) ||
+           (orphan_cut && (tx_rd_drop_tag[LIST_TAG_W-1:0] == LIST_TAG_W'(t))) ||
+           (sweep_expire && (sweep_tag_s1_q == LIST_TAG_W'(t))));
+    end
+  end
+
+  // Timeout sweep, one tag per cycle. A stamp holds the issue cycle of a read and the start of a
+  // quarantine, so the sweep times both.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sweep_ptr_q <= '0;
@@ -648,12 +705,14 @@ module bnv_prp_fetch
       sweep_ptr_q <= sweep_ptr_q + 1'b1;
       sweep_tag_s1_q <= sweep_ptr_q;
       sweep_elapsed_s1_q <= now_q - tag_stamp_q[sweep_ptr_q];
-      sweep_restamp_s1_q <= end_valid && end_quar && (end_tag == sweep_ptr_q);
+      sweep_restamp_s1_q <= tag_stamp_wr[sweep_ptr_q];
     end
   end
 
   assign sweep_free = !sweep_restamp_s1_q && (tag_state_q[sweep_tag_s1_q] == TAG_QUAR) &&
       (sweep_elapsed_s1_q >= STAMP_W'(fw_glb_cfg.quarantine_timeout));
+  assign sweep_expire = !sweep_restamp_s1_q && (tag_state_q[sweep_tag_s1_q] == TAG_ORPHAN) &&
+      (sweep_elapsed_s1_q >= STAMP_W'(fw_glb_cfg.read_timeout));
 
   // Tag states
   always_ff @(posedge clk or negedge rst_n) begin
@@ -663,23 +722,43 @@ module bnv_prp_fetch
         tag_state_q[t] <= TAG_FREE;
         tag_ctx_q[t]   <= '0;
         tag_stamp_q[t] <= '0;
+        tag_func_q[t]  <= '0;
+        tag_epoch_q[t] <= '0;
+        tag_owed_q[t]  <= 1'b0;
       end
     end else begin
       now_q <= now_q + 1'b1;
       for (int unsigned t = 0; t < NUM_LIST_TAG; t++) begin
+        if (tag_stamp_wr[t]) begin
+          tag_stamp_q[t] <= now_q;
+        end
+
+        // Release owed by a handed-off read
+        if (tag_ended[t]) begin
+          tag_owed_q[t] <= 1'b1;
+        end else if (!rel_ctx_valid && owed_found && (owed_tag == LIST_TAG_W'(t))) begin
+          tag_owed_q[t] <= 1'b0;
+        end
+
+        if (sweep_expire && (sweep_tag_s1_q == LIST_TAG_W'(t))) begin
+          tag_state_q[t] <= TAG_QUAR;
+        end
         if ((cpl_s0_late_end && (cpl_s0_tag == LIST_TAG_W'(t))) ||
+            (orphan_cut && (tx_rd_drop_tag[LIST_TAG_W-1:0] == LIST_TAG_W'(t))) ||
             (sweep_free && (sweep_tag_s1_q == LIST_TAG_W'(t)))) begin
           tag_state_q[t] <= TAG_FREE;
         end
+        if (tag_handoff[t]) begin
+          tag_state_q[t] <= TAG_ORPHAN;
+        end
         if (end_valid && (end_tag == LIST_TAG_W'(t))) begin
           tag_state_q[t] <= end_quar ? TAG_QUAR : TAG_FREE;
-          if (end_quar) begin
-            tag_stamp_q[t] <= now_q;
-          end
         end
         if (tx_fire && (next_tag_q == LIST_TAG_W'(t))) begin
           tag_state_q[t] <= TAG_READ;
           tag_ctx_q[t]   <= tx_ctx;
+          tag_func_q[t]  <= rd_func_q[tx_ctx];
+          tag_epoch_q[t] <= epoch_q[tx_ctx];
         end
       end
     end
@@ -809,6 +888,15 @@ module bnv_prp_fetch
           end
         end
 
+        // Read handed to its tag. The block it was to fill is given back, so the walk stays
+        // consistent should it be continued.
+        if (handoff[c]) begin
+          state_q[c] <= FETCH_IDLE;
+          if (!discard_q[c]) begin
+            wp_q[c] <= block_base_q[c];
+          end
+        end
+
         // Read timeout or abandon. The tag alone stays quarantined.
         if (timeout_take[c]) begin
           state_q[c] <= FETCH_IDLE;
@@ -826,7 +914,8 @@ module bnv_prp_fetch
           err_status_q[c] <= ST_ABORT_REQUESTED;
         end
 
-        // A new walk takes over the context, and a read still open is dropped on arrival
+        // A new walk takes over the context, and a read still open goes to its tag once no beat of
+        // it is in the pipeline
         if (start_valid && (start_ctx == CTX_W'(c))) begin
           func_q[c] <= start_func;
           gen_q[c] <= start_gen;
@@ -838,7 +927,7 @@ module bnv_prp_fetch
           fill_q[c] <= '0;
           err_q[c] <= 1'b0;
           err_status_q[c] <= ST_SUCCESS;
-          discard_q[c] <= (state_q[c] != FETCH_IDLE) &&
+          discard_q[c] <= (state_q[c] != FETCH_IDLE) && !handoff[c] &&
               !((cpl_s1_done_q || cpl_s1_bad_q) && (cpl_s1_ctx_q == CTX_W'(c)));
         end
       end
@@ -870,13 +959,18 @@ module bnv_prp_fetch
     end
   end
 
-  // Busy while a list read of the function waits for data. A quarantined tag takes none, so it
-  // does not hold the function's reset.
+  // Busy while a list read of the function waits for data or its release, also once handed to its
+  // tag. A quarantined tag takes none, so it does not hold the function's reset.
   always_comb begin
     prp_fn_busy = '0;
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
       if (state_q[c] != FETCH_IDLE) begin
         prp_fn_busy[rd_func_q[c][FUNC_IDX_W-1:0]] = 1'b1;
+      end
+    end
+    for (int unsigned t = 0; t < NUM_LIST_TAG; t++) begin
+      if ((tag_state_q[t] == TAG_ORPHAN) || tag_owed_q[t]) begin
+        prp_fn_busy[tag_func_q[t][FUNC_IDX_W-1:0]] = 1'b1;
       end
     end
   end

@@ -35,15 +35,22 @@ module bnv_prp_sva
     input logic atc_prp_rsp_valid,
     input logic atc_prp_rsp_ok,
     input logic [ATC_REQ_ID_W-1:0] atc_prp_rsp_id,
-    input logic rel_pending,
-    input logic [XCTX_W-1:0] rel_ctx
+    input logic rel_ctx_valid,
+    input logic [XCTX_W-1:0] rel_ctx,
+    input logic rel_tag_valid,
+    input logic [LIST_TAG_W-1:0] rel_tag,
+    input logic [NUM_XCTX-1:0] ctx_handoff,
+    input logic [NUM_LIST_TAG-1:0] tag_handoff,
+    input logic [NUM_LIST_TAG-1:0] tag_owed
 );
 
   localparam int unsigned FUNC_IDX_W = (NUM_FUNC > 1) ? $clog2(NUM_FUNC) : 1;
+  localparam logic [2:0] FETCH_IDLE = 3'd0;
   localparam logic [2:0] FETCH_ATC = 3'd2;
   localparam logic [2:0] FETCH_READ = 3'd4;
   localparam logic [1:0] TAG_FREE = 2'd0;
   localparam logic [1:0] TAG_READ = 2'd1;
+  localparam logic [1:0] TAG_ORPHAN = 2'd3;
 
   // Bus mastering and the hold state as the header register saw them when it was loaded
   logic [NUM_FUNC-1:0] bme_q;
@@ -102,35 +109,77 @@ module bnv_prp_sva
     assert property (@(posedge clk) disable iff (!rst_n)
       (tag_state[t] == TAG_READ) |->
         (fetch_state[tag_ctx[t]] == FETCH_READ) && (fetch_rd_tag[tag_ctx[t]] == LIST_TAG_W'(t)));
+    // A handed-off read belongs to its tag alone
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (tag_state[t] == TAG_ORPHAN) |->
+        !((fetch_state[tag_ctx[t]] == FETCH_READ) && (fetch_rd_tag[tag_ctx[t]] == LIST_TAG_W'(t))));
+    assert property (@(posedge clk) disable iff (!rst_n)
+      tag_handoff[t] |-> ctx_handoff[tag_ctx[t]] ##1 (tag_state[t] == TAG_ORPHAN));
   end
   for (genvar c = 0; c < NUM_XCTX; c++) begin : g_ctx
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_handoff[c] |=> (fetch_state[c] == FETCH_IDLE));
     assert property (@(posedge clk) disable iff (!rst_n)
       (fetch_state[c] == FETCH_READ) |->
         (tag_state[fetch_rd_tag[c]] == TAG_READ) && (tag_ctx[fetch_rd_tag[c]] == XCTX_W'(c)));
   end
   assert property (@(posedge clk) disable iff (!rst_n)
-    fetch_tx_fire |-> tag_state[next_tag] == TAG_FREE);
+    fetch_tx_fire |-> (tag_state[next_tag] == TAG_FREE) && !tag_owed[next_tag]);
 
-  // One release per translated list block
-  logic [NUM_XCTX-1:0] xlate_held_q;
+  // One release per translated list block. The translation moves from the context to the tag
+  // when a read is handed off.
+  logic [NUM_XCTX-1:0] xlate_ctx_q;
+  logic [NUM_LIST_TAG-1:0] xlate_tag_q;
+  logic [NUM_XCTX-1:0] xlate_got;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_XCTX; c++) begin
+      xlate_got[c] = atc_prp_rsp_valid && atc_prp_rsp_ok && (atc_prp_rsp_id == ATC_REQ_ID_W'(c)) &&
+          (fetch_state[c] == FETCH_ATC);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      xlate_held_q <= '0;
+      xlate_ctx_q <= '0;
+      xlate_tag_q <= '0;
     end else begin
       for (int unsigned c = 0; c < NUM_XCTX; c++) begin
-        if (rel_pending && (rel_ctx == XCTX_W'(c))) begin
-          xlate_held_q[c] <= 1'b0;
+        if ((rel_ctx_valid && (rel_ctx == XCTX_W'(c))) || ctx_handoff[c]) begin
+          xlate_ctx_q[c] <= 1'b0;
         end
-        if (atc_prp_rsp_valid && atc_prp_rsp_ok && (atc_prp_rsp_id == ATC_REQ_ID_W'(c)) &&
-            (fetch_state[c] == FETCH_ATC)) begin
-          xlate_held_q[c] <= 1'b1;
+        if (xlate_got[c]) begin
+          xlate_ctx_q[c] <= 1'b1;
+        end
+      end
+      for (int unsigned t = 0; t < NUM_LIST_TAG; t++) begin
+        if (rel_tag_valid && (rel_tag == LIST_TAG_W'(t))) begin
+          xlate_tag_q[t] <= 1'b0;
+        end
+        if (tag_handoff[t]) begin
+          xlate_tag_q[t] <= 1'b1;
         end
       end
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) rel_pending |-> xlate_held_q[rel_ctx]);
+  assert property (@(posedge clk) disable iff (!rst_n) rel_ctx_valid |-> xlate_ctx_q[rel_ctx]);
+  assert property (@(posedge clk) disable iff (!rst_n) rel_tag_valid |-> xlate_tag_q[rel_tag]);
+  assert property (@(posedge clk) disable iff (!rst_n) !(rel_ctx_valid && rel_tag_valid));
+  for (genvar c = 0; c < NUM_XCTX; c++) begin : g_xlate_ctx
+    assert property (@(posedge clk) disable iff (!rst_n) xlate_got[c] |-> !xlate_ctx_q[c]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (fetch_state[c] == FETCH_IDLE) |-> !xlate_ctx_q[c]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_handoff[c] |-> xlate_ctx_q[c] && !(rel_ctx_valid && (rel_ctx == XCTX_W'(c))));
+  end
+  for (genvar t = 0; t < NUM_LIST_TAG; t++) begin : g_xlate_tag
+    assert property (@(posedge clk) disable iff (!rst_n) tag_handoff[t] |-> !xlate_tag_q[t]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (tag_state[t] == TAG_ORPHAN) || tag_owed[t] |-> xlate_tag_q[t]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (tag_state[t] == TAG_FREE) && !tag_owed[t] |-> !xlate_tag_q[t]);
+  end
 
   // The output FIFO never overflows, because stage 0 counts the pipeline
   assert property (@(posedge clk) disable iff (!rst_n) out_push_valid |-> out_push_ready);
@@ -169,6 +218,11 @@ bind bnv_prp bnv_prp_sva #(
     .atc_prp_rsp_valid(atc_prp_rsp_valid),
     .atc_prp_rsp_ok(atc_prp_rsp.ok),
     .atc_prp_rsp_id(atc_prp_rsp.id),
-    .rel_pending(u_fetch.rel_pending),
-    .rel_ctx(u_fetch.rel_ctx)
+    .rel_ctx_valid(u_fetch.rel_ctx_valid),
+    .rel_ctx(u_fetch.rel_ctx),
+    .rel_tag_valid(u_fetch.owed_found && !u_fetch.rel_ctx_valid),
+    .rel_tag(u_fetch.owed_tag),
+    .ctx_handoff(u_fetch.handoff),
+    .tag_handoff(u_fetch.tag_handoff),
+    .tag_owed(u_fetch.tag_owed_q)
 );
