@@ -150,6 +150,9 @@ module tb_prp;
     int wait_cycles;
     logic [15:0] rid;
     int bad_kind;
+    int ctx;
+    int cmd;
+    bit late;
   } read_t;
   read_t reads[$];
   bit delay_first = 0;
@@ -188,6 +191,18 @@ module tb_prp;
   int cycle_count = 0;
   bit tx_held_q = 0;
 
+  // Walks stopped with a list read open. The read is lost (orphan_mode 1) or answered only after
+  // late_cycles (orphan_mode 2), and so is any read of function 0 sent in the next few cycles. A
+  // lost tag may not come back before its read timeout and quarantine have passed.
+  int orphan_mode = 0;
+  int late_cycles = 1000;
+  int late_until = -1;
+  int lost_at[int];
+  int late_in_walk = 0;
+  int orphan_stops = 0;
+  int stop_offsets[int];
+  int first_read_bound = 100;
+
   // Long TX stalls let several contexts' list reads wait behind the header register
   bit tx_stall = 0;
   always @(posedge clk) begin
@@ -225,6 +240,23 @@ module tb_prp;
       end
       r.rid = fn_rid[prp_tx_hdr.func];
       r.bad_kind = 0;
+      r.ctx = int'(dut.tx_ctx_q);
+      r.cmd = list_cmd(r.addr, r.bytes, int'(prp_tx_hdr.func));
+      r.late = 0;
+      if (orphan_mode != 0) begin
+        foreach (reads[i])
+        if (reads[i].tag == prp_tx_hdr.tag)
+          fail($sformatf("tag %0d reused while its read is open", prp_tx_hdr.tag));
+        if (lost_at.exists(
+                int'(prp_tx_hdr.tag)
+            ) && cycle_count < lost_at[int'(prp_tx_hdr.tag)] + int'(fw_glb_cfg.read_timeout) +
+                int'(fw_glb_cfg.quarantine_timeout))
+          fail($sformatf("lost tag %0d reused", prp_tx_hdr.tag));
+        if (prp_tx_hdr.func == '0 && cycle_count < late_until) begin
+          r.late = 1;
+          r.wait_cycles = late_cycles;
+        end
+      end
       if (bad_cpl_at.exists(r.addr)) begin
         r.bad_kind = bad_cpl_at[r.addr];
         bad_cpl_at.delete(r.addr);
@@ -240,7 +272,8 @@ module tb_prp;
       // Function 1's list reads stay open long enough to be cut in the bus master test
       if (test_name == "prp_bme" && prp_tx_hdr.func == 1) r.wait_cycles = 100 + rnd(300);
       reads_seen++;
-      reads.push_back(r);
+      if (r.late && orphan_mode == 1) lost_at[int'(r.tag)] = cycle_count;
+      else reads.push_back(r);
     end
   end
 
@@ -278,7 +311,9 @@ module tb_prp;
       end else begin
         if (!tx_held_q && cmd_end[ci] >= 0 && cmd_end[ci] < $time)
           fail($sformatf("list read of command %0d at %h after it ended", ci, a));
-        if (cmd_err_open.exists(ci)) fail($sformatf("list read of command %0d after its error", ci));
+        if (cmd_err_open.exists(ci))
+          fail($sformatf("list read of command %0d after its error", ci));
+        if (cmd_first_read[ci] < 0) cmd_first_read[ci] = cycle_count;
         held = 0;
         foreach (snap_cmd[k]) if (snap_cmd[k] == ci && snap_ok[k]) held = 1;
         if (!held) begin
@@ -313,9 +348,13 @@ module tb_prp;
               rx_chunk_bytes = left;
               rx_bad_kind = reads[rx_read].bad_kind;
               bad_cpl_sent++;
-              if (left != 128 || (a % 64) != 0) fail("bad completion is not one of two whole beats");
+              if (left != 128 || (a % 64) != 0)
+                fail("bad completion is not one of two whole beats");
             end
             if (int'(reads[rx_read].tag) == lost_tag) lost_answered = 1;
+            if (reads[rx_read].late && reads[rx_read].sent == 0 && ctx_job[reads[rx_read].ctx] >= 0 &&
+                jobs[ctx_job[reads[rx_read].ctx]].cmd != reads[rx_read].cmd)
+              late_in_walk++;
             // A completion of a 512-byte list read whose Length field is 0 (1,024 dwords), with one
             // extra beat, so a decoder that reads the field as zero sees a complete block
             len0_active = 0;
@@ -532,7 +571,8 @@ module tb_prp;
   int stop_kept_pending = 0;
 
   always @(negedge clk) begin
-    for (int k = 0; k < NUM_XCTX; k++) dma_prp_ctx_live[k] <= rst_n && (ctx_job[k] >= 0) && !ctx_stop[k];
+    for (int k = 0; k < NUM_XCTX; k++)
+    dma_prp_ctx_live[k] <= rst_n && (ctx_job[k] >= 0) && !ctx_stop[k];
   end
 
   // A stopped transfer ends once its open chunk is closed. From the next cycle no list read of the
@@ -548,6 +588,9 @@ module tb_prp;
     ctx_rest[c] = 2;
     ctx_job[c] = -1;
     cmd_end[jobs[j].cmd] = $time + 2;
+    // The next command waits out the rest, so it takes the stopped context
+    if (orphan_mode != 0 && jobs[j].cmd + 1 < cmds.size())
+      cmd_ready_at[jobs[j].cmd+1] = cycle_count + 3;
   endtask
   int cmd_err_seen[$];
   int xfers_done = 0;
@@ -599,8 +642,9 @@ module tb_prp;
     j = ctx_job[c];
     if (j < 0) return;
     if (prp_dma_seg.err) begin
-      if (prp_tx_valid &&
-          in_lists(jobs[j].cmd, prp_tx_hdr.addr ^ XLATE, int'(prp_tx_hdr.len_dw) * 4))
+      if (prp_tx_valid && in_lists(
+              jobs[j].cmd, prp_tx_hdr.addr ^ XLATE, int'(prp_tx_hdr.len_dw) * 4
+          ))
         fail($sformatf(
              "list read of context %0d waits as its walk ends with %h", c, prp_dma_seg.status));
       cmd_err_open[jobs[j].cmd] = 1;
@@ -692,6 +736,8 @@ module tb_prp;
   int cmd_after[$];
   int cmd_ready_at[$];
   int cmd_done_cycle[$];
+  int cmd_start[$];
+  int cmd_first_read[$];
   bit ctx_lowest = 0;
   int xfer_gap = 0;
 
@@ -745,6 +791,7 @@ module tb_prp;
             cmd_next_xfer_off[i] += jb.xfer_len;
             jobs.push_back(jb);
             ctx_job[free_ctx] = jobs.size() - 1;
+            if (cmd_start[i] < 0) cmd_start[i] = cycle_count;
             cmd_busy[i] = 1;
           end
         end
@@ -759,8 +806,8 @@ module tb_prp;
       int tot;
       f   = rnd(NUM_FUNC);
       tot = 4 * (1 + rnd(rnd(2) ? 1024 : 20000));
-      add_cmd(f, tot, 4 * rnd(1024 * (f == 3 ? 2 : 1)), 8 * rnd(512 * (f == 3 ? 2 : 1)),
-              (rnd(8) == 0) ? 8 * rnd(512) : 0, 1 + rnd(4));
+      add_cmd(f, tot, 4 * rnd(1024 * (f == 3 ? 2 : 1)), 8 * rnd(512 * (f == 3 ? 2 : 1)), (rnd(8
+              ) == 0) ? 8 * rnd(512) : 0, 1 + rnd(4));
     end
   endtask
 
@@ -787,6 +834,8 @@ module tb_prp;
     cmd_after.push_back(-1);
     cmd_ready_at.push_back(0);
     cmd_done_cycle.push_back(-1);
+    cmd_start.push_back(-1);
+    cmd_first_read.push_back(-1);
     cmd_end.push_back(-1);
     xfers_total += lens.size();
   endtask
@@ -840,6 +889,88 @@ module tb_prp;
       end
     end
   end
+
+  // Stops the transfer of command ci on its context. Reads of the command still unanswered become
+  // lost or late, and so do reads of function 0 sent in the next 8 cycles.
+  task automatic orphan_stop(int k, int ci);
+    ctx_stop[k] = 1;
+    orphan_stops++;
+    late_until = cycle_count + 8;
+    for (int i = reads.size() - 1; i >= 0; i--) begin
+      if (reads[i].cmd == ci && reads[i].sent == 0 && i != rx_read) begin
+        if (orphan_mode == 1) begin
+          lost_at[int'(reads[i].tag)] = cycle_count;
+          reads.delete(i);
+          if (rx_read > i) rx_read--;
+        end else begin
+          reads[i].late = 1;
+          reads[i].wait_cycles = late_cycles;
+        end
+      end
+    end
+  endtask
+
+  // Stop between two chunks of command ci while a list read of it is open and unanswered
+  task automatic stop_between_chunks(int ci);
+    wait (rst_n);
+    forever begin
+      @(posedge clk);
+      for (int k = 0; k < NUM_XCTX; k++) begin
+        int j;
+        bit open;
+        j = ctx_job[k];
+        if (j < 0 || jobs[j].cmd != ci || jobs[j].waiting || jobs[j].done ||
+            jobs[j].pos == jobs[j].xfer_off || int'(dut.u_fetch.state_q[k]) != 4)
+          continue;
+        open = 0;
+        foreach (reads[i]) if (reads[i].cmd == ci && reads[i].sent == 0 && i != rx_read) open = 1;
+        if (open) begin
+          orphan_stop(k, ci);
+          return;
+        end
+      end
+    end
+  endtask
+
+  // Stop command ci kind cycles after its context shows a read translated (kind 0 to 2), or
+  // kind - 3 cycles after it shows the read sent. The offset of the stop from the cycle the read
+  // is first seen sent is counted, or -100 when it is never sent.
+  task automatic stop_near_issue(int ci, int kind);
+    int k;
+    int stop_cycle;
+    int seen_cycle;
+    k = -1;
+    while (k < 0) begin
+      @(posedge clk);
+      foreach (ctx_job[c])
+      if (ctx_job[c] >= 0 && jobs[ctx_job[c]].cmd == ci && jobs[ctx_job[c]].pos > 0) k = c;
+      if (cmd_done_cycle[ci] >= 0) return;
+    end
+    while (int'(dut.u_fetch.state_q[k]) != ((kind < 3) ? 3 : 4)) begin
+      @(posedge clk);
+      if (ctx_job[k] < 0 || jobs[ctx_job[k]].cmd != ci) return;
+    end
+    seen_cycle = (kind < 3) ? -1 : cycle_count;
+    repeat ((kind < 3) ? kind : kind - 3) begin
+      @(posedge clk);
+      if (seen_cycle < 0 && int'(dut.u_fetch.state_q[k]) == 4) seen_cycle = cycle_count;
+    end
+    // Not while a chunk request is on its way to the walker. A kept walk that continues after a
+    // stop reports the abandon of its read as its own error.
+    while (ctx_job[k] >= 0 && jobs[ctx_job[k]].waiting && !dut.active_q[k]) begin
+      @(posedge clk);
+      if (seen_cycle < 0 && int'(dut.u_fetch.state_q[k]) == 4) seen_cycle = cycle_count;
+    end
+    if (ctx_job[k] < 0 || jobs[ctx_job[k]].cmd != ci) return;
+    stop_cycle = cycle_count;
+    orphan_stop(k, ci);
+    for (int i = 0; i < 50 && seen_cycle < 0; i++) begin
+      @(posedge clk);
+      if (int'(dut.u_fetch.state_q[k]) == 4) seen_cycle = cycle_count;
+    end
+    if (seen_cycle < 0) stop_offsets[-100]++;
+    else stop_offsets[stop_cycle-seen_cycle]++;
+  endtask
 
   function automatic bit cmd_failed(int ci);
     foreach (jobs[j]) if (jobs[j].cmd == ci && jobs[j].err) return 1;
@@ -1073,8 +1204,9 @@ module tb_prp;
               bit pending;
               j = ctx_job[k];
               pending = int'(dut.u_fetch.state_q[k]) inside {1, 2, 3};
-              if (j >= 0 && !ctx_stop[k] && !jobs[j].done && jobs[j].pos > jobs[j].xfer_off &&
-                  rnd(jobs[j].waiting ? (pending ? 200 : 2000) : 4) == 0) begin
+              if (j >= 0 && !ctx_stop[k] && !jobs[j].done && jobs[j].pos > jobs[j].xfer_off && rnd(
+                      jobs[j].waiting ? (pending ? 200 : 2000) : 4
+                  ) == 0) begin
                 ctx_stop[k] = 1;
                 if (pending) stop_pending++;
                 if (jobs[j].waiting) stop_active++;
@@ -1126,6 +1258,38 @@ module tb_prp;
       xfer_gap = 50;
       for (int i = 0; i < 24; i++)
       add_cmd(0, 1024 * 1024, 4 * rnd(1024), 8 * rnd(512), 0, 6 + rnd(6));
+    end else if (test_name == "prp_orphan_lost" || test_name == "prp_orphan_late") begin
+      // Function 0's transfer is stopped between chunks while a list read of it is open, and that
+      // read is never answered or answered late. Function 1's commands then run one after another
+      // on the lowest free context, which is the one the read was sent from.
+      fw_glb_cfg.read_timeout = 24'd30000;
+      ctx_lowest = 1;
+      orphan_mode = (test_name == "prp_orphan_lost") ? 1 : 2;
+      late_cycles = 1000;
+      add_cmd(0, 1024 * 1024, 0, 0, 0, 1);
+      for (int i = 1; i <= 8; i++) begin
+        add_cmd(1, 65536, 0, 8 * rnd(500), 0, 1);
+        cmd_after[i] = i - 1;
+      end
+      fork
+        stop_between_chunks(0);
+      join_none
+    end else if (test_name == "prp_orphan_sweep") begin
+      // Function 0's transfers are stopped in cycles around the issue of a list read, whose answer
+      // then comes late. Each is followed by a command of function 1.
+      fw_glb_cfg.read_timeout = 24'd30000;
+      ctx_lowest = 1;
+      orphan_mode = 2;
+      late_cycles = 200;
+      for (int i = 0; i < 32; i++) begin
+        add_cmd(0, 256 * 1024, 0, 8 * rnd(400), 0, 1);
+        if (i > 0) cmd_after[2*i] = 2 * i - 1;
+        add_cmd(1, 65536, 0, 8 * rnd(500), 0, 1);
+        cmd_after[2*i+1] = 2 * i;
+      end
+      fork
+        for (int i = 0; i < 32; i++) stop_near_issue(2 * i, i % 8);
+      join_none
     end else if (test_name == "prp_quarantine") begin
       // The list read times out and its completion comes long after both transfers have ended
       add_cmd(0, 65536, 0, 'h40, 0, 1);
@@ -1150,7 +1314,9 @@ module tb_prp;
 
     for (int cyc = 0; cyc < WATCHDOG; cyc++) begin
       @(posedge clk);
-      if (xfers_done == xfers_total && reads.size() == 0 && atc_q.size() == 0) break;
+      if (xfers_done == xfers_total && reads.size() == 0 && atc_q.size() == 0 && atc_open == 0 &&
+          prp_fn_busy == '0)
+        break;
       // A quarantined list read must not keep its function busy, or the function's reset waits
       if (test_name == "prp_quarantine" && xfers_done == xfers_total && reads.size() != 0) begin
         quar_wait++;
@@ -1193,8 +1359,9 @@ module tb_prp;
       if (stale_errors == 0) fail("no walk of function 2 ended with Command Abort Requested");
     end
     if (test_name == "prp_xfer_stop") begin
-      $display("prp: %0d transfers stopped, %0d with a list read being prepared, %0d between chunks",
-               stop_active + stop_kept, stop_pending, stop_kept);
+      $display(
+          "prp: %0d transfers stopped, %0d with a list read being prepared, %0d between chunks",
+          stop_active + stop_kept, stop_pending, stop_kept);
       if (stop_kept_pending == 0)
         fail("no transfer was stopped between chunks while a list read was being prepared");
       if (stop_pending == 0) fail("no transfer was stopped while a list read was being prepared");
@@ -1214,6 +1381,44 @@ module tb_prp;
         fail($sformatf("commands of function 1 done only at cycle %0d", last_done));
       foreach (ctx_cmds[0][k]) if (ctx_cmds[0][k] == 1) lost_tag = -2;
       if (lost_tag != -2) fail("function 1 never ran on the context of the lost read");
+    end
+    if (orphan_mode != 0) begin
+      int worst;
+      worst = 0;
+      foreach (cmds[i]) begin
+        if (cmds[i].func != 1 || cmds[i].list_start.size() == 0) continue;
+        if (cmd_first_read[i] < 0) begin
+          fail($sformatf("command %0d of function 1 sent no list read", i));
+        end else if (cmd_first_read[i] - cmd_start[i] > worst) begin
+          worst = cmd_first_read[i] - cmd_start[i];
+        end
+      end
+      $display(
+          "prp: %0d stops, %0d reads lost, %0d late answers inside another walk, first list read after at most %0d cycles",
+          orphan_stops, lost_at.num(), late_in_walk, worst);
+      if (worst > first_read_bound)
+        fail($sformatf("a command of function 1 waited %0d cycles for its first list read", worst));
+      if (test_name == "prp_orphan_sweep") begin
+        foreach (stop_offsets[d]) $display("prp: stop offset %0d: %0d", d, stop_offsets[d]);
+        begin
+          bit early;
+          early = 0;
+          foreach (stop_offsets[d]) if (d <= -2) early = 1;
+          if (!early) fail("no stop two or more cycles before a read was sent");
+        end
+        for (int d = -1; d <= 4; d++)
+        if (!stop_offsets.exists(d))
+          fail($sformatf("no stop at offset %0d from the read's issue", d));
+      end else begin
+        bit on_zero;
+        on_zero = 0;
+        foreach (ctx_cmds[0][k]) if (ctx_cmds[0][k] == 1) on_zero = 1;
+        if (!on_zero) fail("function 1 did not run on the context of the stopped walk");
+        if (orphan_stops != 1) fail("the walk was not stopped with a list read open");
+      end
+      if (orphan_mode == 1 && lost_at.num() == 0) fail("no list read was lost");
+      if (orphan_mode == 2 && late_in_walk == 0)
+        fail("no late answer arrived while another walk held the context");
     end
     if (test_name == "prp_cpl_bad_beat") begin
       $display("prp: %0d completions with a bad first beat sent", bad_cpl_sent);
