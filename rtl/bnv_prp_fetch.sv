@@ -705,7 +705,9 @@ module bnv_prp_fetch
       sweep_ptr_q <= sweep_ptr_q + 1'b1;
       sweep_tag_s1_q <= sweep_ptr_q;
       sweep_elapsed_s1_q <= now_q - tag_stamp_q[sweep_ptr_q];
-      sweep_restamp_s1_q <= tag_stamp_wr[sweep_ptr_q];
+      // Only a quarantine can restamp a tag the sweep acts on, as a read's issue makes it READ and
+      // the sweep's own restamp is of the tag behind the pointer
+      sweep_restamp_s1_q <= end_valid && end_quar && (end_tag == sweep_ptr_q);
     end
   end
 
