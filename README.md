@@ -369,7 +369,7 @@ slack.
 | `bnv_regs_db` | +567 ps | 8,140 | 5,905 | 843 | 18 | Two size-and-valid RAMs | `make synth-unit UNIT=bnv_regs_db` |
 | `bnv_qctx` | +727 ps | 29,896 | 13,349 | 2,757 | 36 | SQ and CQ RAMs | `make synth-unit UNIT=bnv_qctx` |
 | `bnv_pcie_rx` | +1,344 ps with driven and buffered inputs (+1,352 ps before) | 4,770 | 793 | 1,351 | 0 | Beat registers | `make synth-unit UNIT=bnv_pcie_rx` |
-| `bnv_prp` (with `bnv_prp_fetch`) | +126 ps, from the `rx_cpl_beat` tag through the list tag's context and the release pick to `tag_stamp_q` (+157 ps before list reads took tags from a pool) | 154,813 | 49,650 | 15,662 | 112 register files (917,504 bits) | Per-tag cursor RAM, 96 macros and 27,200 square microns, and the list fetcher's per-context state and list tags, 88,375 cells | `make synth-unit UNIT=bnv_prp` |
+| `bnv_prp` (with `bnv_prp_fetch`) | +90 ps, from the `rx_cpl_beat` tag through the list tag's context and the release pick to `tag_stamp_q` (+126 ps before open list reads were handed to their tags) | 160,566 | 50,251 | 15,950 | 112 register files (917,504 bits) | Per-tag cursor RAM, 96 macros and 27,200 square microns, and the list fetcher's per-context state and list tags, 94,128 cells | `make synth-unit UNIT=bnv_prp` |
 | `bnv_life` | +754 ps, from the `qctx_life_done_valid` input to the sequencer state (+791 ps before the drains waited for the arbiter's stop latency) | 31,140 | 4,759 | 3,681 | 3 register files (24,576 bits) | Per-function sequencer state and its next-state logic | `make synth-unit UNIT=bnv_life` |
 | `bnv_fw_regs` | +585 ps | 109,909 | 14,383 | 16,958 | 1 register file (8,192 bits) | Per-function configuration flops, which every unit reads in parallel, and their APB read select | `make synth-unit UNIT=bnv_fw_regs` |
 | `bnv_dma_queue` | +525 ps, from `track_dma_abort_tag` to `pop_aborted` (+553 ps before its new order of transfer starts) | 72,347 (was 67,680) | 47,433 (was 47,013) | 7,813 | 140 register files (1,146,880 bits, was 192) | XFER RAM in four macro columns, 128 macros | `make synth-unit UNIT=bnv_dma_queue` |
