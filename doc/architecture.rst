@@ -229,6 +229,13 @@ moves its function to the next of four epochs and completes when the closed epoc
 Invalidations are taken off the stream at once into a 32-entry table, so one function's slow
 drain never holds up another function's translation responses.
 
+An invalidation closes the MSHRs of its range as it arrives, and only those whose request the
+agent has already taken. A closed MSHR still answers its waiters, but it takes no more merges and
+does not fill. Requests sent later are left open, because the ordered stream answers them with
+the new mapping. For example, an invalidation may wait in the table for a free epoch while a miss
+on its page sends a request. When the invalidation is applied, new misses on that page still
+join the request that is already out.
+
 The completion engine needs care of its own, because a built CQE has already taken its CQ slot
 and cannot be given back. Each function keeps its built CQEs on a ring of eight entries and asks
 for one CQ page translation at a time, with its function number as the request id. A good

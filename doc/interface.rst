@@ -692,9 +692,13 @@ Cache
 The cache holds 1,024 translations in 128 sets of 8 ways. Each function owns a range of sets
 given by firmware (``CACHE.BASE`` and ``CACHE.LOG2``, two sets per function at reset), and its
 translations are placed only in its own sets, so one function can never evict another's
-entries. Translations that miss share one outstanding request per page. A cached translation without the
-permission a request needs is dropped and requested again. Clearing ``fn_ats_en`` discards the
-function's cached translations.
+entries. Translations that miss share one outstanding request per page. An invalidation that
+covers the page of a request the core has already taken (in the same cycle or earlier) ends the
+sharing. That request still answers the translations waiting on it, but its answer is not
+cached, and a later miss on the page sends a new request. A request taken after the
+invalidation arrived is shared as usual. A cached translation without the permission a request
+needs is dropped and requested again. Clearing ``fn_ats_en`` discards the function's cached
+translations.
 
 The cache looks up one request per cycle. A hit or a pass-through page is answered on the
 client's response port 2 cycles after the cycle its request was taken. ATS responses are

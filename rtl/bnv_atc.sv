@@ -75,7 +75,6 @@ module bnv_atc
   localparam int unsigned RSP_CNT_W = 7;
   localparam int unsigned MSHR_FN_CAP = 8;
   localparam int unsigned NUM_REL = 5;
-  localparam int unsigned INV_RANGE_W = 6;
 
   typedef enum logic [2:0] {
     OP_NONE = 3'd0,
@@ -218,8 +217,6 @@ module bnv_atc
   logic [FUNC_W-1:0] inval_apply_func;
   logic [PAGE_W-1:0] inval_apply_page;
   logic inval_apply_range;
-  logic [INV_RANGE_W-1:0] inval_apply_range_log2;
-  logic [INV_RANGE_W-1:0] p1_range_log2_q;
   logic [NUM_FUNC-1:0] inval_fn_range_wait;
 
   // Epochs
@@ -370,9 +367,6 @@ module bnv_atc
       };
       p1_client_q <= p0_client;
       p1_set_q <= p0_set;
-    end
-    if (inval_apply_valid) begin
-      p1_range_log2_q <= inval_apply_range_log2;
     end
   end
 
@@ -617,10 +611,7 @@ module bnv_atc
       .replay_client(replay_client),
       .replay_req(replay_req),
       .replay_take(replay_take),
-      .close_valid(p1_inval),
-      .close_func(p1_req_q.func),
-      .close_page(p1_req_q.page),
-      .close_range_log2(p1_range_log2_q),
+      .inval_arrive(ats_in_valid && ats_in_ready && ats_in.inval),
       .flush_fn(flush_start),
       .fn_blocked(fn_blocked_q),
       .epoch_cur(epoch_cur),
@@ -804,7 +795,6 @@ module bnv_atc
       .apply_func(inval_apply_func),
       .apply_page(inval_apply_page),
       .apply_range(inval_apply_range),
-      .apply_range_log2(inval_apply_range_log2),
       .epoch_cur(epoch_cur),
       .epoch_oldest(epoch_oldest),
       .epoch_room(epoch_room),

@@ -7,9 +7,8 @@
 module bnv_atc_inval
   import bnv_pkg::*;
 #(
-    parameter  int unsigned NUM_FUNC  = bnv_pkg::FULL_NUM_FUNC,
-    parameter  int unsigned RSP_CNT_W = 7,
-    localparam int unsigned RANGE_W   = 6
+    parameter int unsigned NUM_FUNC  = bnv_pkg::FULL_NUM_FUNC,
+    parameter int unsigned RSP_CNT_W = 7
 ) (
     input logic clk,
     input logic rst_n,
@@ -28,7 +27,6 @@ module bnv_atc_inval
     output logic [FUNC_W-1:0] apply_func,
     output logic [PAGE_W-1:0] apply_page,
     output logic apply_range,
-    output logic [RANGE_W-1:0] apply_range_log2,
 
     // Function state
     input logic [NUM_FUNC-1:0][EPOCH_W-1:0] epoch_cur,
@@ -57,7 +55,6 @@ module bnv_atc_inval
     logic [INV_W-1:0] id;
     logic [PAGE_W-1:0] page;
     logic range;
-    logic [RANGE_W-1:0] range_log2;
     logic [RSP_CNT_W-1:0] rsp_mark;
     logic [EPOCH_W-1:0] closed;
   } inv_entry_t;
@@ -172,7 +169,6 @@ module bnv_atc_inval
       apply_func <= entry_q[apply_pick].func;
       apply_page <= entry_q[apply_pick].page;
       apply_range <= entry_q[apply_pick].range;
-      apply_range_log2 <= entry_q[apply_pick].range_log2;
     end
   end
 
@@ -225,7 +221,6 @@ module bnv_atc_inval
           id: inval_push.id,
           page: inval_push.page,
           range: (inval_push.range_log2 != '0),
-          range_log2: inval_push.range_log2,
           rsp_mark: rsp_in_count,
           closed: '0
       };

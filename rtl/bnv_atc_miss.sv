@@ -50,11 +50,8 @@ module bnv_atc_miss
     output atc_req_t replay_req,
     input logic replay_take,
 
-    // Invalidation applied or function flushed
-    input logic close_valid,
-    input logic [FUNC_W-1:0] close_func,
-    input logic [PAGE_W-1:0] close_page,
-    input logic [RANGE_W-1:0] close_range_log2,
+    // Invalidation arrived on ats_in, or function flushed
+    input logic inval_arrive,
     input logic [NUM_FUNC-1:0] flush_fn,
     input logic [NUM_FUNC-1:0] fn_blocked,
     input logic [NUM_FUNC-1:0][EPOCH_W-1:0] epoch_cur,
@@ -84,7 +81,7 @@ module bnv_atc_miss
     input logic ats_req_ready,
     output ats_req_t ats_req,
     input logic rsp_push,
-    // Invalidations never reach the response register, and the MSHR holds the function
+    // The MSHR holds the function of a response, and an invalidation needs no status
     /* verilator lint_off UNUSEDSIGNAL */
     input ats_in_t ats_in,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -152,7 +149,12 @@ module bnv_atc_miss
   logic [NUM_FUNC-1:0] fn_room;
   logic [MSHR_W-1:0] mshr_alloc_idx;
   logic [NUM_MSHR-1:0] mshr_match;
+  logic close_valid_q;
+  logic [FUNC_W-1:0] close_func_q;
+  logic [PAGE_W-1:0] close_page_q;
+  logic [RANGE_W-1:0] close_range_log2_q;
   logic [PAGE_W-1:0] close_mask;
+  logic [NUM_MSHR-1:0] close_taken;
   logic [NUM_MSHR-1:0] close_hit;
   logic [MSHR_W-1:0] mshr_match_idx;
   logic mshr_hit;
@@ -643,15 +645,42 @@ module bnv_atc_miss
     end
   end
 
-  // An invalidation covers the aligned block of 2^range_log2 pages that holds its page, and
-  // every page of the function from 52 on
+  // Invalidation arrival
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_valid_q <= 1'b0;
+    end else begin
+      close_valid_q <= inval_arrive;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (inval_arrive) begin
+      close_func_q <= ats_in.func;
+      close_page_q <= ats_in.page;
+      close_range_log2_q <= ats_in.range_log2;
+    end
+  end
+
+  // An invalidation closes only the MSHRs whose request the agent had taken by the cycle it
+  // arrived, because a request taken later is answered with the new mapping. We compare one
+  // cycle after arrival, so a request still in the request register was taken after it.
+  always_comb begin
+    for (int m = 0; m < NUM_MSHR; m++) begin
+      close_taken[m] = (mshr_state_q[m] == MSHR_DONE) ||
+          ((mshr_state_q[m] == MSHR_SENT) && !(areq_valid_q && (areq_q.id == MSHR_W'(m))));
+    end
+  end
+
+  // The range is the aligned block of 2^range_log2 pages that holds the page, and every page of
+  // the function from 52 on
   always_comb begin
     for (int b = 0; b < PAGE_W; b++) begin
-      close_mask[b] = (RANGE_W'(b) >= close_range_log2);
+      close_mask[b] = (RANGE_W'(b) >= close_range_log2_q);
     end
     for (int m = 0; m < NUM_MSHR; m++) begin
-      close_hit[m] = close_valid && (mshr_q[m].func == close_func) &&
-          (((mshr_q[m].page ^ close_page) & close_mask) == '0);
+      close_hit[m] = close_valid_q && close_taken[m] && (mshr_q[m].func == close_func_q) &&
+          (((mshr_q[m].page ^ close_page_q) & close_mask) == '0);
     end
   end
 
