@@ -190,15 +190,18 @@ module tb_atc;
   gated_t gated_q[$];
 
   // A page may be requested again while its request is outstanding only once an invalidation
-  // of the page or a flush of the function has closed the first request's MSHR. The MSHR can
-  // have been opened up to latency_limit cycles before its request went out, and an
-  // invalidation closes MSHRs between its arrival and its completion.
+  // of the page or a flush of the function has closed the first request's MSHR. A flush can
+  // close an MSHR up to latency_limit cycles before its request goes out. An invalidation
+  // closes only MSHRs whose request went out no later than the cycle it arrived, because a
+  // request sent after it is answered with the new mapping.
   typedef struct {
     int func;
     longint unsigned page;
     int range_log2;
     longint unsigned last;
     int inval_id;
+    bit inval;
+    longint unsigned arrived;
   } closure_t;
   closure_t closures[$];
   longint unsigned ats_id_page[NUM_MSHR];
@@ -212,8 +215,9 @@ module tb_atc;
 
   function automatic bit request_closed(int m);
     foreach (closures[k]) begin
-      if (closure_covers(closures[k], ats_id_func[m], ats_id_page[m]) &&
-          ((closures[k].inval_id >= 0) || (closures[k].last + latency_limit >= ats_id_sent[m])))
+      if (!closure_covers(closures[k], ats_id_func[m], ats_id_page[m])) continue;
+      if (closures[k].inval ? (ats_id_sent[m] <= closures[k].arrived) :
+          (closures[k].last + latency_limit >= ats_id_sent[m]))
         return 1;
     end
     return 0;
@@ -299,7 +303,8 @@ module tb_atc;
     for (int f = 0; f < NUM_FUNC; f++) begin
       if ((life_atc_flush_valid && (int'(life_atc_flush_func) == f)) ||
           (ats_en_seen[f] && !fn_ats_en[f]))
-        closures.push_back('{func: f, page: 0, range_log2: 52, last: cycle, inval_id: -1});
+        closures.push_back('{func: f, page: 0, range_log2: 52, last: cycle, inval_id: -1,
+                             inval: 0, arrived: 0});
     end
     ats_en_seen = fn_ats_en;
     for (int k = 0; k < closures.size(); k++) begin
@@ -328,7 +333,7 @@ module tb_atc;
       end else begin
         closures.push_back('{func: int'(ats_in.func), page: ats_in.page,
                            range_log2: int'(ats_in.range_log2), last: cycle,
-                           inval_id: int'(ats_in.id)});
+                           inval_id: int'(ats_in.id), inval: 1, arrived: cycle});
       end
       void'(stream_q.pop_front());
     end
@@ -1353,6 +1358,47 @@ module tb_atc;
     end
   endtask
 
+  // Function 3 holds a translation in each of three epochs, so an invalidation of page 7400
+  // waits in the table for a free epoch. A miss on the page then sends its request, whose answer
+  // is held back. Once the epochs drain the invalidation is applied, and later misses on the
+  // page must join the request, which went out after the invalidation arrived.
+  task automatic test_inval_mshr_late();
+    longint unsigned page;
+    int sent_start;
+    hold_max = 0;
+    ats_ready_pct = 100;
+    cpl_ready_pct = 100;
+    page = 'h7400;
+    fn_hold[3] = 1'b1;
+    for (int k = 0; k < 3; k++) begin
+      request(k, 3, 'h7200 + k, 0, 0);
+      wait_responses(500);
+      send_inval(3, 0, 'h7200 + k);
+      wait_stream(500);
+      repeat (20) @(negedge clk);
+    end
+    send_inval(3, 0, page);
+    wait_stream(500);
+    repeat (20) @(negedge clk);
+    if (inval_done != 0) fail("an invalidation completed while its epoch was held");
+
+    sent_start = ats_requests[3];
+    rsp_gate = 1'b1;
+    request(0, 3, page, 0, 0);
+    while (ats_requests[3] == sent_start) @(negedge clk);
+    repeat (20) @(negedge clk);
+
+    fn_hold[3] = 1'b0;
+    wait_inval_done(4, 500, "after the epochs drained");
+    for (int c = 1; c < 4; c++) request(c, 3, page, c % 2, 0);
+    repeat (30) @(negedge clk);
+    $display("inval_mshr_late: %0d requests for page %0h", ats_requests[3] - sent_start, page);
+    if (ats_requests[3] - sent_start != 1)
+      fail($sformatf("applied invalidation closed the later request for page %0h", page));
+    release_gated();
+    wait_quiet(2000);
+  endtask
+
   // Function 0 takes its epoch ring once around with four invalidations while the completion
   // port is stalled behind another function's completion. A fifth invalidation then closes the
   // epoch number of the first while a translation is held in it. The first four must still
@@ -1488,6 +1534,7 @@ module tb_atc;
       "inval_wrap": test_inval_wrap();
       "inval_order": test_inval_order();
       "inval_mshr": test_inval_mshr();
+      "inval_mshr_late": test_inval_mshr_late();
       "inval_lap": test_inval_lap();
       "inval_mix": test_inval_mix();
       default: fail("unknown test");
