@@ -39,6 +39,8 @@ class be_tag_t;
   int gen;
   bit [STATUS_W-1:0] first_err;
   host_cmd cmd;
+  // XFER length of a command split by xfer_split_pct, 0 when it is not split
+  int split_len;
 endclass
 
 typedef struct {
@@ -125,6 +127,12 @@ class back_end;
   axi_burst_t b_q[$];
   longint unsigned axi_read_beats;
   longint unsigned axi_write_beats;
+
+  // Commands split into 2 to 4 XFERs of about equal length, in percent. The pieces are whole
+  // 64-byte lines, so every buffer address stays aligned.
+  int unsigned xfer_split_pct;
+  // be_cmd_ready held low by a test until this cycle
+  longint unsigned cmd_hold_until;
 
   // APB
   bit apb_lock;
@@ -330,7 +338,16 @@ class back_end;
     bit [31:0] word;
     if (a.gen != t.gen || !t.busy || t.aborted) return;
     if (a.kind == 0) begin
-      int chunk = (knobs.be_xfer_chunk == 0) ? t.total : int'(knobs.be_xfer_chunk);
+      int chunk;
+      if (t.next_off == 0) begin
+        t.split_len = 0;
+        if (xfer_split_pct > 0 && t.total >= 8 && rng.chance(xfer_split_pct)) begin
+          int pieces = int'(rng.range(2, 4));
+          t.split_len = ((t.total + 64 * pieces - 1) / (64 * pieces)) * 64;
+        end
+      end
+      chunk = (t.split_len != 0) ? t.split_len :
+          (knobs.be_xfer_chunk == 0) ? t.total : int'(knobs.be_xfer_chunk);
       if (chunk > t.total - t.next_off) chunk = t.total - t.next_off;
       t.xfer_off = t.next_off;
       t.xfer_len = chunk;
@@ -390,6 +407,10 @@ class back_end;
     t = tags[tag];
     t.xfer_out = 0;
     xfer_active.delete(tag);
+    if (t.cmd != null) begin
+      t.cmd.xfer_done_cycle = longint'(cyc);
+      t.cmd.xfer_done_status = c.status;
+    end
     if (t.aborted) begin
       t.busy = 0;
       return;
@@ -449,6 +470,8 @@ class back_end;
   endfunction
 
   function void on_rsp_accepted(be_out_t o);
+    if (o.msg.kind == BE_XFER && tags[int'(o.msg.tag)].cmd != null)
+      tags[int'(o.msg.tag)].cmd.xfer_cycle = longint'(cyc);
     case (o.msg.kind)
       BE_XFER: rm.be_xfer(o.msg);
       BE_COMPLETE: rm.be_complete(o.msg);
@@ -561,7 +584,7 @@ class back_end;
       @(negedge vif.clk);
       vif.be_cmd_ready = vif.rst_n &&
           !(knobs.be_cmd_stall_pct > 0 && rng.chance(knobs.be_cmd_stall_pct)) &&
-          !command_too_soon();
+          !command_too_soon() && cyc >= cmd_hold_until;
       if (!rsp_held) begin
         if (out_q.size() > 0 && !(knobs.be_rsp_gap_pct > 0 && rng.chance(
                 knobs.be_rsp_gap_pct

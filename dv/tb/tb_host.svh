@@ -39,6 +39,10 @@ class host_cmd;
   longint complete_cycle = -1;
   longint cqe_sop_cycle = -1;
   longint xfer_err_cycle = -1;
+  // Last XFER taken by the block, and the last XFER_DONE taken from it with its status
+  longint xfer_cycle = -1;
+  longint xfer_done_cycle = -1;
+  bit [STATUS_W-1:0] xfer_done_status;
 endclass
 
 class host_sq;
@@ -118,6 +122,8 @@ class host_drv;
 
   host_fn fns[int];
   host_cmd outstanding[longint unsigned];
+  // Command of each PRP list page, by (function, 4 KiB page)
+  host_cmd list_cmd[longint unsigned];
   host_cq dirty[$];
   msix_event_t msix_log[$];
   longint unsigned completed;
@@ -411,6 +417,8 @@ class host_drv;
         int cap = (page - pos) / 8;
         int remaining = npages - i;
         guard.allow(c.func, list_page + pos, page - pos, lists_owner, 1, 0);
+        for (longint unsigned a = list_page + pos; a < list_page + page; a += 4096)
+          list_cmd[dma_guard::key(c.func, a >> 12)] = c;
         if (remaining <= cap) begin
           for (int j = 0; j < remaining; j++) begin
             wr32(c.func, list_page + pos + 8 * j, c.pages[i][31:0]);

@@ -2,6 +2,7 @@
 
 typedef class host_drv;
 typedef class ats_agent;
+typedef class host_cmd;
 
 // Completion faults the PCIe model can put on one host read
 localparam int CPL_FAULT_UR = 1;
@@ -10,6 +11,8 @@ localparam int CPL_FAULT_POISON = 3;
 localparam int CPL_FAULT_RID = 4;
 localparam int CPL_FAULT_COUNT = 5;
 localparam int CPL_FAULT_LATE = 6;
+localparam int CPL_FAULT_DROP = 7;
+localparam int CPL_FAULT_COUNT_LOW = 8;
 localparam logic [2:0] CPL_CA = 3'b100;
 
 // Sideband levels and pulses of every function, and rst_n
@@ -132,8 +135,16 @@ class pcie_bfm;
   bit log_requests;
   tx_req_t req_log[$];
 
-  // TX held low by a test until this cycle, on top of the random stalls
+  // TX held low by a test from tx_hold_from until tx_hold_until, on top of the random stalls
+  longint unsigned tx_hold_from;
   longint unsigned tx_hold_until;
+  // A request of tx_trigger_func that covers tx_trigger_iova starts a hold of tx_trigger_len
+  // cycles in the cycle after it was taken. The trigger fires once.
+  bit tx_trigger_armed;
+  int tx_trigger_func;
+  longint unsigned tx_trigger_iova;
+  int tx_trigger_len;
+  longint tx_trigger_cycle = -1;
   // Translated TLPs that used the old physical page of a moved page
   longint unsigned old_translation_tlps;
 
@@ -282,6 +293,7 @@ class pcie_bfm;
       CPL_FAULT_POISON: if (last) t.hdr[0][14] = 1'b1;
       CPL_FAULT_RID: if (last) t.hdr[2][31:16] = rid_of[(r.func+1)%TB_NUM_FUNC];
       CPL_FAULT_COUNT: if (last) t.hdr[1][11:0] = t.hdr[1][11:0] + 12'd4;
+      CPL_FAULT_COUNT_LOW: if (last) t.hdr[1][11:0] = t.hdr[1][11:0] - 12'd4;
       default: ;
     endcase
   endfunction
@@ -450,7 +462,7 @@ class pcie_bfm;
       if (tx_tokens > 8 * 512) tx_tokens = 8 * 512;
       @(negedge vif.clk);
       vif.pcie_tx_ready = vif.rst_n && !(knobs.tx_stall_pct > 0 && rng.chance(knobs.tx_stall_pct))
-          && (!knobs.link_limit || tx_tokens > 0) && cyc >= tx_hold_until;
+          && (!knobs.link_limit || tx_tokens > 0) && !(cyc >= tx_hold_from && cyc < tx_hold_until);
     end
   endtask
 
@@ -460,6 +472,33 @@ class pcie_bfm;
     if (data[28:24] == 5'b00000 && func_of_rid.exists(rid) && bme_late(func_of_rid[rid]))
       tb_fail($sformatf("TX: f%0d request starts more than 8 cycles after fn_bme fell",
                         func_of_rid[rid]));
+    if (data[31:24] inside {TLP_MRD32, TLP_MRD64} && int'(data[47:40]) >= PRP_TAG_BASE &&
+        int'(data[47:40]) < DATA_TAG_BASE && func_of_rid.exists(rid))
+      list_read_live(func_of_rid[rid], data);
+  endfunction
+
+  // A list read is offered only while its command has an XFER open. The command is found by the
+  // list page, and an XFER counts as open from the cycle it is taken until its XFER_DONE is taken.
+  function void list_read_live(int func, bit [TLP_W-1:0] data);
+    bit four = data[29];
+    longint unsigned addr = four ? {data[95:64], data[127:98], 2'b00} : {32'h0, data[95:66], 2'b00};
+    longint unsigned iova = (data[11:10] == 2'b10) ? mmu.to_iova(func, addr) : addr;
+    host_cmd c;
+    if (host == null || !host.list_cmd.exists(dma_guard::key(func, iova >> 12))) return;
+    c = host.list_cmd[dma_guard::key(func, iova>>12)];
+    if (c.xfer_done_cycle >= 0 && c.xfer_done_cycle >= c.xfer_cycle &&
+        longint'(cyc) > c.xfer_done_cycle)
+      tb_fail($sformatf(
+              "TX: f%0d list MRd at 0x%0h (tag %0d) offered at cycle %0d, after the XFER_DONE (status 0x%04h) of sq%0d cid %0d taken at cycle %0d with no XFER of it open",
+              func,
+              iova,
+              data[47:40],
+              cyc,
+              c.xfer_done_status,
+              c.sqid,
+              c.cid,
+              c.xfer_done_cycle
+              ));
   endfunction
 
   function void tx_beat(bit [TLP_W-1:0] data, bit sop, bit eop, bit [15:0] en);
@@ -605,6 +644,14 @@ class pcie_bfm;
       tb_fail($sformatf("TX: AT = %0b", at));
     end
 
+    if (tx_trigger_armed && func == tx_trigger_func && tx_trigger_iova >= iova &&
+        tx_trigger_iova < iova + longint'(bytes)) begin
+      tx_trigger_armed = 0;
+      tx_trigger_cycle = longint'(cyc);
+      tx_hold_from = cyc + 1;
+      tx_hold_until = tx_hold_from + longint'(tx_trigger_len);
+    end
+
     if (!guard.covered(func, iova, bytes, write))
       tb_fail($sformatf(
               "TX %s: f%0d touches 0x%0h+%0d (tag %0d), not derived from its PRPs, queues or lists%s",
@@ -659,8 +706,10 @@ class pcie_bfm;
         fault_page.delete(dma_guard::key(func, r.iova >> 12));
         if (r.fault == CPL_FAULT_LATE) r.due = cyc + late_delay;
         fault_reads++;
+        fault_log.push_back(r);
       end
-      pending.push_back(r);
+      // A dropped read keeps its tag busy, so a reuse of the tag is caught above
+      if (r.fault != CPL_FAULT_DROP) pending.push_back(r);
       reads_by_id[r.id] = r;
       if (host != null) host.on_host_read(func, iova, bytes, r);
     end
@@ -714,6 +763,7 @@ class pcie_bfm;
   int fault_page[longint unsigned];
   int late_delay = 4000;
   int fault_reads;
+  host_read_t fault_log[$];
 
   // Bus master cutoff: first cycle each function's fn_bme was seen low
   bit bme_check;
