@@ -2141,17 +2141,20 @@ int bnv_model_be_xfer_done(int tag, int status) {
   model_xfer *xfer;
   unsigned st = (unsigned)status & 0x7fffu;
   int ok;
+  int aborting;
   int errors = 0;
   if (!cmd || !cmd->xfer_out || !cmd->cur_xfer)
     return fail("XFER_DONE for tag %d with no XFER outstanding", tag);
   fn = model.fn[cmd->func];
   xfer = cmd->cur_xfer;
 
+  aborting = cmd_abort_covered(cmd) || cmd->aborted_fn || fn->state == FN_RESETTING;
   if (xfer->abort_start) {
     ok = st == ST_ABORT_REQUESTED;
   } else {
-    int aborting = cmd_abort_covered(cmd) || cmd->aborted_fn || fn->state == FN_RESETTING;
-    int faulty = fn->allow_err || fn->state == FN_FATAL || aborting;
+    /* A stop answers Command Abort Requested even when a failed translation or read of the
+       stopped transfer comes back afterwards, so Data Transfer Error needs an error of its own */
+    int faulty = fn->allow_err || fn->state == FN_FATAL || !fn->bme;
     if (xfer->err_pos < xfer->length)
       ok = st == ST_INVALID_PRP_OFFSET || (aborting && st == ST_ABORT_REQUESTED) ||
            (faulty && st == ST_DATA_XFER_ERROR);
@@ -2162,9 +2165,9 @@ int bnv_model_be_xfer_done(int tag, int status) {
   if (!ok)
     errors += fail("function %d: XFER_DONE tag %d status 0x%04x, expected 0x%04x", cmd->func, tag,
                    st,
-                   xfer->abort_start ? ST_ABORT_REQUESTED
-                   : xfer->err_pos < xfer->length ? ST_INVALID_PRP_OFFSET
-                                                 : ST_SUCCESS);
+                   (xfer->abort_start || aborting) ? ST_ABORT_REQUESTED
+                   : xfer->err_pos < xfer->length  ? ST_INVALID_PRP_OFFSET
+                                                   : ST_SUCCESS);
 
   if (st == ST_SUCCESS && xfer->to_ctrl) {
     uint32_t i;
