@@ -30,5 +30,6 @@ package tb_pkg;
   `include "tb_tests_window.svh"
   `include "tb_tests_rules.svh"
   `include "tb_tests_atc.svh"
+  `include "tb_tests_vprp.svh"
   `include "tb_suite.svh"
 endpackage
