@@ -3,6 +3,9 @@
 // translated through the cache, while it has room for a full block, so the walker rarely waits.
 // A block never crosses the list page end or a 4 KiB granule, and when it ends on the last qword of
 // a list page that still has data behind it, that qword is the chain to the next list page.
+// List reads take their tags from a pool of 32, so a tag quarantined after a timeout holds back
+// only itself. A read still open when its walk ends is handed to its tag, which then drops the
+// completion, times the read out and releases its translation, and the context is free at once.
 module bnv_prp_fetch
   import bnv_pkg::*;
 #(
@@ -25,6 +28,7 @@ module bnv_prp_fetch
     input logic [FUNC_W-1:0] start_func,
     input logic [GEN_W-1:0] start_gen,
     input logic [NUM_CTX-1:0] ctx_run,
+    input logic [NUM_CTX-1:0] ctx_active,
     input logic [NUM_CTX-1:0] ctx_live,
     input logic [NUM_CTX-1:0] ctx_busy,
     input logic [NUM_CTX-1:0][RING_PTR_W-1:0] ring_rp,
@@ -54,8 +58,10 @@ module bnv_prp_fetch
     output tx_hdr_t prp_tx_hdr,
     output logic [TLP_W-1:0] prp_tx_data,
     output logic prp_tx_last,
+    output logic [CTX_W-1:0] prp_tx_ctx,
     input logic rx_prp_cpl_valid,
-    // Beat position comes from the byte count, so the lower address is not needed
+    // Beat position comes from the byte count, so the lower address is not needed, and the tag
+    // range is decoded by the receiver
     /* verilator lint_off UNUSEDSIGNAL */
     input rx_cpl_t rx_cpl_beat,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -78,6 +84,9 @@ module bnv_prp_fetch
   localparam int unsigned QW_W = 7;
   localparam int unsigned BYTES_W = 10;
   localparam int unsigned TIMER_W = 24;
+  localparam int unsigned NUM_LIST_TAG = DATA_TAG_BASE - PRP_TAG_BASE;
+  localparam int unsigned LIST_TAG_W = $clog2(NUM_LIST_TAG);
+  localparam int unsigned STAMP_W = 25;
   localparam int unsigned FUNC_IDX_W = (NUM_FUNC > 1) ? $clog2(NUM_FUNC) : 1;
 
   typedef enum logic [2:0] {
@@ -85,9 +94,15 @@ module bnv_prp_fetch
     FETCH_CALC = 3'd1,
     FETCH_ATC  = 3'd2,
     FETCH_TX   = 3'd3,
-    FETCH_READ = 3'd4,
-    FETCH_QUAR = 3'd5
+    FETCH_READ = 3'd4
   } fetch_state_e;
+
+  typedef enum logic [1:0] {
+    TAG_FREE   = 2'd0,
+    TAG_READ   = 2'd1,
+    TAG_QUAR   = 2'd2,
+    TAG_ORPHAN = 2'd3
+  } tag_state_e;
 
   // Per-context fetch state
   fetch_state_e [NUM_CTX-1:0] state_q;
@@ -116,6 +131,35 @@ module bnv_prp_fetch
   logic [NUM_CTX-1:0][TIMER_W-1:0] timer_q;
   logic [NUM_CTX-1:0][63:0] chain_q;
   logic [NUM_CTX-1:0] chained_q;
+  logic [NUM_CTX-1:0][LIST_TAG_W-1:0] rd_tag_q;
+
+  // List read tags
+  tag_state_e [NUM_LIST_TAG-1:0] tag_state_q;
+  logic [NUM_LIST_TAG-1:0][CTX_W-1:0] tag_ctx_q;
+  logic [NUM_LIST_TAG-1:0][STAMP_W-1:0] tag_stamp_q;
+  logic [NUM_LIST_TAG-1:0][FUNC_W-1:0] tag_func_q;
+  logic [NUM_LIST_TAG-1:0][EPOCH_W-1:0] tag_epoch_q;
+  logic [NUM_LIST_TAG-1:0] tag_owed_q;
+  logic [NUM_LIST_TAG-1:0] tag_handoff;
+  logic [NUM_LIST_TAG-1:0] tag_stamp_wr;
+  logic [NUM_LIST_TAG-1:0] tag_ended;
+  logic [LIST_TAG_W-1:0] next_tag_q;
+  logic next_tag_ok_q;
+  logic [LIST_TAG_W-1:0] free_tag;
+  logic free_found;
+  logic [STAMP_W-1:0] now_q;
+  logic end_valid;
+  logic end_quar;
+  logic [LIST_TAG_W-1:0] end_tag;
+  logic [LIST_TAG_W-1:0] sweep_ptr_q;
+  logic sweep_restamp_s1_q;
+  logic [LIST_TAG_W-1:0] sweep_tag_s1_q;
+  logic [STAMP_W-1:0] sweep_elapsed_s1_q;
+  logic sweep_free;
+  logic sweep_expire;
+  logic orphan_cut;
+  logic owed_found;
+  logic [LIST_TAG_W-1:0] owed_tag;
 
   // Block selection
   logic [NUM_CTX-1:0] want;
@@ -156,8 +200,12 @@ module bnv_prp_fetch
 
   // Completion pipeline
   logic cpl_s0_valid;
+  logic [LIST_TAG_W-1:0] cpl_s0_tag;
   logic [CTX_W-1:0] cpl_s0_ctx;
   logic cpl_s0_own;
+  logic cpl_s0_late_end;
+  logic cur_ok_q;
+  logic [CTX_W-1:0] cur_ctx_q;
   logic cpl_s0_bad;
   logic [RING_PTR_W-1:0] cpl_s0_pos;
   logic [10:0] cpl_s0_dw_left;
@@ -187,9 +235,11 @@ module bnv_prp_fetch
 
   // Release and timeouts
   logic [NUM_CTX-1:0] timeout_read;
-  logic [NUM_CTX-1:0] timeout_quar;
   logic [NUM_CTX-1:0] timeout_take;
+  logic [NUM_CTX-1:0] handoff;
+
   logic rel_pending;
+  logic rel_ctx_valid;
   logic [CTX_W-1:0] rel_ctx;
 
   logic [NUM_CTX-1:0] ctx_bme_q;
@@ -295,7 +345,9 @@ module bnv_prp_fetch
   end
 
   // A block whose walk has ended or been replaced is never sent. A read is also held back while
-  // the walker has a segment of its context in flight, because that segment can end the walk.
+  // the walker has a segment of its context in flight, because that segment can end the walk, and
+  // while the walk has no chunk open. The walker then cannot close the chunk before the read is on
+  // TX, so the read always leaves ahead of the transfer's XFER_DONE.
   always_comb begin
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
       dead[c] = !ctx_run[c] || discard_q[c] || (start_valid && (start_ctx == CTX_W'(c)));
@@ -303,11 +355,34 @@ module bnv_prp_fetch
     end
   end
 
+  // Tag pool. The next free tag is chosen a cycle ahead, so a read waiting for ready keeps its tag.
+  always_comb begin
+    free_found = 1'b0;
+    free_tag   = '0;
+    for (int unsigned t = 0; t < NUM_LIST_TAG; t++) begin
+      if (!free_found && (tag_state_q[t] == TAG_FREE) && !tag_owed_q[t] &&
+          !(next_tag_ok_q && (next_tag_q == LIST_TAG_W'(t)))) begin
+        free_found = 1'b1;
+        free_tag   = LIST_TAG_W'(t);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_tag_q <= '0;
+      next_tag_ok_q <= 1'b0;
+    end else if (!next_tag_ok_q || tx_fire) begin
+      next_tag_q <= free_tag;
+      next_tag_ok_q <= free_found;
+    end
+  end
+
   // List read issue
   always_comb begin
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
-      tx_want[c] = (state_q[c] == FETCH_TX) && fn_bme[rd_func_q[c][FUNC_IDX_W-1:0]] && !dead[c] &&
-          !ctx_busy[c];
+      tx_want[c] = (state_q[c] == FETCH_TX) && next_tag_ok_q && ctx_active[c] &&
+          fn_bme[rd_func_q[c][FUNC_IDX_W-1:0]] && !dead[c] && !ctx_busy[c];
     end
     tx_found = 1'b0;
     tx_ctx   = '0;
@@ -344,10 +419,11 @@ module bnv_prp_fetch
     prp_tx_hdr.len_dw = 10'({block_qw_q[tx_ctx], 1'b0});
     prp_tx_hdr.first_be = 4'hf;
     prp_tx_hdr.last_be = 4'hf;
-    prp_tx_hdr.tag = 8'(PRP_TAG_BASE) + 8'(tx_ctx);
+    prp_tx_hdr.tag = 8'(PRP_TAG_BASE) + 8'(next_tag_q);
     prp_tx_hdr.req_id = fn_rid[rd_func_q[tx_ctx]];
     prp_tx_data = '0;
     prp_tx_last = 1'b1;
+    prp_tx_ctx = tx_ctx;
   end
 
   assign tx_fire = prp_tx_valid && prp_tx_ready;
@@ -356,10 +432,12 @@ module bnv_prp_fetch
   always_comb begin
     logic [11:0] block_bytes;
     logic [ 3:0] beat_qw;
-    cpl_s0_ctx = rx_cpl_beat.tag[CTX_W-1:0];
-    cpl_s0_valid = rx_prp_cpl_valid &&
-        (rx_cpl_beat.tag >= 8'(PRP_TAG_BASE)) && (rx_cpl_beat.tag < 8'(PRP_TAG_BASE + NUM_CTX));
-    cpl_s0_own = cpl_s0_valid && (state_q[cpl_s0_ctx] == FETCH_READ);
+    cpl_s0_tag = rx_cpl_beat.tag[LIST_TAG_W-1:0];
+    cpl_s0_ctx = tag_ctx_q[cpl_s0_tag];
+    cpl_s0_valid = rx_prp_cpl_valid;
+    // A later beat is used only when the first beat of its completion was
+    cpl_s0_own = cpl_s0_valid && (tag_state_q[cpl_s0_tag] == TAG_READ) &&
+        (rx_cpl_beat.first || cur_ok_q);
     block_bytes = 12'({block_qw_q[cpl_s0_ctx], 3'b000});
     // Raw completion fields: a byte count of 0 is 4,096 and a length of 0 is 1,024 dwords
     cpl_s0_byte_count = (rx_cpl_beat.byte_count == '0) ? 13'd4096 : 13'(rx_cpl_beat.byte_count);
@@ -384,6 +462,27 @@ module bnv_prp_fetch
     cpl_s0_tlp_final = rx_cpl_beat.last &&
         ((rx_cpl_beat.status != CPL_SC) || !rx_cpl_beat.has_data ||
          (cpl_s0_byte_count <= {cpl_s0_len_dw, 2'b00}));
+    // Late completion of a quarantined or handed-off tag, dropped
+    cpl_s0_late_end = cpl_s0_valid && cpl_s0_tlp_final &&
+        ((tag_state_q[cpl_s0_tag] == TAG_QUAR) || (tag_state_q[cpl_s0_tag] == TAG_ORPHAN));
+  end
+
+  // Whether the completion in progress had its first beat accepted. A read that ends between its
+  // beats clears it, because its tag may be given to another read before the rest arrives.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_ok_q  <= 1'b0;
+      cur_ctx_q <= '0;
+    end else if (cpl_s0_valid) begin
+      if (rx_cpl_beat.first) begin
+        cur_ok_q  <= cpl_s0_own && !cpl_s0_bad && !rx_cpl_beat.last;
+        cur_ctx_q <= cpl_s0_ctx;
+      end else begin
+        cur_ok_q <= cur_ok_q && !rx_cpl_beat.last;
+      end
+    end else if (timeout_take[cur_ctx_q] || handoff[cur_ctx_q]) begin
+      cur_ok_q <= 1'b0;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -465,8 +564,12 @@ module bnv_prp_fetch
   // A list read cut at TX by bus master off never gets a completion. It is abandoned like a read
   // that was never sent, without quarantine.
   assign cut_hit = tx_rd_drop_valid && (tx_rd_drop_tag >= RD_TAG_W'(PRP_TAG_BASE)) &&
-      (tx_rd_drop_tag < RD_TAG_W'(PRP_TAG_BASE + NUM_CTX));
-  assign cut_ctx = CTX_W'(tx_rd_drop_tag - RD_TAG_W'(PRP_TAG_BASE));
+      (tx_rd_drop_tag < RD_TAG_W'(DATA_TAG_BASE)) &&
+      (tag_state_q[tx_rd_drop_tag[LIST_TAG_W-1:0]] == TAG_READ);
+  assign cut_ctx = tag_ctx_q[tx_rd_drop_tag[LIST_TAG_W-1:0]];
+  assign orphan_cut = tx_rd_drop_valid && (tx_rd_drop_tag >= RD_TAG_W'(PRP_TAG_BASE)) &&
+      (tx_rd_drop_tag < RD_TAG_W'(DATA_TAG_BASE)) &&
+      (tag_state_q[tx_rd_drop_tag[LIST_TAG_W-1:0]] == TAG_ORPHAN);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -486,26 +589,32 @@ module bnv_prp_fetch
   always_comb begin
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
       timeout_read[c] = (state_q[c] == FETCH_READ) && (timer_q[c] >= fw_glb_cfg.read_timeout);
-      timeout_quar[c] = (state_q[c] == FETCH_QUAR) && (timer_q[c] >= fw_glb_cfg.quarantine_timeout);
       // A translated read that bus mastering no longer allows, or whose walk is gone, is dropped
       // before it is sent
       abandon[c] = ((state_q[c] == FETCH_TX) && (!fn_bme[rd_func_q[c][FUNC_IDX_W-1:0]] || dead[c]) &&
           !(tx_hold_q && (tx_hold_ctx_q == CTX_W'(c)))) || ((state_q[c] == FETCH_READ) && cut_q[c]);
+      // A sent read whose walk is gone goes to its tag. It waits while a beat of it is in the
+      // completion pipeline, and a timeout or cut in the same cycle ends it here instead.
+      handoff[c] = (state_q[c] == FETCH_READ) && dead[c] && !timeout_read[c] && !cut_q[c] &&
+          !(cut_hit && (cut_ctx == CTX_W'(c))) &&
+          !(cpl_s0_valid && (cpl_s0_ctx == CTX_W'(c))) &&
+          !(cpl_s1_valid_q && (cpl_s1_ctx_q == CTX_W'(c)));
     end
   end
 
-  // One release per list read: on its last completion, on an error or on its timeout
+  // One release per list read: on its last completion, on an error or on its timeout. Reads held
+  // by a context go first, and a handed-off read releases from its tag when the port is free.
   always_comb begin
-    rel_pending = 1'b0;
+    rel_ctx_valid = 1'b0;
     rel_ctx = cpl_s1_ctx_q;
     if (cpl_s1_done_q || cpl_s1_bad_q) begin
-      rel_pending = 1'b1;
+      rel_ctx_valid = 1'b1;
     end else begin
       for (int unsigned c = 0; c < NUM_CTX; c++) begin
-        if (!rel_pending && (timeout_read[c] || abandon[c]) &&
+        if (!rel_ctx_valid && (timeout_read[c] || abandon[c]) &&
             !(cpl_s0_valid && (cpl_s0_ctx == CTX_W'(c))) &&
             !(cpl_s1_valid_q && (cpl_s1_ctx_q == CTX_W'(c)))) begin
-          rel_pending = 1'b1;
+          rel_ctx_valid = 1'b1;
           rel_ctx = CTX_W'(c);
         end
       end
@@ -513,9 +622,22 @@ module bnv_prp_fetch
   end
 
   always_comb begin
+    owed_found = 1'b0;
+    owed_tag   = '0;
+    for (int unsigned t = 0; t < NUM_LIST_TAG; t++) begin
+      if (!owed_found && tag_owed_q[t]) begin
+        owed_found = 1'b1;
+        owed_tag   = LIST_TAG_W'(t);
+      end
+    end
+  end
+
+  assign rel_pending = rel_ctx_valid || owed_found;
+
+  always_comb begin
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
-      timeout_take[c] = (timeout_read[c] || abandon[c]) && !(cpl_s1_done_q || cpl_s1_bad_q) &&
-          (rel_ctx == CTX_W'(c));
+      timeout_take[c] = rel_ctx_valid && (timeout_read[c] || abandon[c]) &&
+          !(cpl_s1_done_q || cpl_s1_bad_q) && (rel_ctx == CTX_W'(c));
     end
   end
 
@@ -530,15 +652,117 @@ module bnv_prp_fetch
       rel_q <= '0;
     end else begin
       rel_valid_q <= rel_pending;
-      if (rel_pending) begin
+      if (rel_ctx_valid) begin
         rel_q.func  <= rd_func_q[rel_ctx];
         rel_q.epoch <= epoch_q[rel_ctx];
+      end else if (owed_found) begin
+        rel_q.func  <= tag_func_q[owed_tag];
+        rel_q.epoch <= tag_epoch_q[owed_tag];
       end
     end
   end
 
   assign prp_atc_rel_valid = rel_valid_q;
   assign prp_atc_rel = rel_q;
+
+  // A read that ends frees its tag, or quarantines it when a completion can still arrive
+  always_comb begin
+    end_valid = rel_ctx_valid && (state_q[rel_ctx] == FETCH_READ);
+    end_tag   = rd_tag_q[rel_ctx];
+    if (cpl_s1_done_q) begin
+      end_quar = 1'b0;
+    end else if (cpl_s1_bad_q) begin
+      end_quar = !cpl_s1_tlp_final_q;
+    end else begin
+      end_quar = !abandon[rel_ctx];
+    end
+  end
+
+  // Per-tag events. A handed-off read ends on its last completion, on a cut at TX or on its read
+  // timeout, and then owes its release.
+  always_comb begin
+    for (int unsigned t = 0; t < NUM_LIST_TAG; t++) begin
+      tag_handoff[t] = (tag_state_q[t] == TAG_READ) && handoff[tag_ctx_q[t]];
+      tag_stamp_wr[t] = (tx_fire && (next_tag_q == LIST_TAG_W'(t))) ||
+          (end_valid && end_quar && (end_tag == LIST_TAG_W'(t))) ||
+          (sweep_expire && (sweep_tag_s1_q == LIST_TAG_W'(t)));
+      tag_ended[t] = (tag_state_q[t] == TAG_ORPHAN) &&
+          ((cpl_s0_late_end && (cpl_s0_tag == LIST_TAG_W'(t))) ||
+           (orphan_cut && (tx_rd_drop_tag[LIST_TAG_W-1:0] == LIST_TAG_W'(t))) ||
+           (sweep_expire && (sweep_tag_s1_q == LIST_TAG_W'(t))));
+    end
+  end
+
+  // Timeout sweep, one tag per cycle. A stamp holds the issue cycle of a read and the start of a
+  // quarantine, so the sweep times both.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_ptr_q <= '0;
+      sweep_tag_s1_q <= '0;
+      sweep_elapsed_s1_q <= '0;
+      sweep_restamp_s1_q <= 1'b0;
+    end else begin
+      sweep_ptr_q <= sweep_ptr_q + 1'b1;
+      sweep_tag_s1_q <= sweep_ptr_q;
+      sweep_elapsed_s1_q <= now_q - tag_stamp_q[sweep_ptr_q];
+      sweep_restamp_s1_q <= tag_stamp_wr[sweep_ptr_q];
+    end
+  end
+
+  assign sweep_free = !sweep_restamp_s1_q && (tag_state_q[sweep_tag_s1_q] == TAG_QUAR) &&
+      (sweep_elapsed_s1_q >= STAMP_W'(fw_glb_cfg.quarantine_timeout));
+  assign sweep_expire = !sweep_restamp_s1_q && (tag_state_q[sweep_tag_s1_q] == TAG_ORPHAN) &&
+      (sweep_elapsed_s1_q >= STAMP_W'(fw_glb_cfg.read_timeout));
+
+  // Tag states
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_q <= '0;
+      for (int unsigned t = 0; t < NUM_LIST_TAG; t++) begin
+        tag_state_q[t] <= TAG_FREE;
+        tag_ctx_q[t]   <= '0;
+        tag_stamp_q[t] <= '0;
+        tag_func_q[t]  <= '0;
+        tag_epoch_q[t] <= '0;
+        tag_owed_q[t]  <= 1'b0;
+      end
+    end else begin
+      now_q <= now_q + 1'b1;
+      for (int unsigned t = 0; t < NUM_LIST_TAG; t++) begin
+        if (tag_stamp_wr[t]) begin
+          tag_stamp_q[t] <= now_q;
+        end
+
+        // Release owed by a handed-off read
+        if (tag_ended[t]) begin
+          tag_owed_q[t] <= 1'b1;
+        end else if (!rel_ctx_valid && owed_found && (owed_tag == LIST_TAG_W'(t))) begin
+          tag_owed_q[t] <= 1'b0;
+        end
+
+        if (sweep_expire && (sweep_tag_s1_q == LIST_TAG_W'(t))) begin
+          tag_state_q[t] <= TAG_QUAR;
+        end
+        if ((cpl_s0_late_end && (cpl_s0_tag == LIST_TAG_W'(t))) ||
+            (orphan_cut && (tx_rd_drop_tag[LIST_TAG_W-1:0] == LIST_TAG_W'(t))) ||
+            (sweep_free && (sweep_tag_s1_q == LIST_TAG_W'(t)))) begin
+          tag_state_q[t] <= TAG_FREE;
+        end
+        if (tag_handoff[t]) begin
+          tag_state_q[t] <= TAG_ORPHAN;
+        end
+        if (end_valid && (end_tag == LIST_TAG_W'(t))) begin
+          tag_state_q[t] <= end_quar ? TAG_QUAR : TAG_FREE;
+        end
+        if (tx_fire && (next_tag_q == LIST_TAG_W'(t))) begin
+          tag_state_q[t] <= TAG_READ;
+          tag_ctx_q[t]   <= tx_ctx;
+          tag_func_q[t]  <= rd_func_q[tx_ctx];
+          tag_epoch_q[t] <= epoch_q[tx_ctx];
+        end
+      end
+    end
+  end
 
   // Per-context state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -570,11 +794,11 @@ module bnv_prp_fetch
         timer_q[c] <= '0;
         chain_q[c] <= '0;
         chained_q[c] <= 1'b0;
+        rd_tag_q[c] <= '0;
       end
     end else begin
       for (int unsigned c = 0; c < NUM_CTX; c++) begin
-        // Timers run while a read or its quarantine is open
-        if ((state_q[c] == FETCH_READ) || (state_q[c] == FETCH_QUAR)) begin
+        if (state_q[c] == FETCH_READ) begin
           timer_q[c] <= timer_q[c] + 1'b1;
         end
 
@@ -627,20 +851,16 @@ module bnv_prp_fetch
 
         // Read sent
         if (tx_fire && (tx_ctx == CTX_W'(c))) begin
-          state_q[c] <= FETCH_READ;
-          timer_q[c] <= '0;
+          state_q[c]  <= FETCH_READ;
+          timer_q[c]  <= '0;
+          rd_tag_q[c] <= next_tag_q;
         end
 
         // Completion beats
-        if (cpl_s0_valid && (cpl_s0_ctx == CTX_W'(c))) begin
-          if (cpl_s0_own) begin
-            recv_q[c] <= recv_q[c] + BYTES_W'({cpl_s0_qw, 3'b000});
-            cpl_pos_q[c] <= cpl_s0_pos + RING_PTR_W'(cpl_s0_qw);
-            tlp_dw_left_q[c] <= cpl_s0_dw_left - 11'd16;
-          end else if ((state_q[c] == FETCH_QUAR) && cpl_s0_tlp_final) begin
-            // Late completion of a timed-out read, dropped
-            state_q[c] <= FETCH_IDLE;
-          end
+        if (cpl_s0_own && (cpl_s0_ctx == CTX_W'(c))) begin
+          recv_q[c] <= recv_q[c] + BYTES_W'({cpl_s0_qw, 3'b000});
+          cpl_pos_q[c] <= cpl_s0_pos + RING_PTR_W'(cpl_s0_qw);
+          tlp_dw_left_q[c] <= cpl_s0_dw_left - 11'd16;
         end
         if (cpl_s1_valid_q && (cpl_s1_ctx_q == CTX_W'(c)) && cpl_s1_write_q &&
             cpl_s1_chain_hit) begin
@@ -651,8 +871,7 @@ module bnv_prp_fetch
             err_q[c] <= 1'b1;
             err_status_q[c] <= ST_DATA_XFER_ERROR;
           end
-          state_q[c] <= cpl_s1_tlp_final_q ? FETCH_IDLE : FETCH_QUAR;
-          timer_q[c] <= '0;
+          state_q[c] <= FETCH_IDLE;
         end
         if (cpl_s1_done_q && (cpl_s1_ctx_q == CTX_W'(c))) begin
           state_q[c] <= FETCH_IDLE;
@@ -669,17 +888,22 @@ module bnv_prp_fetch
           end
         end
 
-        // Timeouts: the tag stays quarantined until its completion or the second timer
+        // Read handed to its tag. The block it was to fill is given back, so the walk stays
+        // consistent should it be continued.
+        if (handoff[c]) begin
+          state_q[c] <= FETCH_IDLE;
+          if (!discard_q[c]) begin
+            wp_q[c] <= block_base_q[c];
+          end
+        end
+
+        // Read timeout or abandon. The tag alone stays quarantined.
         if (timeout_take[c]) begin
-          state_q[c] <= abandon[c] ? FETCH_IDLE : FETCH_QUAR;
-          timer_q[c] <= '0;
+          state_q[c] <= FETCH_IDLE;
           if (!discard_q[c]) begin
             err_q[c] <= 1'b1;
             err_status_q[c] <= ST_DATA_XFER_ERROR;
           end
-        end
-        if (timeout_quar[c]) begin
-          state_q[c] <= FETCH_IDLE;
         end
         if (no_bme[c] && !discard_q[c]) begin
           err_q[c] <= 1'b1;
@@ -690,7 +914,8 @@ module bnv_prp_fetch
           err_status_q[c] <= ST_ABORT_REQUESTED;
         end
 
-        // A new walk takes over the context, and a read still open is dropped on arrival
+        // A new walk takes over the context, and a read still open goes to its tag once no beat of
+        // it is in the pipeline
         if (start_valid && (start_ctx == CTX_W'(c))) begin
           func_q[c] <= start_func;
           gen_q[c] <= start_gen;
@@ -702,7 +927,7 @@ module bnv_prp_fetch
           fill_q[c] <= '0;
           err_q[c] <= 1'b0;
           err_status_q[c] <= ST_SUCCESS;
-          discard_q[c] <= (state_q[c] != FETCH_IDLE) &&
+          discard_q[c] <= (state_q[c] != FETCH_IDLE) && !handoff[c] &&
               !((cpl_s1_done_q || cpl_s1_bad_q) && (cpl_s1_ctx_q == CTX_W'(c)));
         end
       end
@@ -734,13 +959,18 @@ module bnv_prp_fetch
     end
   end
 
-  // Busy while a list read of the function waits for data. A quarantined read takes none, so it
-  // does not hold the function's reset.
+  // Busy while a list read of the function waits for data or its release, also once handed to its
+  // tag. A quarantined tag takes none, so it does not hold the function's reset.
   always_comb begin
     prp_fn_busy = '0;
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
-      if ((state_q[c] != FETCH_IDLE) && (state_q[c] != FETCH_QUAR)) begin
+      if (state_q[c] != FETCH_IDLE) begin
         prp_fn_busy[rd_func_q[c][FUNC_IDX_W-1:0]] = 1'b1;
+      end
+    end
+    for (int unsigned t = 0; t < NUM_LIST_TAG; t++) begin
+      if ((tag_state_q[t] == TAG_ORPHAN) || tag_owed_q[t]) begin
+        prp_fn_busy[tag_func_q[t][FUNC_IDX_W-1:0]] = 1'b1;
       end
     end
   end

@@ -149,6 +149,10 @@ module tb_prp;
     int sent;
     int wait_cycles;
     logic [15:0] rid;
+    int bad_kind;
+    int ctx;
+    int cmd;
+    bit late;
   } read_t;
   read_t reads[$];
   bit delay_first = 0;
@@ -159,6 +163,18 @@ module tb_prp;
   bit len0_active = 0;
   int len0_reads = 0;
   int rx_beats_left = 0;
+
+  // A list read answered by one two-beat completion whose first beat fails a check: 1 for a byte
+  // count 4 above the payload, 2 for 4 below, 3 for a wrong requester ID
+  int bad_cpl_at[longint unsigned];
+  int bad_cpl_sent = 0;
+  int rx_bad_kind = 0;
+
+  // The first list read of function 0 is answered only after lost_cycles, long after its timeout
+  bit lost_first = 0;
+  int lost_cycles = 0;
+  int lost_tag = -1;
+  bit lost_answered = 0;
   int rx_read = -1;
   int rx_chunk_bytes = 0;
   int rx_chunk_sent = 0;
@@ -174,6 +190,18 @@ module tb_prp;
   int bme_cut_reads = 0;
   int cycle_count = 0;
   bit tx_held_q = 0;
+
+  // Walks stopped with a list read open. The read is lost (orphan_mode 1) or answered only after
+  // late_cycles (orphan_mode 2), and so is any read of function 0 sent in the next few cycles. A
+  // lost tag may not come back before its read timeout and quarantine have passed.
+  int orphan_mode = 0;
+  int late_cycles = 1000;
+  int late_until = -1;
+  int lost_at[int];
+  int late_in_walk = 0;
+  int orphan_stops = 0;
+  int stop_offsets[int];
+  int first_read_bound = 100;
 
   // Long TX stalls let several contexts' list reads wait behind the header register
   bit tx_stall = 0;
@@ -211,36 +239,88 @@ module tb_prp;
         delay_first   = 0;
       end
       r.rid = fn_rid[prp_tx_hdr.func];
+      r.bad_kind = 0;
+      r.ctx = int'(dut.tx_ctx_q);
+      r.cmd = list_cmd(r.addr, r.bytes, int'(prp_tx_hdr.func));
+      r.late = 0;
+      if (orphan_mode != 0) begin
+        foreach (reads[i])
+        if (reads[i].tag == prp_tx_hdr.tag)
+          fail($sformatf("tag %0d reused while its read is open", prp_tx_hdr.tag));
+        if (lost_at.exists(
+                int'(prp_tx_hdr.tag)
+            ) && cycle_count < lost_at[int'(prp_tx_hdr.tag)] + int'(fw_glb_cfg.read_timeout) +
+                int'(fw_glb_cfg.quarantine_timeout))
+          fail($sformatf("lost tag %0d reused", prp_tx_hdr.tag));
+        if (prp_tx_hdr.func == '0 && cycle_count < late_until) begin
+          r.late = 1;
+          r.wait_cycles = late_cycles;
+        end
+      end
+      if (bad_cpl_at.exists(r.addr)) begin
+        r.bad_kind = bad_cpl_at[r.addr];
+        bad_cpl_at.delete(r.addr);
+      end
+      // The lost read keeps its tag quarantined, so no other read may carry it until it is answered
+      if (lost_tag >= 0 && !lost_answered && int'(prp_tx_hdr.tag) == lost_tag)
+        fail($sformatf("quarantined tag %0d reused", lost_tag));
+      if (lost_first && prp_tx_hdr.func == '0) begin
+        lost_first = 0;
+        lost_tag = int'(prp_tx_hdr.tag);
+        r.wait_cycles = lost_cycles;
+      end
       // Function 1's list reads stay open long enough to be cut in the bus master test
       if (test_name == "prp_bme" && prp_tx_hdr.func == 1) r.wait_cycles = 100 + rnd(300);
       reads_seen++;
-      reads.push_back(r);
+      if (r.late && orphan_mode == 1) lost_at[int'(r.tag)] = cycle_count;
+      else reads.push_back(r);
     end
   end
 
-  // Every list read lies in a list page of a command that used its context and had not ended
-  // before the read was offered
+  // The command whose list holds a read, as list pages are never shared
+  function automatic int list_cmd(longint unsigned addr, int bytes, int func);
+    foreach (cmds[ci]) if (cmds[ci].func == func && in_lists(ci, addr, bytes)) return ci;
+    return -1;
+  endfunction
+
+  // Every list read lies in a list page of a command that had not ended when the read was first
+  // offered. In every cycle it is offered, a context must hold a transfer of that command that the
+  // DMA side still runs, or whose chunk is still open, and the command must not have failed.
+  int snap_cmd[NUM_XCTX];
+  bit snap_ok[NUM_XCTX];
+  int late_reads = 0;
+
+  always @(negedge clk) begin
+    for (int k = 0; k < NUM_XCTX; k++) begin
+      snap_cmd[k] = (ctx_job[k] >= 0) ? jobs[ctx_job[k]].cmd : -1;
+      snap_ok[k]  = (ctx_job[k] >= 0) && ((!ctx_stop[k]) || jobs[ctx_job[k]].waiting);
+    end
+  end
+
   always @(posedge clk) begin
-    if (rst_n && prp_tx_valid && !tx_held_q && prp_tx_hdr.tag >= 8'(PRP_TAG_BASE) &&
-        prp_tx_hdr.tag < 8'(PRP_TAG_BASE + NUM_XCTX)) begin
-      int c;
+    if (rst_n && prp_tx_valid) begin
       longint unsigned a;
       int bytes;
-      bit found;
-      c = int'(prp_tx_hdr.tag) - PRP_TAG_BASE;
+      int ci;
+      bit held;
       a = prp_tx_hdr.addr ^ XLATE;
       bytes = int'(prp_tx_hdr.len_dw) * 4;
-      found = 0;
-      if (ctx_err_open[c])
-        fail($sformatf("list read of context %0d after its error %h", c, ctx_err_status[c]));
-      foreach (ctx_cmds[c][k]) begin
-        int ci;
-        bit live;
-        ci   = ctx_cmds[c][k];
-        live = (cmd_end[ci] < 0) || (cmd_end[ci] >= $time);
-        if (live && cmds[ci].func == int'(prp_tx_hdr.func) && in_lists(ci, a, bytes)) found = 1;
+      ci = list_cmd(a, bytes, int'(prp_tx_hdr.func));
+      if (ci < 0) begin
+        fail($sformatf("list read at %h in no list of its function", a));
+      end else begin
+        if (!tx_held_q && cmd_end[ci] >= 0 && cmd_end[ci] < $time)
+          fail($sformatf("list read of command %0d at %h after it ended", ci, a));
+        if (cmd_err_open.exists(ci))
+          fail($sformatf("list read of command %0d after its error", ci));
+        if (cmd_first_read[ci] < 0) cmd_first_read[ci] = cycle_count;
+        held = 0;
+        foreach (snap_cmd[k]) if (snap_cmd[k] == ci && snap_ok[k]) held = 1;
+        if (!held) begin
+          late_reads++;
+          fail($sformatf("list read of command %0d at %h offered after its transfer ended", ci, a));
+        end
       end
-      if (!found) fail($sformatf("list read of context %0d at %h in no running list", c, a));
     end
   end
 
@@ -263,6 +343,18 @@ module tb_prp;
             left = reads[rx_read].bytes - reads[rx_read].sent;
             rx_chunk_bytes = (left < to_rcb) ? left : ((rnd(2) == 0) ? to_rcb : left);
             rx_chunk_sent = 0;
+            rx_bad_kind = 0;
+            if (reads[rx_read].bad_kind != 0 && reads[rx_read].sent == 0) begin
+              rx_chunk_bytes = left;
+              rx_bad_kind = reads[rx_read].bad_kind;
+              bad_cpl_sent++;
+              if (left != 128 || (a % 64) != 0)
+                fail("bad completion is not one of two whole beats");
+            end
+            if (int'(reads[rx_read].tag) == lost_tag) lost_answered = 1;
+            if (reads[rx_read].late && reads[rx_read].sent == 0 && ctx_job[reads[rx_read].ctx] >= 0 &&
+                jobs[ctx_job[reads[rx_read].ctx]].cmd != reads[rx_read].cmd)
+              late_in_walk++;
             // A completion of a 512-byte list read whose Length field is 0 (1,024 dwords), with one
             // extra beat, so a decoder that reads the field as zero sees a complete block
             len0_active = 0;
@@ -281,10 +373,11 @@ module tb_prp;
         a = reads[rx_read].addr + reads[rx_read].sent;
         rx_prp_cpl_valid <= 1'b1;
         rx_cpl_beat.tag <= reads[rx_read].tag;
-        rx_cpl_beat.req_id <= reads[rx_read].rid;
+        rx_cpl_beat.req_id <= reads[rx_read].rid ^ ((rx_bad_kind == 3) ? 16'h0004 : 16'h0000);
         rx_cpl_beat.status <= CPL_SC;
         rx_cpl_beat.byte_count <= len0_active ? 12'd512 :
-            12'(reads[rx_read].bytes - reads[rx_read].sent + rx_chunk_sent);
+            12'(reads[rx_read].bytes - reads[rx_read].sent + rx_chunk_sent +
+                ((rx_bad_kind == 1) ? 4 : 0) - ((rx_bad_kind == 2) ? 4 : 0));
         rx_cpl_beat.lower_addr <= 7'(a - rx_chunk_sent);
         rx_cpl_beat.len_dw <= len0_active ? 10'd0 : 10'(rx_chunk_bytes / 4);
         rx_cpl_beat.has_data <= 1'b1;
@@ -478,7 +571,8 @@ module tb_prp;
   int stop_kept_pending = 0;
 
   always @(negedge clk) begin
-    for (int k = 0; k < NUM_XCTX; k++) dma_prp_ctx_live[k] <= rst_n && (ctx_job[k] >= 0) && !ctx_stop[k];
+    for (int k = 0; k < NUM_XCTX; k++)
+    dma_prp_ctx_live[k] <= rst_n && (ctx_job[k] >= 0) && !ctx_stop[k];
   end
 
   // A stopped transfer ends once its open chunk is closed. From the next cycle no list read of the
@@ -494,6 +588,9 @@ module tb_prp;
     ctx_rest[c] = 2;
     ctx_job[c] = -1;
     cmd_end[jobs[j].cmd] = $time + 2;
+    // The next command waits out the rest, so it takes the stopped context
+    if (orphan_mode != 0 && jobs[j].cmd + 1 < cmds.size())
+      cmd_ready_at[jobs[j].cmd+1] = cycle_count + 3;
   endtask
   int cmd_err_seen[$];
   int xfers_done = 0;
@@ -506,10 +603,7 @@ module tb_prp;
   assign prp_dma_seg_ready = rst_n && (stall_seg == 0);
 
   always @(posedge clk) begin
-    if (rst_n && dma_prp_req_valid && dma_prp_req_ready) begin
-      ctx_err_open[req_q[0].ctx] <= 1'b0;
-      void'(req_q.pop_front());
-    end
+    if (rst_n && dma_prp_req_valid && dma_prp_req_ready) void'(req_q.pop_front());
     stall_seg <= (rnd(5) == 0) ? 1 : 0;
   end
 
@@ -537,8 +631,7 @@ module tb_prp;
   // Walk ends. From the cycle a transfer's error segment is first offered, no list read of its
   // context may wait at TX or be offered until the context takes its next request.
   bit seg_held_q = 0;
-  bit ctx_err_open[NUM_XCTX];
-  logic [STATUS_W-1:0] ctx_err_status[NUM_XCTX];
+  bit cmd_err_open[int];
   longint cmd_end[$];
   int ctx_cmds[NUM_XCTX][$];
 
@@ -549,11 +642,12 @@ module tb_prp;
     j = ctx_job[c];
     if (j < 0) return;
     if (prp_dma_seg.err) begin
-      if (prp_tx_valid && prp_tx_hdr.tag == 8'(PRP_TAG_BASE + c))
+      if (prp_tx_valid && in_lists(
+              jobs[j].cmd, prp_tx_hdr.addr ^ XLATE, int'(prp_tx_hdr.len_dw) * 4
+          ))
         fail($sformatf(
              "list read of context %0d waits as its walk ends with %h", c, prp_dma_seg.status));
-      ctx_err_open[c]   <= 1'b1;
-      ctx_err_status[c] <= prp_dma_seg.status;
+      cmd_err_open[jobs[j].cmd] = 1;
       cmd_end[jobs[j].cmd] = $time;
     end else if (prp_dma_seg.last && jobs[j].sent == jobs[j].xfer_off + jobs[j].xfer_len &&
                  cmd_xfer_lens[jobs[j].cmd].size() == 0) begin
@@ -639,6 +733,13 @@ module tb_prp;
   int cmd_busy[$];
   int cmd_xfer_lens[$][$];
   int cmd_skip[$];
+  int cmd_after[$];
+  int cmd_ready_at[$];
+  int cmd_done_cycle[$];
+  int cmd_start[$];
+  int cmd_first_read[$];
+  bit ctx_lowest = 0;
+  int xfer_gap = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -655,14 +756,18 @@ module tb_prp;
             cmd_xfer_lens[jobs[j].cmd] = {};
           end
           cmd_busy[jobs[j].cmd] = 0;
+          cmd_ready_at[jobs[j].cmd] = cycle_count + xfer_gap;
+          if (cmd_xfer_lens[jobs[j].cmd].size() == 0) cmd_done_cycle[jobs[j].cmd] = cycle_count;
         end
       end
       foreach (cmds[i]) begin
-        if (!cmd_busy[i] && cmd_xfer_lens[i].size() > 0) begin
+        if (!cmd_busy[i] && cmd_xfer_lens[i].size() > 0 && cycle_count >= cmd_ready_at[i] &&
+            (cmd_after[i] < 0 || cmd_done_cycle[cmd_after[i]] >= 0)) begin
           int free_ctx;
           free_ctx = -1;
           for (int k = 0; k < NUM_XCTX; k++)
-          if (ctx_job[k] < 0 && ctx_rest[k] == 0 && free_ctx < 0 && rnd(3) == 0) free_ctx = k;
+          if (ctx_job[k] < 0 && ctx_rest[k] == 0 && free_ctx < 0 && (ctx_lowest || rnd(3) == 0))
+            free_ctx = k;
           if (free_ctx >= 0) begin
             job_t jb;
             jb.cmd = i;
@@ -686,6 +791,7 @@ module tb_prp;
             cmd_next_xfer_off[i] += jb.xfer_len;
             jobs.push_back(jb);
             ctx_job[free_ctx] = jobs.size() - 1;
+            if (cmd_start[i] < 0) cmd_start[i] = cycle_count;
             cmd_busy[i] = 1;
           end
         end
@@ -700,8 +806,8 @@ module tb_prp;
       int tot;
       f   = rnd(NUM_FUNC);
       tot = 4 * (1 + rnd(rnd(2) ? 1024 : 20000));
-      add_cmd(f, tot, 4 * rnd(1024 * (f == 3 ? 2 : 1)), 8 * rnd(512 * (f == 3 ? 2 : 1)),
-              (rnd(8) == 0) ? 8 * rnd(512) : 0, 1 + rnd(4));
+      add_cmd(f, tot, 4 * rnd(1024 * (f == 3 ? 2 : 1)), 8 * rnd(512 * (f == 3 ? 2 : 1)), (rnd(8
+              ) == 0) ? 8 * rnd(512) : 0, 1 + rnd(4));
     end
   endtask
 
@@ -725,6 +831,11 @@ module tb_prp;
     cmd_busy.push_back(0);
     cmd_xfer_lens.push_back(lens);
     cmd_skip.push_back(0);
+    cmd_after.push_back(-1);
+    cmd_ready_at.push_back(0);
+    cmd_done_cycle.push_back(-1);
+    cmd_start.push_back(-1);
+    cmd_first_read.push_back(-1);
     cmd_end.push_back(-1);
     xfers_total += lens.size();
   endtask
@@ -762,6 +873,7 @@ module tb_prp;
 
   // Walks that fail while a list read of their context is chosen but not yet sent
   int race_cmds[$];
+  int bad_cmds[$];
   int race_hits[int];
   int stale_pending = 0;
 
@@ -777,6 +889,88 @@ module tb_prp;
       end
     end
   end
+
+  // Stops the transfer of command ci on its context. Reads of the command still unanswered become
+  // lost or late, and so do reads of function 0 sent in the next 8 cycles.
+  task automatic orphan_stop(int k, int ci);
+    ctx_stop[k] = 1;
+    orphan_stops++;
+    late_until = cycle_count + 8;
+    for (int i = reads.size() - 1; i >= 0; i--) begin
+      if (reads[i].cmd == ci && reads[i].sent == 0 && i != rx_read) begin
+        if (orphan_mode == 1) begin
+          lost_at[int'(reads[i].tag)] = cycle_count;
+          reads.delete(i);
+          if (rx_read > i) rx_read--;
+        end else begin
+          reads[i].late = 1;
+          reads[i].wait_cycles = late_cycles;
+        end
+      end
+    end
+  endtask
+
+  // Stop between two chunks of command ci while a list read of it is open and unanswered
+  task automatic stop_between_chunks(int ci);
+    wait (rst_n);
+    forever begin
+      @(posedge clk);
+      for (int k = 0; k < NUM_XCTX; k++) begin
+        int j;
+        bit open;
+        j = ctx_job[k];
+        if (j < 0 || jobs[j].cmd != ci || jobs[j].waiting || jobs[j].done ||
+            jobs[j].pos == jobs[j].xfer_off || int'(dut.u_fetch.state_q[k]) != 4)
+          continue;
+        open = 0;
+        foreach (reads[i]) if (reads[i].cmd == ci && reads[i].sent == 0 && i != rx_read) open = 1;
+        if (open) begin
+          orphan_stop(k, ci);
+          return;
+        end
+      end
+    end
+  endtask
+
+  // Stop command ci kind cycles after its context shows a read translated (kind 0 to 2), or
+  // kind - 3 cycles after it shows the read sent. The offset of the stop from the cycle the read
+  // is first seen sent is counted, or -100 when it is never sent.
+  task automatic stop_near_issue(int ci, int kind);
+    int k;
+    int stop_cycle;
+    int seen_cycle;
+    k = -1;
+    while (k < 0) begin
+      @(posedge clk);
+      foreach (ctx_job[c])
+      if (ctx_job[c] >= 0 && jobs[ctx_job[c]].cmd == ci && jobs[ctx_job[c]].pos > 0) k = c;
+      if (cmd_done_cycle[ci] >= 0) return;
+    end
+    while (int'(dut.u_fetch.state_q[k]) != ((kind < 3) ? 3 : 4)) begin
+      @(posedge clk);
+      if (ctx_job[k] < 0 || jobs[ctx_job[k]].cmd != ci) return;
+    end
+    seen_cycle = (kind < 3) ? -1 : cycle_count;
+    repeat ((kind < 3) ? kind : kind - 3) begin
+      @(posedge clk);
+      if (seen_cycle < 0 && int'(dut.u_fetch.state_q[k]) == 4) seen_cycle = cycle_count;
+    end
+    // Not while a chunk request is on its way to the walker. A kept walk that continues after a
+    // stop reports the abandon of its read as its own error.
+    while (ctx_job[k] >= 0 && jobs[ctx_job[k]].waiting && !dut.active_q[k]) begin
+      @(posedge clk);
+      if (seen_cycle < 0 && int'(dut.u_fetch.state_q[k]) == 4) seen_cycle = cycle_count;
+    end
+    if (ctx_job[k] < 0 || jobs[ctx_job[k]].cmd != ci) return;
+    stop_cycle = cycle_count;
+    orphan_stop(k, ci);
+    for (int i = 0; i < 50 && seen_cycle < 0; i++) begin
+      @(posedge clk);
+      if (int'(dut.u_fetch.state_q[k]) == 4) seen_cycle = cycle_count;
+    end
+    if (seen_cycle < 0) stop_offsets[-100]++;
+    else stop_offsets[stop_cycle-seen_cycle]++;
+  endtask
 
   function automatic bit cmd_failed(int ci);
     foreach (jobs[j]) if (jobs[j].cmd == ci && jobs[j].err) return 1;
@@ -1010,8 +1204,9 @@ module tb_prp;
               bit pending;
               j = ctx_job[k];
               pending = int'(dut.u_fetch.state_q[k]) inside {1, 2, 3};
-              if (j >= 0 && !ctx_stop[k] && !jobs[j].done && jobs[j].pos > jobs[j].xfer_off &&
-                  rnd(jobs[j].waiting ? (pending ? 200 : 2000) : 4) == 0) begin
+              if (j >= 0 && !ctx_stop[k] && !jobs[j].done && jobs[j].pos > jobs[j].xfer_off && rnd(
+                      jobs[j].waiting ? (pending ? 200 : 2000) : 4
+                  ) == 0) begin
                 ctx_stop[k] = 1;
                 if (pending) stop_pending++;
                 if (jobs[j].waiting) stop_active++;
@@ -1021,6 +1216,79 @@ module tb_prp;
             end
           end
         end
+      join_none
+    end else if (test_name == "prp_quar_tag") begin
+      // Function 0's first list read is lost and its tag stays quarantined for far longer than the
+      // test. Function 1 then runs twenty list commands one after another, every one of them on the
+      // lowest free context, which is the one the lost read was sent from.
+      fw_glb_cfg.quarantine_timeout = 24'd1_000_000;
+      ctx_lowest = 1;
+      lost_first = 1;
+      lost_cycles = 60000;
+      add_cmd(0, 32768, 0, 0, 0, 1);
+      cmds[0].expect_err_at = 4096;
+      cmds[0].expect_status = ST_DATA_XFER_ERROR;
+      for (int i = 1; i <= 20; i++) begin
+        add_cmd(1, 24576, 0, 8 * rnd(500), 0, 1);
+        cmd_after[i] = i - 1;
+      end
+    end else if (test_name == "prp_cpl_bad_beat") begin
+      // Function 1's walks leave its list entries in the ring of context 0. Each command of
+      // function 0 then takes that context, and its first list read of 128 bytes is answered by one
+      // two-beat completion whose first beat fails a check. Unwritten slots would hand function
+      // 1's pages to function 0.
+      ctx_lowest = 1;
+      fn_mrrs[0] = 3'd0;
+      for (int v = 0; v < 3; v++) begin
+        add_cmd(1, 65536, 0, 0, 0, 1);
+        if (cmds.size() > 1) cmd_after[cmds.size()-1] = cmds.size() - 2;
+        add_cmd(0, 131072, 0, 0, 0, 1);
+        cmd_after[cmds.size()-1] = cmds.size() - 2;
+        bad_cpl_at[cmds[cmds.size()-1].prp2] = v + 1;
+        bad_cmds.push_back(cmds.size() - 1);
+        cmds[cmds.size()-1].expect_err_at = 4096;
+        cmds[cmds.size()-1].expect_status = ST_DATA_XFER_ERROR;
+      end
+      // A good command of function 0 on the same context afterwards
+      add_cmd(0, 65536, 0, 'h40, 0, 2);
+      cmd_after[cmds.size()-1] = cmds.size() - 2;
+    end else if (test_name == "prp_xfer_end") begin
+      // Commands split into several XFERs, with a pause between them, so a prefetch read chosen
+      // just before a transfer ends and held at TX is seen while no transfer of its command runs
+      xfer_gap = 50;
+      for (int i = 0; i < 24; i++)
+      add_cmd(0, 1024 * 1024, 4 * rnd(1024), 8 * rnd(512), 0, 6 + rnd(6));
+    end else if (test_name == "prp_orphan_lost" || test_name == "prp_orphan_late") begin
+      // Function 0's transfer is stopped between chunks while a list read of it is open, and that
+      // read is never answered or answered late. Function 1's commands then run one after another
+      // on the lowest free context, which is the one the read was sent from.
+      fw_glb_cfg.read_timeout = 24'd30000;
+      ctx_lowest = 1;
+      orphan_mode = (test_name == "prp_orphan_lost") ? 1 : 2;
+      late_cycles = 1000;
+      add_cmd(0, 1024 * 1024, 0, 0, 0, 1);
+      for (int i = 1; i <= 8; i++) begin
+        add_cmd(1, 65536, 0, 8 * rnd(500), 0, 1);
+        cmd_after[i] = i - 1;
+      end
+      fork
+        stop_between_chunks(0);
+      join_none
+    end else if (test_name == "prp_orphan_sweep") begin
+      // Function 0's transfers are stopped in cycles around the issue of a list read, whose answer
+      // then comes late. Each is followed by a command of function 1.
+      fw_glb_cfg.read_timeout = 24'd30000;
+      ctx_lowest = 1;
+      orphan_mode = 2;
+      late_cycles = 200;
+      for (int i = 0; i < 32; i++) begin
+        add_cmd(0, 256 * 1024, 0, 8 * rnd(400), 0, 1);
+        if (i > 0) cmd_after[2*i] = 2 * i - 1;
+        add_cmd(1, 65536, 0, 8 * rnd(500), 0, 1);
+        cmd_after[2*i+1] = 2 * i;
+      end
+      fork
+        for (int i = 0; i < 32; i++) stop_near_issue(2 * i, i % 8);
       join_none
     end else if (test_name == "prp_quarantine") begin
       // The list read times out and its completion comes long after both transfers have ended
@@ -1046,7 +1314,9 @@ module tb_prp;
 
     for (int cyc = 0; cyc < WATCHDOG; cyc++) begin
       @(posedge clk);
-      if (xfers_done == xfers_total && reads.size() == 0 && atc_q.size() == 0) break;
+      if (xfers_done == xfers_total && reads.size() == 0 && atc_q.size() == 0 && atc_open == 0 &&
+          prp_fn_busy == '0)
+        break;
       // A quarantined list read must not keep its function busy, or the function's reset waits
       if (test_name == "prp_quarantine" && xfers_done == xfers_total && reads.size() != 0) begin
         quar_wait++;
@@ -1089,14 +1359,80 @@ module tb_prp;
       if (stale_errors == 0) fail("no walk of function 2 ended with Command Abort Requested");
     end
     if (test_name == "prp_xfer_stop") begin
-      $display("prp: %0d transfers stopped, %0d with a list read being prepared, %0d between chunks",
-               stop_active + stop_kept, stop_pending, stop_kept);
+      $display(
+          "prp: %0d transfers stopped, %0d with a list read being prepared, %0d between chunks",
+          stop_active + stop_kept, stop_pending, stop_kept);
       if (stop_kept_pending == 0)
         fail("no transfer was stopped between chunks while a list read was being prepared");
       if (stop_pending == 0) fail("no transfer was stopped while a list read was being prepared");
       if (stop_active == 0) fail("no transfer was stopped with a chunk open");
       if (stop_kept == 0) fail("no transfer was stopped between chunks");
     end
+    if (test_name == "prp_quar_tag") begin
+      int last_done;
+      last_done = 0;
+      foreach (cmd_done_cycle[i]) if (cmd_done_cycle[i] > last_done) last_done = cmd_done_cycle[i];
+      $display("prp: lost read tag %0d, last command done at cycle %0d", lost_tag, last_done);
+      if (lost_tag < 0) fail("no list read of function 0 was lost");
+      if (!lost_answered) fail("the lost read was never answered");
+      if (!cmd_failed(0)) fail("the command of the lost read did not fail");
+      // Far below the quarantine time and the late answer
+      if (last_done == 0 || last_done > 30000)
+        fail($sformatf("commands of function 1 done only at cycle %0d", last_done));
+      foreach (ctx_cmds[0][k]) if (ctx_cmds[0][k] == 1) lost_tag = -2;
+      if (lost_tag != -2) fail("function 1 never ran on the context of the lost read");
+    end
+    if (orphan_mode != 0) begin
+      int worst;
+      worst = 0;
+      foreach (cmds[i]) begin
+        if (cmds[i].func != 1 || cmds[i].list_start.size() == 0) continue;
+        if (cmd_first_read[i] < 0) begin
+          fail($sformatf("command %0d of function 1 sent no list read", i));
+        end else if (cmd_first_read[i] - cmd_start[i] > worst) begin
+          worst = cmd_first_read[i] - cmd_start[i];
+        end
+      end
+      $display(
+          "prp: %0d stops, %0d reads lost, %0d late answers inside another walk, first list read after at most %0d cycles",
+          orphan_stops, lost_at.num(), late_in_walk, worst);
+      if (worst > first_read_bound)
+        fail($sformatf("a command of function 1 waited %0d cycles for its first list read", worst));
+      if (test_name == "prp_orphan_sweep") begin
+        foreach (stop_offsets[d]) $display("prp: stop offset %0d: %0d", d, stop_offsets[d]);
+        begin
+          bit early;
+          early = 0;
+          foreach (stop_offsets[d]) if (d <= -2) early = 1;
+          if (!early) fail("no stop two or more cycles before a read was sent");
+        end
+        for (int d = -1; d <= 4; d++)
+        if (!stop_offsets.exists(d))
+          fail($sformatf("no stop at offset %0d from the read's issue", d));
+      end else begin
+        bit on_zero;
+        on_zero = 0;
+        foreach (ctx_cmds[0][k]) if (ctx_cmds[0][k] == 1) on_zero = 1;
+        if (!on_zero) fail("function 1 did not run on the context of the stopped walk");
+        if (orphan_stops != 1) fail("the walk was not stopped with a list read open");
+      end
+      if (orphan_mode == 1 && lost_at.num() == 0) fail("no list read was lost");
+      if (orphan_mode == 2 && late_in_walk == 0)
+        fail("no late answer arrived while another walk held the context");
+    end
+    if (test_name == "prp_cpl_bad_beat") begin
+      $display("prp: %0d completions with a bad first beat sent", bad_cpl_sent);
+      if (bad_cpl_sent != 3) fail("not every bad completion was sent");
+      foreach (bad_cmds[k])
+      if (!cmd_failed(bad_cmds[k])) fail($sformatf("command %0d did not fail", bad_cmds[k]));
+      foreach (bad_cmds[k]) begin
+        bit on_zero;
+        on_zero = 0;
+        foreach (ctx_cmds[0][i]) if (ctx_cmds[0][i] == bad_cmds[k]) on_zero = 1;
+        if (!on_zero) fail($sformatf("command %0d did not run on context 0", bad_cmds[k]));
+      end
+    end
+    if (test_name == "prp_xfer_end") $display("prp: %0d list reads offered late", late_reads);
     if (test_name == "prp_stale" && stale_errors == 0)
       fail("no list walk of the reset function ended with Command Abort Requested");
     if (test_name == "prp_timeout") begin
