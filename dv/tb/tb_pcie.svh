@@ -472,27 +472,24 @@ class pcie_bfm;
     if (data[28:24] == 5'b00000 && func_of_rid.exists(rid) && bme_late(func_of_rid[rid]))
       tb_fail($sformatf("TX: f%0d request starts more than 8 cycles after fn_bme fell",
                         func_of_rid[rid]));
-    if (data[31:24] inside {TLP_MRD32, TLP_MRD64} && int'(data[47:40]) >= PRP_TAG_BASE &&
-        int'(data[47:40]) < DATA_TAG_BASE && func_of_rid.exists(rid))
-      list_read_live(func_of_rid[rid], data);
   endfunction
 
-  // A list read is offered only while its command has an XFER open. The command is found by the
-  // list page, and an XFER counts as open from the cycle it is taken until its XFER_DONE is taken.
-  function void list_read_live(int func, bit [TLP_W-1:0] data);
-    bit four = data[29];
-    longint unsigned addr = four ? {data[95:64], data[127:98], 2'b00} : {32'h0, data[95:66], 2'b00};
-    longint unsigned iova = (data[11:10] == 2'b10) ? mmu.to_iova(func, addr) : addr;
+  // A list read is taken on TX only while its command has an XFER open. The command is found by
+  // the list page, and an XFER counts as open from the cycle it is taken until its XFER_DONE is
+  // taken. A read taken in the same cycle as the XFER_DONE is let through, because the two ports
+  // are sampled in either order within a cycle.
+  function void list_read_live(int func, longint unsigned iova, int tag);
     host_cmd c;
     if (host == null || !host.list_cmd.exists(dma_guard::key(func, iova >> 12))) return;
     c = host.list_cmd[dma_guard::key(func, iova>>12)];
     if (c.xfer_done_cycle >= 0 && c.xfer_done_cycle >= c.xfer_cycle &&
         longint'(cyc) > c.xfer_done_cycle)
       tb_fail($sformatf(
-              "TX: f%0d list MRd at 0x%0h (tag %0d) offered at cycle %0d, after the XFER_DONE (status 0x%04h) of sq%0d cid %0d taken at cycle %0d with no XFER of it open",
+              "TX: f%0d list MRd at 0x%0h (tag %0d) offered at cycle %0d and taken at %0d, after the XFER_DONE (status 0x%04h) of sq%0d cid %0d taken at cycle %0d with no XFER of it open",
               func,
               iova,
-              data[47:40],
+              tag,
+              tx_offer_cycle,
               cyc,
               c.xfer_done_status,
               c.sqid,
@@ -651,6 +648,9 @@ class pcie_bfm;
       tx_hold_from = cyc + 1;
       tx_hold_until = tx_hold_from + longint'(tx_trigger_len);
     end
+
+    if (!write && int'(tag) >= PRP_TAG_BASE && int'(tag) < DATA_TAG_BASE)
+      list_read_live(func, iova, int'(tag));
 
     if (!guard.covered(func, iova, bytes, write))
       tb_fail($sformatf(
