@@ -603,12 +603,25 @@ The block reads the buffer over AXI and writes host memory with MWr TLPs. An MWr
 4 KiB boundary or exceeds the function's max payload size. XFER_DONE is sent once the last MWr of
 the transfer has been taken by the TX port's arbiter.
 
-MWr of different transfers leave in the order they are planned. Transfer contexts with a
-translated segment are planned in turn, and a context keeps the turn until its whole segment (at
-most 4 KiB) is planned. Planning runs up to 8 KiB of buffer data ahead of TX, so a transfer whose
-segment becomes ready while other segments fill that space waits for them. For example, when two
-4 KiB segments of one function are planned first, the first MWr of another function's transfer
-leaves after their 32 MWr at an MPS of 256 bytes.
+Planned MWr wait for TX in one of two staging rings of 8 KiB each, and each ring sends its MWr in
+the order they were planned. The express ring takes the segments that start in the first 4 KiB of
+a transfer whose function has no other transfer in a context or queued in the DMA engine, which is
+the case for a function at queue depth 1. Every other segment goes to the bulk ring. Transfer
+contexts with a translated segment are planned in turn, and a context keeps the turn until its
+whole segment (at most 4 KiB) is planned, unless its ring is full while a context bound for the
+other ring waits.
+
+When both rings have an MWr whose data is in, the express ring sends four MWr for each one of the
+bulk ring. Buffer reads for the express ring are issued first. The bulk ring keeps at most 32
+lines (2 KiB) of reads outstanding, and 8 lines while express reads are outstanding, plus the
+burst that crosses the limit. The MWr of one segment leave in order, so the MWr that carries the
+segment's translation release leaves last. MWr of different segments, even of one transfer, may
+leave in either order.
+
+For example, when function 0 has filled the bulk ring with 4 KiB segments and function 1, at queue
+depth 1, offers a 4 KiB segment at an MPS of 256 bytes, function 1's 16 MWr leave behind the MWr
+of function 0 already on its way, with one of function 0's MWr after every four of its own. Before
+its first MWr can leave, function 1's buffer reads wait only for the few bulk reads outstanding.
 
 Host-to-controller transfers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

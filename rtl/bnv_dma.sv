@@ -165,6 +165,8 @@ module bnv_dma
   logic [NUM_CTX-1:0][AXI_ADDR_W-1:0] ctx_buf;
   logic [NUM_CTX-1:0][XFER_LEN_W-1:0] ctx_pos;
   logic [NUM_CTX-1:0] ctx_to_ctrl;
+  logic [NUM_FUNC-1:0] fn_light;
+  logic [NUM_CTX-1:0] ctx_express_q;
 
   // Mover events
   logic c2h_take_valid;
@@ -662,12 +664,30 @@ module bnv_dma
     end
   end
 
+  // Transfers of a function with no other transfer open or queued go to the express ring
+  always_comb begin
+    for (int unsigned f = 0; f < NUM_FUNC; f++) begin
+      fn_light[f] = (fn_ctx_q[f] == (CTX_W + 1)'(1)) && !fn_queued[f];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_express_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NUM_CTX; c++) begin
+        ctx_express_q[c] <= fn_light[xfer_q[c].func[FUNC_IDX_W-1:0]];
+      end
+    end
+  end
+
   bnv_dma_c2h #(
       .NUM_FUNC(NUM_FUNC)
   ) u_c2h (
       .clk(clk),
       .rst_n(rst_n),
       .offer(offer & ~ctx_to_ctrl),
+      .ctx_express(ctx_express_q),
       .ctx_func(ctx_func),
       .ctx_buf(ctx_buf),
       .ctx_pos(ctx_pos),

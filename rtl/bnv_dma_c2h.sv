@@ -1,11 +1,10 @@
 // Controller-to-host mover: buffer reads over AXI and MWr TLPs to the host.
-// A planner cuts the offered segments into MWr TLPs at the function's MPS (segments already stop
-// at 4 KiB) and reserves the TLP's buffer lines in a 128-line staging ring, so read data always
-// has a place; back-to-back MWr of one context share their boundary line. TLPs leave in plan
-// order, one beat per cycle, and each beat is rotated from two neighbouring ring lines because
-// the ring keeps the transfer's own 64-byte alignment. A TLP starts only once all its lines are in
-// the ring, and one with a line read in error, or of a function without bus mastering, is dropped
-// whole, so no bad byte and no request without bus mastering reaches the host.
+// A planner cuts the offered segments into MWr at the function's MPS and reserves their buffer
+// lines in one of two 128-line staging rings, so read data always has a place. Each ring sends in
+// plan order, and the express ring, which takes the first 4 KiB of a lone transfer of a function,
+// goes ahead of the bulk ring four MWr to one, so a light function never waits behind another
+// function's whole plan. An MWr leaves only with all its lines in, and one with a line read in
+// error, or of a function without bus mastering, is dropped whole.
 module bnv_dma_c2h
   import bnv_pkg::*;
 #(
@@ -18,6 +17,7 @@ module bnv_dma_c2h
 
     // Segments offered by the contexts
     input logic [NUM_CTX-1:0] offer,
+    input logic [NUM_CTX-1:0] ctx_express,
     input logic [NUM_CTX-1:0][FUNC_W-1:0] ctx_func,
     input logic [NUM_CTX-1:0][AXI_ADDR_W-1:0] ctx_buf,
     input logic [NUM_CTX-1:0][XFER_LEN_W-1:0] ctx_pos,
@@ -68,10 +68,16 @@ module bnv_dma_c2h
 );
 
   logic run_q;
+  localparam int unsigned NUM_RING = 2;
+  localparam logic RING_BULK = 1'b0;
+  localparam logic RING_EXPRESS = 1'b1;
   localparam int unsigned RING_LINES = 128;
   localparam int unsigned LINE_W = 7;
+  localparam int unsigned EXPRESS_RUN = 4;
   localparam int unsigned AR_DEPTH = 8;
-  // Enough planned 128-byte MWr to cover the ring, because a TLP leaves only when all its lines are in
+  localparam int unsigned BULK_READ_LINES = 32;
+  localparam int unsigned BULK_READ_LINES_BESIDE = 8;
+  // Enough planned 128-byte MWr to cover a ring, because a TLP leaves only when all its lines are in
   localparam int unsigned TX_DEPTH = 48;
   localparam int unsigned RQ_DEPTH = 16;
   localparam int unsigned FUNC_IDX_W = (NUM_FUNC > 1) ? $clog2(NUM_FUNC) : 1;
@@ -84,6 +90,7 @@ module bnv_dma_c2h
     logic [EPOCH_W-1:0] epoch;
     logic rel;
     logic [12:0] len;
+    logic ring;
     logic [LINE_W-1:0] base;
     logic [LINE_W:0] lines;
     logic [LINE_W-1:0] ar_base;
@@ -93,6 +100,7 @@ module bnv_dma_c2h
   } desc_t;
 
   typedef struct packed {
+    logic ring;
     logic [LINE_W-1:0] base;
     logic [LINE_W-1:0] beats;
   } rtrack_t;
@@ -101,8 +109,13 @@ module bnv_dma_c2h
   logic [CTX_W-1:0] plan_rr_q;
   logic plan_found;
   logic [CTX_W-1:0] plan_ctx;
+  logic [NUM_CTX-1:0] seg_open_q;
+  logic [NUM_CTX-1:0] seg_ring_q;
+  logic [NUM_CTX-1:0] fresh_ring;
+  logic [NUM_CTX-1:0] ctx_ring;
   logic p1_valid_q;
   logic [CTX_W-1:0] p1_ctx_q;
+  logic p1_ring_q;
   logic [2:0] plan_mps;
   logic [2:0] p1_mps_q;
   logic [12:0] p1_addr_q;
@@ -116,39 +129,46 @@ module bnv_dma_c2h
   logic p1_take;
   logic p1_share;
   logic [LINE_W:0] p1_new_lines;
+  logic blocked_q;
+  logic blocked_ring_q;
   logic stick_q;
   logic [CTX_W-1:0] stick_ctx_q;
-  logic [CTX_W-1:0] last_ctx_q;
-  logic [XFER_LEN_W-1:0] last_end_q;
-  logic [LINE_W-1:0] free_to;
-  logic [LINE_W-1:0] freed;
-  logic keep_last;
+  logic [NUM_RING-1:0][CTX_W-1:0] last_ctx_q;
+  logic [NUM_RING-1:0][XFER_LEN_W-1:0] last_end_q;
   desc_t p1_desc;
-  logic [LINE_W-1:0] alloc_q;
-  logic [LINE_W:0] used_q;
-  logic [LINE_W:0] free_lines;
+  logic [NUM_RING-1:0][LINE_W-1:0] alloc_q;
+  logic [NUM_RING-1:0][LINE_W:0] used_q;
+  logic [NUM_RING-1:0][LINE_W:0] free_lines;
 
   // Descriptor queues
-  logic arq_push_ready;
-  logic arq_valid;
-  logic arq_pop;
+  logic [NUM_RING-1:0] arq_push_ready;
+  logic [NUM_RING-1:0] arq_valid;
+  logic [NUM_RING-1:0] arq_pop;
   // Queue occupancies are not needed, push_ready is enough
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [$clog2(AR_DEPTH+1)-1:0] arq_count;
-  wire [$clog2(TX_DEPTH+1)-1:0] txq_count;
+  wire [NUM_RING-1:0][$clog2(AR_DEPTH+1)-1:0] arq_count;
+  wire [NUM_RING-1:0][$clog2(TX_DEPTH+1)-1:0] txq_count;
   wire [NUM_CTX-1:0][$clog2(RQ_DEPTH+1)-1:0] rq_count;
   /* verilator lint_on UNUSEDSIGNAL */
   // The address queue carries the whole descriptor, and the read side uses part of it
   /* verilator lint_off UNUSEDSIGNAL */
-  desc_t arq_head;
+  desc_t [NUM_RING-1:0] arq_head;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic txq_push_ready;
-  logic txq_valid;
-  logic txq_pop;
-  desc_t txq_head;
+  logic [NUM_RING-1:0] txq_push_ready;
+  logic [NUM_RING-1:0] txq_valid;
+  logic [NUM_RING-1:0] txq_pop;
+  desc_t [NUM_RING-1:0] txq_head;
 
   // Read address issue
-  logic [LINE_W:0] ar_done_q;
+  logic ar_ring;
+  logic [NUM_RING-1:0][LINE_W:0] ar_done_q;
+  logic [NUM_RING-1:0][LINE_W:0] reading_q;
+  logic [LINE_W:0] bulk_read_limit;
+  // The read side uses part of the descriptor
+  /* verilator lint_off UNUSEDSIGNAL */
+  desc_t ar_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [LINE_W:0] ar_done;
   logic [LINE_W:0] ar_left;
   logic [AXI_ADDR_W-1:0] ar_addr;
   logic [6:0] ar_to_4k;
@@ -164,31 +184,45 @@ module bnv_dma_c2h
   // Read data
   logic [NUM_CTX-1:0][LINE_W-1:0] r_count_q;
   logic [CTX_W-1:0] r_ctx;
+  logic r_ring;
   logic [LINE_W-1:0] r_line;
-  logic [RING_LINES-1:0] line_valid_q;
-  logic [RING_LINES-1:0] line_err_q;
-  logic [RING_LINES-1:0] t0_span;
+  logic [NUM_RING-1:0][RING_LINES-1:0] line_valid_q;
+  logic [NUM_RING-1:0][RING_LINES-1:0] line_err_q;
+  logic [NUM_RING-1:0][RING_LINES-1:0] head_span;
+  logic [NUM_RING-1:0] head_all_in;
+  logic [NUM_RING-1:0] head_ready;
   logic t0_all_in;
   logic t0_bad;
   logic drop_cur_q;
   logic t0_drop;
   logic t1_drop_q;
-  logic [RING_LINES-1:0] line_set;
-  logic [RING_LINES-1:0] line_clr;
+  logic [NUM_RING-1:0][RING_LINES-1:0] line_set;
+  logic [NUM_RING-1:0][RING_LINES-1:0] line_clr;
 
-  // Ring banks by line parity
+  // Both rings share two RAM banks by line parity, the express ring in the upper rows
   logic [1:0] bank_wr_en;
-  logic [1:0][LINE_W-2:0] bank_wr_row;
+  logic [1:0][LINE_W-1:0] bank_wr_row;
   logic [1:0] bank_rd_en;
-  logic [1:0][LINE_W-2:0] bank_rd_row;
+  logic [1:0][LINE_W-1:0] bank_rd_row;
   logic [1:0][AXI_DATA_W-1:0] bank_rd_data;
 
   // Stream
   logic [LINE_W:0] beat_q;
+  logic cur_ring_q;
+  logic [2:0] express_run_q;
+  logic pick_ring;
+  logic t0_ring;
+  desc_t t0_head;
   logic [LINE_W:0] tlp_beats;
   logic [LINE_W-1:0] t0_line;
-  logic [LINE_W-1:0] t0_line_next;
-  logic t0_need_next;
+  logic [LINE_W-2:0] t0_row_next;
+  // Later beats need only the line fields of the head
+  /* verilator lint_off UNUSEDSIGNAL */
+  desc_t cur_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [LINE_W-1:0] cur_line;
+  logic [LINE_W-1:0] cur_line_next;
+  logic cur_need_next;
   logic t0_ok;
   logic t0_fire;
   logic t0_last;
@@ -204,6 +238,12 @@ module bnv_dma_c2h
   logic [2*TLP_W-1:0] t1_pair;
   logic t1_fire;
 
+  // Line release
+  logic done_ring;
+  logic [LINE_W-1:0] free_to;
+  logic [LINE_W-1:0] freed;
+  logic keep_last;
+
   function automatic logic [CTX_W-1:0] rr_pick(input logic [NUM_CTX-1:0] req,
                                                input logic [CTX_W-1:0] start, output logic found);
     found   = 1'b0;
@@ -218,18 +258,38 @@ module bnv_dma_c2h
     end
   endfunction
 
+  // Ring of each context. A segment stays in the ring of its first MWr, because the MWr that ends
+  // it carries the translation release and must leave after the others. A segment left open by a
+  // stopped transfer is forgotten when the context starts its next transfer at position 0.
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CTX; c++) begin
+      fresh_ring[c] = ctx_express[c] && (ctx_pos[c][XFER_LEN_W-1:12] == '0);
+      ctx_ring[c]   = (seg_open_q[c] && (ctx_pos[c] != '0)) ? seg_ring_q[c] : fresh_ring[c];
+    end
+  end
+
   // Planner stage 0. A context stays picked until its segment is planned, so its MWr share the
-  // buffer line between them and each buffer line is read once. Stage 0 copies the picked
-  // context's segment for stage 1, and when it picks the context that stage 1 takes in the same
-  // cycle, it copies the segment as that take leaves it.
+  // buffer line between them and each buffer line is read once. While stage 1 waits for room in
+  // one ring, a context bound for the other ring is picked ahead of the one that sticks. Stage 0
+  // copies the picked context's segment for stage 1, and when it picks the context that stage 1
+  // takes in the same cycle, it copies the segment as that take leaves it.
   always_comb begin
     logic [NUM_CTX-1:0] req;
+    logic [NUM_CTX-1:0] other;
+    logic other_found;
+    logic [CTX_W-1:0] other_ctx;
     req = offer;
     if (p1_valid_q) begin
       req[p1_ctx_q] = 1'b0;
     end
-    plan_ctx = rr_pick(req, plan_rr_q, plan_found);
-    if (stick_q && offer[stick_ctx_q]) begin
+    for (int unsigned c = 0; c < NUM_CTX; c++) begin
+      other[c] = blocked_q && req[c] && (ctx_ring[c] != blocked_ring_q);
+    end
+    other_ctx = rr_pick(other, plan_rr_q, other_found);
+    plan_ctx  = rr_pick(req, plan_rr_q, plan_found);
+    if (other_found) begin
+      plan_ctx = other_ctx;
+    end else if (stick_q && offer[stick_ctx_q]) begin
       plan_ctx   = stick_ctx_q;
       plan_found = 1'b1;
     end
@@ -241,21 +301,30 @@ module bnv_dma_c2h
       plan_rr_q <= '0;
       p1_valid_q <= 1'b0;
       p1_ctx_q <= '0;
+      p1_ring_q <= RING_BULK;
       p1_mps_q <= '0;
       p1_addr_q <= '0;
       p1_rem_q <= '0;
       p1_pos_q <= '0;
       stick_q <= 1'b0;
       stick_ctx_q <= '0;
+      blocked_q <= 1'b0;
+      blocked_ring_q <= RING_BULK;
+      seg_open_q <= '0;
+      seg_ring_q <= '0;
       last_ctx_q <= '0;
       last_end_q <= '0;
     end else begin
       p1_valid_q <= plan_found;
+      blocked_q <= p1_valid_q && offer[p1_ctx_q] && !p1_fit;
+      blocked_ring_q <= p1_ring_q;
       if (p1_take) begin
         stick_q <= !p1_desc.rel;
         stick_ctx_q <= p1_ctx_q;
-        last_ctx_q <= p1_ctx_q;
-        last_end_q <= p1_pos_q + XFER_LEN_W'(p1_len);
+        seg_open_q[p1_ctx_q] <= !p1_desc.rel;
+        seg_ring_q[p1_ctx_q] <= p1_ring_q;
+        last_ctx_q[p1_ring_q] <= p1_ctx_q;
+        last_end_q[p1_ring_q] <= p1_pos_q + XFER_LEN_W'(p1_len);
       end else if (stick_q && !offer[stick_ctx_q] && !(p1_valid_q && (p1_ctx_q == stick_ctx_q))) begin
         stick_q <= 1'b0;
       end
@@ -268,6 +337,7 @@ module bnv_dma_c2h
           p1_rem_q  <= p1_rem_q - p1_len;
           p1_pos_q  <= p1_pos_q + XFER_LEN_W'(p1_len);
         end else begin
+          p1_ring_q <= ctx_ring[plan_ctx];
           p1_addr_q <= ctx_addr[plan_ctx][12:0];
           p1_rem_q  <= ctx_rem[plan_ctx];
           p1_pos_q  <= ctx_pos[plan_ctx];
@@ -282,12 +352,13 @@ module bnv_dma_c2h
     p1_to_mps = p1_mps_bytes - (p1_addr_q & (p1_mps_bytes - 13'd1));
     p1_len = (p1_rem_q < p1_to_mps) ? p1_rem_q : p1_to_mps;
     p1_lines = (LINE_W + 1)'((14'(p1_pos_q[5:0]) + 14'(p1_len) + 14'd63) >> 6);
-    // The first line is shared when the context's previous MWr, the last one planned, ends in it
-    p1_share = (used_q != '0) && (last_ctx_q == p1_ctx_q) &&
-        (last_end_q == p1_pos_q) && (p1_pos_q[5:0] != 6'd0);
+    // The first line is shared when the context's previous MWr, the last one planned in its ring,
+    // ends in it
+    p1_share = (used_q[p1_ring_q] != '0) && (last_ctx_q[p1_ring_q] == p1_ctx_q) &&
+        (last_end_q[p1_ring_q] == p1_pos_q) && (p1_pos_q[5:0] != 6'd0);
     p1_new_lines = p1_lines - (p1_share ? (LINE_W + 1)'(1) : '0);
-    p1_fit = (p1_new_lines <= free_lines) && ((p1_new_lines == '0) || arq_push_ready) &&
-        txq_push_ready;
+    p1_fit = (p1_new_lines <= free_lines[p1_ring_q]) &&
+        ((p1_new_lines == '0) || arq_push_ready[p1_ring_q]) && txq_push_ready[p1_ring_q];
     p1_take = p1_valid_q && offer[p1_ctx_q] && p1_fit;
 
     p1_desc.ctx = p1_ctx_q;
@@ -297,9 +368,10 @@ module bnv_dma_c2h
     p1_desc.epoch = ctx_epoch[p1_ctx_q];
     p1_desc.rel = (p1_len == p1_rem_q);
     p1_desc.len = p1_len;
-    p1_desc.base = alloc_q - (p1_share ? LINE_W'(1) : '0);
+    p1_desc.ring = p1_ring_q;
+    p1_desc.base = alloc_q[p1_ring_q] - (p1_share ? LINE_W'(1) : '0);
     p1_desc.lines = p1_lines;
-    p1_desc.ar_base = alloc_q;
+    p1_desc.ar_base = alloc_q[p1_ring_q];
     p1_desc.ar_lines = p1_new_lines;
     p1_desc.shift = p1_pos_q[5:2];
     p1_desc.axi_addr = ctx_buf[p1_ctx_q] +
@@ -309,60 +381,88 @@ module bnv_dma_c2h
   assign take_valid = p1_take;
   assign take_ctx   = p1_ctx_q;
   assign take_len   = p1_len;
-  assign free_lines = (LINE_W + 1)'(RING_LINES) - used_q;
 
-  bnv_fifo #(
-      .DEPTH(AR_DEPTH),
-      .WIDTH($bits(desc_t))
-  ) u_ar_queue (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push_valid(p1_take && (p1_new_lines != '0)),
-      .push_ready(arq_push_ready),
-      .push_data(p1_desc),
-      .pop_valid(arq_valid),
-      .pop_ready(arq_pop),
-      .pop_data(arq_head),
-      .count(arq_count)
-  );
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_RING; r++) begin
+      free_lines[r] = (LINE_W + 1)'(RING_LINES) - used_q[r];
+    end
+  end
 
-  // The ring frees lines up to the head TLP, so a planned TLP must be at the head of an empty
+  // A ring frees lines up to its head TLP, so a planned TLP must be at the head of an empty
   // queue in the next cycle. The RAM-backed queue bypasses its RAM to keep that timing.
-  bnv_fifo_ram #(
-      .DEPTH(TX_DEPTH),
-      .WIDTH($bits(desc_t))
-  ) u_tx_queue (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push_valid(p1_take),
-      .push_ready(txq_push_ready),
-      .push_data(p1_desc),
-      .pop_valid(txq_valid),
-      .pop_ready(txq_pop),
-      .pop_data(txq_head),
-      .count(txq_count)
-  );
+  for (genvar r = 0; r < NUM_RING; r++) begin : g_queue
+    bnv_fifo #(
+        .DEPTH(AR_DEPTH),
+        .WIDTH($bits(desc_t))
+    ) u_ar_queue (
+        .clk(clk),
+        .rst_n(rst_n),
+        .push_valid(p1_take && (p1_ring_q == 1'(r)) && (p1_new_lines != '0)),
+        .push_ready(arq_push_ready[r]),
+        .push_data(p1_desc),
+        .pop_valid(arq_valid[r]),
+        .pop_ready(arq_pop[r]),
+        .pop_data(arq_head[r]),
+        .count(arq_count[r])
+    );
 
-  // Read address issue: at most two bursts per TLP, split at a 4 KiB buffer boundary
-  assign ar_left = arq_head.ar_lines - ar_done_q;
-  assign ar_addr = arq_head.axi_addr + AXI_ADDR_W'({ar_done_q, 6'd0});
+    bnv_fifo_ram #(
+        .DEPTH(TX_DEPTH),
+        .WIDTH($bits(desc_t))
+    ) u_tx_queue (
+        .clk(clk),
+        .rst_n(rst_n),
+        .push_valid(p1_take && (p1_ring_q == 1'(r))),
+        .push_ready(txq_push_ready[r]),
+        .push_data(p1_desc),
+        .pop_valid(txq_valid[r]),
+        .pop_ready(txq_pop[r]),
+        .pop_data(txq_head[r]),
+        .count(txq_count[r])
+    );
+  end
+
+  // Read address issue: at most two bursts per TLP, split at a 4 KiB buffer boundary. Express
+  // reads go first. Bulk reads are held to BULK_READ_LINES in flight (plus one burst), and to
+  // BULK_READ_LINES_BESIDE while express reads are in flight, so an express read waits behind few
+  // of them and then shares the buffer with few. The bulk ring still reads, so it is not starved.
+  assign ar_ring = arq_valid[RING_EXPRESS] ? RING_EXPRESS : RING_BULK;
+  assign ar_head = arq_head[ar_ring];
+  assign ar_done = ar_done_q[ar_ring];
+  assign ar_left = ar_head.ar_lines - ar_done;
+  assign ar_addr = ar_head.axi_addr + AXI_ADDR_W'({ar_done, 6'd0});
   assign ar_to_4k = 7'd64 - 7'(ar_addr[11:6]);
   assign ar_beats = (ar_left > (LINE_W + 1)'(ar_to_4k)) ? (LINE_W + 1)'(ar_to_4k) : ar_left;
 
-  assign axi_arvalid = arq_valid && rq_push_ready[arq_head.ctx];
-  assign axi_arid = AXI_ID_W'(arq_head.ctx);
+  assign bulk_read_limit = (reading_q[RING_EXPRESS] != '0) ?
+      (LINE_W + 1)'(BULK_READ_LINES_BESIDE) : (LINE_W + 1)'(BULK_READ_LINES);
+  assign axi_arvalid = arq_valid[ar_ring] && rq_push_ready[ar_head.ctx] &&
+      ((ar_ring == RING_EXPRESS) || (reading_q[RING_BULK] < bulk_read_limit));
+  assign axi_arid = AXI_ID_W'(ar_head.ctx);
   assign axi_araddr = ar_addr;
   assign axi_arlen = ar_beats - 1'b1;
   assign axi_arsize = 3'd6;
   assign axi_arburst = 2'b01;
   assign ar_fire = axi_arvalid && axi_arready;
-  assign arq_pop = ar_fire && (ar_beats == ar_left);
+
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_RING; r++) begin
+      arq_pop[r] = ar_fire && (ar_ring == 1'(r)) && (ar_beats == ar_left);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ar_done_q <= '0;
-    end else if (ar_fire) begin
-      ar_done_q <= arq_pop ? '0 : ar_done_q + ar_beats;
+      reading_q <= '0;
+    end else begin
+      if (ar_fire) begin
+        ar_done_q[ar_ring] <= (ar_beats == ar_left) ? '0 : ar_done + ar_beats;
+      end
+      for (int unsigned r = 0; r < NUM_RING; r++) begin
+        reading_q[r] <= reading_q[r] + ((ar_fire && (ar_ring == 1'(r))) ? ar_beats : '0) -
+            (LINE_W + 1)'(axi_rvalid && (r_ring == 1'(r)));
+      end
     end
   end
 
@@ -375,9 +475,9 @@ module bnv_dma_c2h
     ) u_rq (
         .clk(clk),
         .rst_n(rst_n),
-        .push_valid(ar_fire && (arq_head.ctx == CTX_INDEX)),
+        .push_valid(ar_fire && (ar_head.ctx == CTX_INDEX)),
         .push_ready(rq_push_ready[c]),
-        .push_data({arq_head.ar_base + LINE_W'(ar_done_q), LINE_W'(ar_beats)}),
+        .push_data({ar_ring, ar_head.ar_base + LINE_W'(ar_done), LINE_W'(ar_beats)}),
         .pop_valid(rq_pop_valid[c]),
         .pop_ready(axi_rvalid && axi_rlast && (r_ctx == CTX_INDEX)),
         .pop_data(rq_head[c]),
@@ -394,9 +494,10 @@ module bnv_dma_c2h
     end
   end
 
-  // Read data into the ring; space was reserved, so R is always taken
+  // Read data into the rings; space was reserved, so R is always taken
   assign axi_rready = run_q;
   assign r_ctx = CTX_W'(axi_rid);
+  assign r_ring = rq_head[r_ctx].ring;
   assign r_line = rq_head[r_ctx].base + r_count_q[r_ctx];
   assign err_valid = axi_rvalid && (axi_rresp != 2'b00);
   assign err_ctx = r_ctx;
@@ -412,13 +513,13 @@ module bnv_dma_c2h
   always_comb begin
     for (int unsigned b = 0; b < 2; b++) begin
       bank_wr_en[b]  = axi_rvalid && (r_line[0] == 1'(b));
-      bank_wr_row[b] = r_line[LINE_W-1:1];
+      bank_wr_row[b] = {r_ring, r_line[LINE_W-1:1]};
     end
   end
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
     bnv_ram_1r1w #(
-        .DEPTH(RING_LINES / 2),
+        .DEPTH(RING_LINES),
         .WIDTH(AXI_DATA_W)
     ) u_ring (
         .clk(clk),
@@ -431,41 +532,64 @@ module bnv_dma_c2h
     );
   end
 
-  // Lines of the head TLP, as a mask over the ring
+  // Lines of each ring's head TLP, as a mask over the ring
   always_comb begin
-    logic [  RING_LINES-1:0] run;
-    logic [2*RING_LINES-1:0] shifted;
-    run = (txq_head.lines >= (LINE_W + 1)'(RING_LINES)) ? '1 :
-        ((RING_LINES'(1) << txq_head.lines) - RING_LINES'(1));
-    shifted = {{RING_LINES{1'b0}}, run} << txq_head.base;
-    t0_span = shifted[RING_LINES-1:0] | shifted[2*RING_LINES-1:RING_LINES];
+    for (int unsigned r = 0; r < NUM_RING; r++) begin
+      logic [  RING_LINES-1:0] run;
+      logic [2*RING_LINES-1:0] shifted;
+      run = (txq_head[r].lines >= (LINE_W + 1)'(RING_LINES)) ? '1 :
+          ((RING_LINES'(1) << txq_head[r].lines) - RING_LINES'(1));
+      shifted = {{RING_LINES{1'b0}}, run} << txq_head[r].base;
+      head_span[r] = shifted[RING_LINES-1:0] | shifted[2*RING_LINES-1:RING_LINES];
+      head_all_in[r] = ((line_valid_q[r] & head_span[r]) == head_span[r]);
+      head_ready[r] = txq_valid[r] && head_all_in[r];
+    end
   end
 
+  // Ring turn at a TLP start: the express ring goes first, except that the bulk ring sends one
+  // MWr after every EXPRESS_RUN express MWr that it waited behind, so it is never starved.
+  assign pick_ring = (head_ready[RING_EXPRESS] &&
+                      !(head_ready[RING_BULK] && (express_run_q == 3'(EXPRESS_RUN)))) ?
+      RING_EXPRESS : RING_BULK;
+  assign t0_ring = (beat_q == '0) ? pick_ring : cur_ring_q;
+  assign t0_head = txq_head[t0_ring];
+
   // Stream stage 0: the first beat waits for every line of the TLP, later beats find theirs
-  assign t0_all_in = ((line_valid_q & t0_span) == t0_span);
-  assign t0_bad = ((line_err_q & t0_span) != '0) || !fn_bme[txq_head.func[FUNC_IDX_W-1:0]];
-  assign tlp_beats = (LINE_W + 1)'((txq_head.len + 13'd63) >> 6);
-  assign t0_line = txq_head.base + LINE_W'(beat_q);
-  assign t0_line_next = t0_line + 1'b1;
-  assign t0_need_next = (txq_head.shift != '0) && ((beat_q + 1'b1) < txq_head.lines);
-  assign t0_ok = txq_valid && ((beat_q == '0) ? t0_all_in :
-                               (line_valid_q[t0_line] &&
-                                (!t0_need_next || line_valid_q[t0_line_next])));
+  assign t0_all_in = head_all_in[t0_ring];
+  assign t0_bad = ((line_err_q[t0_ring] & head_span[t0_ring]) != '0) ||
+      !fn_bme[t0_head.func[FUNC_IDX_W-1:0]];
+  assign tlp_beats = (LINE_W + 1)'((t0_head.len + 13'd63) >> 6);
+  assign t0_line = (beat_q == '0) ? t0_head.base : cur_line;
+  assign t0_row_next = t0_line[LINE_W-1:1] + (LINE_W - 1)'(t0_line[0]);
+
+  // Later beats of a TLP look up their lines in the ring that the TLP started in, so the turn
+  // stays off that path
+  assign cur_head = txq_head[cur_ring_q];
+  assign cur_line = cur_head.base + LINE_W'(beat_q);
+  assign cur_line_next = cur_line + 1'b1;
+  assign cur_need_next = (cur_head.shift != '0) && ((beat_q + 1'b1) < cur_head.lines);
+  assign t0_ok = (beat_q == '0) ? (txq_valid[t0_ring] && t0_all_in) :
+      (txq_valid[cur_ring_q] && line_valid_q[cur_ring_q][cur_line] &&
+       (!cur_need_next || line_valid_q[cur_ring_q][cur_line_next]));
   assign t0_drop = (beat_q == '0) ? t0_bad : drop_cur_q;
   assign t0_fire = t0_ok && (!t1_valid_q || t1_drop_q || dma_tx_wr_ready);
   assign t0_last = (beat_q + 1'b1) == tlp_beats;
-  assign txq_pop = t0_fire && t0_last;
 
   always_comb begin
+    for (int unsigned r = 0; r < NUM_RING; r++) begin
+      txq_pop[r] = t0_fire && t0_last && (t0_ring == 1'(r));
+    end
     for (int unsigned b = 0; b < 2; b++) begin
       bank_rd_en[b]  = t0_fire;
-      bank_rd_row[b] = (t0_line[0] == 1'(b)) ? t0_line[LINE_W-1:1] : t0_line_next[LINE_W-1:1];
+      bank_rd_row[b] = {t0_ring, (t0_line[0] == 1'(b)) ? t0_line[LINE_W-1:1] : t0_row_next};
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_q <= '0;
+      cur_ring_q <= RING_BULK;
+      express_run_q <= '0;
       t1_valid_q <= 1'b0;
       t1_first_q <= 1'b0;
       t1_last_q <= 1'b0;
@@ -476,22 +600,30 @@ module bnv_dma_c2h
     end else begin
       if (t0_fire) begin
         beat_q <= t0_last ? '0 : beat_q + 1'b1;
+        cur_ring_q <= t0_ring;
         drop_cur_q <= t0_drop;
         t1_drop_q <= t0_drop;
         t1_valid_q <= 1'b1;
         t1_first_q <= (beat_q == '0);
         t1_last_q <= t0_last;
         t1_bank_q <= t0_line[0];
-        t1_shift_q <= txq_head.shift;
+        t1_shift_q <= t0_head.shift;
       end else if (t1_fire) begin
         t1_valid_q <= 1'b0;
+      end
+      if (t0_fire && (beat_q == '0)) begin
+        if ((t0_ring == RING_EXPRESS) && head_ready[RING_BULK]) begin
+          express_run_q <= express_run_q + 1'b1;
+        end else begin
+          express_run_q <= '0;
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (t0_fire) begin
-      t1_desc_q <= txq_head;
+      t1_desc_q <= t0_head;
     end
   end
 
@@ -530,26 +662,28 @@ module bnv_dma_c2h
   assign bytes_func = t1_desc_q.func;
   assign bytes_count = (t1_desc_q.len + 13'd63) >> 6;
 
-  // A finished MWr frees its lines up to the first line of the next one, which may share its last.
-  // When the queue is empty and the MWr planned in this cycle shares that line, the line is kept,
-  // so the plan never waits on the stream's ready.
-  assign free_to = txq_valid ? txq_head.base : t1_desc_q.base + LINE_W'(t1_desc_q.lines);
+  // A finished MWr frees its lines up to the first line of the next one in its ring, which may
+  // share its last. When that ring's queue is empty and the MWr planned in this cycle shares that
+  // line, the line is kept, so the plan never waits on the stream's ready.
+  assign done_ring = t1_desc_q.ring;
+  assign free_to = txq_valid[done_ring] ? txq_head[done_ring].base :
+      t1_desc_q.base + LINE_W'(t1_desc_q.lines);
   assign freed = free_to - t1_desc_q.base;
-  assign keep_last = !txq_valid && p1_take && p1_share;
+  assign keep_last = !txq_valid[done_ring] && p1_take && p1_share && (p1_ring_q == done_ring);
 
   // Line ownership: set on read data, cleared when the TLP that reserved them has left
   always_comb begin
     line_set = '0;
     line_clr = '0;
     if (axi_rvalid) begin
-      line_set[r_line] = 1'b1;
+      line_set[r_ring][r_line] = 1'b1;
     end
     for (int unsigned l = 0; l < RING_LINES; l++) begin
       logic [LINE_W-1:0] distance;
       distance = LINE_W'(l) - t1_desc_q.base;
       if (tlp_done_valid && (distance < freed) &&
-          !(keep_last && (LINE_W'(l) == alloc_q - LINE_W'(1)))) begin
-        line_clr[l] = 1'b1;
+          !(keep_last && (LINE_W'(l) == alloc_q[done_ring] - LINE_W'(1)))) begin
+        line_clr[done_ring][l] = 1'b1;
       end
     end
   end
@@ -563,11 +697,17 @@ module bnv_dma_c2h
     end else begin
       line_valid_q <= (line_valid_q & ~line_clr) | line_set;
       line_err_q   <= (line_err_q & ~line_clr) | (err_valid ? line_set : '0);
-      if (p1_take) begin
-        alloc_q <= alloc_q + LINE_W'(p1_new_lines);
+      for (int unsigned r = 0; r < NUM_RING; r++) begin
+        logic [LINE_W:0] taken;
+        logic [LINE_W:0] released;
+        taken = (p1_take && (p1_ring_q == 1'(r))) ? p1_new_lines : '0;
+        released = (tlp_done_valid && (done_ring == 1'(r))) ?
+            (LINE_W + 1)'(freed) - (LINE_W + 1)'(keep_last) : '0;
+        if (taken != '0) begin
+          alloc_q[r] <= alloc_q[r] + LINE_W'(taken);
+        end
+        used_q[r] <= used_q[r] + taken - released;
       end
-      used_q <= used_q + (p1_take ? p1_new_lines : '0) -
-          (tlp_done_valid ? (LINE_W + 1)'(freed) - (LINE_W + 1)'(keep_last) : '0);
     end
   end
 

@@ -51,7 +51,7 @@ module bnv_dma_sva
     input logic done_push,
     input logic [XCTX_W-1:0] done_ctx,
     input logic [NUM_CTX-1:0] r_open,
-    input logic [7:0] c2h_used,
+    input logic [1:0][7:0] c2h_used,
     input logic h2c_take,
     input logic [6:0] h2c_take_lines,
     input logic [9:0] h2c_used,
@@ -116,9 +116,10 @@ module bnv_dma_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     prp_dma_seg_valid |-> busy[prp_dma_seg_ctx] && (segq_count[prp_dma_seg_ctx] < 2'd2));
 
-  // Read data only for a burst that is open, and the staging ring never overfills
+  // Read data only for a burst that is open, and the staging rings never overfill
   assert property (@(posedge clk) disable iff (!rst_n) axi_rvalid |-> r_open[axi_rid_ctx]);
-  assert property (@(posedge clk) disable iff (!rst_n) c2h_used <= 8'd128);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (c2h_used[0] <= 8'd128) && (c2h_used[1] <= 8'd128));
 
   // An MWr starts only with all its lines in the ring, and a dropped one is never offered
   assert property (@(posedge clk) disable iff (!rst_n) c2h_tlp_start |-> c2h_tlp_all_in);
