@@ -16,5 +16,6 @@ rtl/sva/bnv_prp_sva.sv
 rtl/sva/bnv_dma_fv_sva.sv
 rtl/sva/bnv_dma_sva.sv
 rtl/sva/bnv_dma_h2c_sva.sv
+rtl/sva/bnv_dma_c2h_sva.sv
 rtl/sva/bnv_fifo_ram_sva.sv
 dv/unit/dma/tb_dma.sv

@@ -414,6 +414,8 @@ module tb_dma;
   bit wr_cut = 0;
   int wr_cuts = 0;
   bit txwr_stall_test = 0;
+  // Ready share of the write port, when it differs from the other ports
+  int tx_wr_pct = 0;
   typedef struct {
     longint unsigned addr;
     logic [7:0] data;
@@ -545,7 +547,7 @@ module tb_dma;
           wr_buf = {};
         end
       end
-      dma_tx_wr_ready <= coin(ready_pct) && !hdr_pend;
+      dma_tx_wr_ready <= coin((tx_wr_pct > 0) ? tx_wr_pct : ready_pct) && !hdr_pend;
     end
   end
 
@@ -787,6 +789,54 @@ module tb_dma;
            4 * ((rx_cpl_beat.len_dw == 0) ? 1024 : int'(rx_cpl_beat.len_dw))))
         lat_cpl_done = cycle_count;
       if (lat_aw < 0 && axi_awvalid) lat_aw = cycle_count;
+    end
+  end
+
+  // Express ring: function 1 reads 4 KiB at a time to the host, first alone and then while
+  // function 0 keeps its contexts busy with 16 KiB reads that fill the bulk ring. Each of function
+  // 1's transfers may take longer beside function 0 only by the bulk MWr that the express ring
+  // lets through (one per four of its 16 MWr, and one already under way), each about 8 cycles
+  // at this port's ready share, and by the few bulk reads that share the buffer with it.
+  localparam int EXPRESS_ALONE = 8;
+  localparam int EXPRESS_BESIDE = 24;
+  localparam int EXPRESS_MARGIN = 48;
+  bit express_test = 0;
+  bit express_f1_open = 0;
+  int express_f1_next = 0;
+  int express_f1_start = 0;
+  int express_f1_done = 0;
+  int express_loaded = 0;
+  int express_alone_worst = 0;
+  int express_beside_worst = 0;
+
+  // Function 1's commands come first, so its tags are the lowest. Function 0 waits for function
+  // 1's runs alone, and function 1 sends its next XFER 20 to 100 cycles after the last one ended
+  function automatic bit express_release(int i);
+    if (!express_test) return 1;
+    if (cmds[i].func == 0) return express_f1_done >= EXPRESS_ALONE;
+    return !express_f1_open && cycle_count >= express_f1_next;
+  endfunction
+
+  always @(posedge clk) begin
+    if (express_test && rst_n) begin
+      if (track_dma_xfer_valid && track_dma_xfer_ready && track_dma_xfer.func == 1) begin
+        int busy0;
+        busy0 = 0;
+        foreach (cmds[i]) if (cmds[i].func == 0 && cmds[i].open) busy0++;
+        if (busy0 >= 3) express_loaded++;
+        express_f1_start = cycle_count;
+      end
+      if (dma_track_done_valid && dma_track_done_ready && express_f1_open &&
+          int'(dma_track_done.tag) < EXPRESS_ALONE + EXPRESS_BESIDE) begin
+        int took;
+        took = cycle_count - express_f1_start;
+        if (express_f1_done < EXPRESS_ALONE) begin
+          if (took > express_alone_worst) express_alone_worst = took;
+        end else if (took > express_beside_worst) express_beside_worst = took;
+        express_f1_done++;
+        express_f1_open = 0;
+        express_f1_next = cycle_count + 20 + rnd(81);
+      end
     end
   end
 
@@ -1330,7 +1380,7 @@ module tb_dma;
       foreach (cmds[i]) begin
         if (!cmds[i].open && cmds[i].xfer_lens.size() > 0 && coin(
                 30
-            ) && (i == 0 || cycle_count >= hold_others) &&
+            ) && (i == 0 || cycle_count >= hold_others) && express_release(i) &&
                 (cmds[i].race_hold < 0 || (race_open < 0 && race_release < 0 &&
                                            xfer_q.size() == 0 && abort_pending_tag < 0))) begin
           xfer_req_t x;
@@ -1378,6 +1428,7 @@ module tb_dma;
           cmds[i].abort_at_xfer--;
           cmds[i].next_off += l;
           cmds[i].open = 1;
+          if (express_test && cmds[i].func == 1) express_f1_open = 1;
           xfers_sent++;
           if (cmds[i].race_hold >= 0) begin
             // Abort after race_wait cycles, XFER at the port after race_hold cycles
@@ -1740,6 +1791,17 @@ module tb_dma;
       ready_pct = 100;
       cpl_delay_pct = 0;
       add_cmd(0, 1, 2048, 0, 0, 1);
+    end else if (test_name == "dma_express") begin
+      // The link is slower than the buffer, so MWr wait in the rings as they do behind PCIe
+      express_test = 1;
+      ready_pct = 100;
+      tx_wr_pct = 60;
+      cpl_delay_pct = 0;
+      for (int f = 0; f < NUM_FUNC; f++) fn_mps[f] = 3'd1;
+      fw_fn_cfg[0].xctx_limit = 5'd4;
+      for (int i = 0; i < EXPRESS_ALONE + EXPRESS_BESIDE; i++)
+        add_cmd(1, 0, 4096, 4 * rnd(1024), 0, 1);
+      for (int i = 0; i < 40; i++) add_cmd(0, 0, 16384, 4 * rnd(16), 'h40, 1);
     end else if (test_name == "dma_abort") begin
       add_cmd(0, 0, 131072, 'h8, 'h40, 2);
       cmds[0].abort_at_xfer = 0;
@@ -1921,6 +1983,17 @@ module tb_dma;
         if (lat_aw - lat_cpl_done > AW_LATENCY_MAX) fail("AXI burst later than planned");
       end
       if (cmds[0].failed) fail("latency command failed");
+    end
+    if (express_test) begin
+      $display("EXPRESS: function 1 XFER to XFER_DONE worst %0d cycles alone, %0d beside function 0 (margin %0d), %0d of %0d started beside a busy function 0",
+               express_alone_worst, express_beside_worst, EXPRESS_MARGIN, express_loaded,
+               EXPRESS_BESIDE);
+      if (express_f1_done != EXPRESS_ALONE + EXPRESS_BESIDE)
+        fail($sformatf("function 1 finished %0d transfers", express_f1_done));
+      if (express_loaded < EXPRESS_BESIDE * 3 / 4)
+        fail("function 0 was not busy while function 1 ran beside it");
+      if (express_beside_worst > express_alone_worst + EXPRESS_MARGIN)
+        fail("function 1 waited behind function 0's MWr");
     end
     if (test_name == "dma_abort" && !cmds[0].failed && !cmds[1].failed)
       fail("no transfer was aborted");
