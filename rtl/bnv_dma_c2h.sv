@@ -113,6 +113,7 @@ module bnv_dma_c2h
   logic [NUM_CTX-1:0] seg_ring_q;
   logic [NUM_CTX-1:0] fresh_ring;
   logic [NUM_CTX-1:0] ctx_ring;
+  logic [NUM_CTX-1:0] ctx_ring_q;
   logic p1_valid_q;
   logic [CTX_W-1:0] p1_ctx_q;
   logic p1_ring_q;
@@ -268,6 +269,22 @@ module bnv_dma_c2h
     end
   end
 
+  // The ring is registered to keep the position compare off the planner's pick. A take writes the
+  // ring it used, so the next MWr of its segment sees it at once.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_ring_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NUM_CTX; c++) begin
+        if (p1_take && (p1_ctx_q == CTX_W'(c))) begin
+          ctx_ring_q[c] <= p1_desc.rel ? fresh_ring[c] : p1_ring_q;
+        end else begin
+          ctx_ring_q[c] <= ctx_ring[c];
+        end
+      end
+    end
+  end
+
   // Planner stage 0. A context stays picked until its segment is planned, so its MWr share the
   // buffer line between them and each buffer line is read once. While stage 1 waits for room in
   // one ring, a context bound for the other ring is picked ahead of the one that sticks. Stage 0
@@ -283,7 +300,7 @@ module bnv_dma_c2h
       req[p1_ctx_q] = 1'b0;
     end
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
-      other[c] = blocked_q && req[c] && (ctx_ring[c] != blocked_ring_q);
+      other[c] = blocked_q && req[c] && (ctx_ring_q[c] != blocked_ring_q);
     end
     other_ctx = rr_pick(other, plan_rr_q, other_found);
     plan_ctx  = rr_pick(req, plan_rr_q, plan_found);
@@ -337,7 +354,7 @@ module bnv_dma_c2h
           p1_rem_q  <= p1_rem_q - p1_len;
           p1_pos_q  <= p1_pos_q + XFER_LEN_W'(p1_len);
         end else begin
-          p1_ring_q <= ctx_ring[plan_ctx];
+          p1_ring_q <= ctx_ring_q[plan_ctx];
           p1_addr_q <= ctx_addr[plan_ctx][12:0];
           p1_rem_q  <= ctx_rem[plan_ctx];
           p1_pos_q  <= ctx_pos[plan_ctx];
