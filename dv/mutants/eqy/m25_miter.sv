@@ -360,7 +360,8 @@ module m25_miter
       (gold.ctx_func == gate.ctx_func) && (gold.ctx_buf == gate.ctx_buf) &&
       (gold.ctx_pos == gate.ctx_pos) && (gold.seg_addr_q == gate.seg_addr_q) &&
       (gold.seg_rem_q == gate.seg_rem_q) && (gold.seg_at_q == gate.seg_at_q) &&
-      (gold.seg_epoch_q == gate.seg_epoch_q) && (gold.fn_can_start == gate.fn_can_start) &&
+      (gold.seg_epoch_q == gate.seg_epoch_q) && (gold.ctx_express_q == gate.ctx_express_q) &&
+      (gold.fn_can_start == gate.fn_can_start) &&
       (gold.fn_flush == gate.fn_flush) &&
       (gold.h2c_bytes_ready == gate.h2c_bytes_ready) &&
       (gold_dma_track_done_valid == gate_dma_track_done_valid) &&
@@ -395,7 +396,7 @@ module m25_miter
         (gold.atc_hold_ctx_q == gate.atc_hold_ctx_q) && (gold.wr_hdr_pend_q == gate.wr_hdr_pend_q) &&
         (gold.wr_hdr_ctx_q == gate.wr_hdr_ctx_q) && (gold.run_q == gate.run_q) &&
         (gold.dead_valid_q == gate.dead_valid_q) && (gold.dead_done_q == gate.dead_done_q) &&
-        (gold.dead_func_q == gate.dead_func_q) &&
+        (gold.dead_func_q == gate.dead_func_q) && (gold.ctx_express_q == gate.ctx_express_q) &&
         (gold.u_done_fifo.wr_ptr_q == gate.u_done_fifo.wr_ptr_q) &&
         (gold.u_done_fifo.rd_ptr_q == gate.u_done_fifo.rd_ptr_q) &&
         (gold.u_done_fifo.count_q == gate.u_done_fifo.count_q) &&
