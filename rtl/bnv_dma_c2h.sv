@@ -162,6 +162,8 @@ module bnv_dma_c2h
 
   // Read address issue
   logic ar_ring;
+  logic ar_hold_q;
+  logic ar_hold_ring_q;
   logic [NUM_RING-1:0][LINE_W:0] ar_done_q;
   logic [NUM_RING-1:0][LINE_W:0] reading_q;
   logic [LINE_W:0] bulk_read_limit;
@@ -443,7 +445,9 @@ module bnv_dma_c2h
   // reads go first. Bulk reads are held to BULK_READ_LINES in flight (plus one burst), and to
   // BULK_READ_LINES_BESIDE while express reads are in flight, so an express read waits behind few
   // of them and then shares the buffer with few. The bulk ring still reads, so it is not starved.
-  assign ar_ring = arq_valid[RING_EXPRESS] ? RING_EXPRESS : RING_BULK;
+  // An offered burst keeps its ring and its valid until taken, whatever arrives meanwhile
+  assign ar_ring = ar_hold_q ? ar_hold_ring_q :
+      (arq_valid[RING_EXPRESS] ? RING_EXPRESS : RING_BULK);
   assign ar_head = arq_head[ar_ring];
   assign ar_done = ar_done_q[ar_ring];
   assign ar_left = ar_head.ar_lines - ar_done;
@@ -454,7 +458,7 @@ module bnv_dma_c2h
   assign bulk_read_limit = (reading_q[RING_EXPRESS] != '0) ?
       (LINE_W + 1)'(BULK_READ_LINES_BESIDE) : (LINE_W + 1)'(BULK_READ_LINES);
   assign axi_arvalid = arq_valid[ar_ring] && rq_push_ready[ar_head.ctx] &&
-      ((ar_ring == RING_EXPRESS) || (reading_q[RING_BULK] < bulk_read_limit));
+      (ar_hold_q || (ar_ring == RING_EXPRESS) || (reading_q[RING_BULK] < bulk_read_limit));
   assign axi_arid = AXI_ID_W'(ar_head.ctx);
   assign axi_araddr = ar_addr;
   assign axi_arlen = ar_beats - 1'b1;
@@ -472,7 +476,11 @@ module bnv_dma_c2h
     if (!rst_n) begin
       ar_done_q <= '0;
       reading_q <= '0;
+      ar_hold_q <= 1'b0;
+      ar_hold_ring_q <= RING_BULK;
     end else begin
+      ar_hold_q <= axi_arvalid && !axi_arready;
+      ar_hold_ring_q <= ar_ring;
       if (ar_fire) begin
         ar_done_q[ar_ring] <= (ar_beats == ar_left) ? '0 : ar_done + ar_beats;
       end
