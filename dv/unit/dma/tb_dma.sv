@@ -1791,10 +1791,12 @@ module tb_dma;
       ready_pct = 100;
       cpl_delay_pct = 0;
       add_cmd(0, 1, 2048, 0, 0, 1);
-    end else if (test_name == "dma_express") begin
-      // The link is slower than the buffer, so MWr wait in the rings as they do behind PCIe
+    end else if (test_name == "dma_express" || test_name == "dma_express_stall") begin
+      // The link is slower than the buffer, so MWr wait in the rings as they do behind PCIe. The
+      // stall case also holds back the AXI ports, so offered read bursts wait while the other
+      // ring gets new reads.
       express_test = 1;
-      ready_pct = 100;
+      ready_pct = (test_name == "dma_express_stall") ? 85 : 100;
       tx_wr_pct = 60;
       cpl_delay_pct = 0;
       for (int f = 0; f < NUM_FUNC; f++) fn_mps[f] = 3'd1;
