@@ -613,10 +613,10 @@ other ring waits.
 
 When both rings have an MWr whose data is in, the express ring sends four MWr for each one of the
 bulk ring. Buffer reads for the express ring are issued first. The bulk ring keeps at most 32
-lines (2 KiB) of reads outstanding, and 8 lines while express reads are outstanding, plus the
-burst that crosses the limit. The MWr of one segment leave in order, so the MWr that carries the
-segment's translation release leaves last. MWr of different segments, even of one transfer, may
-leave in either order.
+lines (2 KiB) of reads outstanding, plus the burst that crosses the limit. While express reads are
+outstanding and the bulk ring has 16 lines of data waiting for TX, it keeps at most 8. The MWr of
+one segment leave in order, so the MWr that carries the segment's translation release leaves last.
+MWr of different segments, even of one transfer, may leave in either order.
 
 For example, when function 0 has filled the bulk ring with 4 KiB segments and function 1, at queue
 depth 1, offers a 4 KiB segment at an MPS of 256 bytes, function 1's 16 MWr leave behind the MWr

@@ -77,7 +77,8 @@ module bnv_dma_c2h
   localparam int unsigned AR_DEPTH = 8;
   localparam int unsigned BULK_READ_LINES = 32;
   localparam int unsigned BULK_READ_LINES_BESIDE = 8;
-  // Enough planned 128-byte MWr to cover a ring, because a TLP leaves only when all its lines are in
+  localparam int unsigned BULK_READY_LINES = 16;
+  // Enough planned 128-byte MWr to cover a ring, because a TLP leaves only with all its lines in
   localparam int unsigned TX_DEPTH = 48;
   localparam int unsigned RQ_DEPTH = 16;
   localparam int unsigned FUNC_IDX_W = (NUM_FUNC > 1) ? $clog2(NUM_FUNC) : 1;
@@ -166,7 +167,8 @@ module bnv_dma_c2h
   logic ar_hold_ring_q;
   logic [NUM_RING-1:0][LINE_W:0] ar_done_q;
   logic [NUM_RING-1:0][LINE_W:0] reading_q;
-  logic [LINE_W:0] bulk_read_limit;
+  logic bulk_read_room;
+  logic [LINE_W:0] bulk_ready_q;
   // The read side uses part of the descriptor
   /* verilator lint_off UNUSEDSIGNAL */
   desc_t ar_head;
@@ -174,8 +176,10 @@ module bnv_dma_c2h
   logic [LINE_W:0] ar_done;
   logic [LINE_W:0] ar_left;
   logic [AXI_ADDR_W-1:0] ar_addr;
-  logic [6:0] ar_to_4k;
   logic [LINE_W:0] ar_beats;
+  logic [NUM_RING-1:0][LINE_W:0] ring_left;
+  logic [NUM_RING-1:0][AXI_ADDR_W-1:0] ring_addr;
+  logic [NUM_RING-1:0][LINE_W:0] ring_beats;
   logic [NUM_CTX-1:0] rq_push_ready;
   // Read data never arrives for an ID without an open burst; the bound checker asserts it
   /* verilator lint_off UNUSEDSIGNAL */
@@ -442,23 +446,37 @@ module bnv_dma_c2h
   end
 
   // Read address issue: at most two bursts per TLP, split at a 4 KiB buffer boundary. Express
-  // reads go first. Bulk reads are held to BULK_READ_LINES in flight (plus one burst), and to
-  // BULK_READ_LINES_BESIDE while express reads are in flight, so an express read waits behind few
-  // of them and then shares the buffer with few. The bulk ring still reads, so it is not starved.
+  // reads go first, and bulk reads are held to BULK_READ_LINES in flight (plus one burst), so an
+  // express read waits behind few of them in a buffer that answers in order. While express reads
+  // are in flight and the bulk ring has BULK_READY_LINES of data waiting for TX, bulk reads are
+  // held to BULK_READ_LINES_BESIDE, so the tighter limit only holds back a ring with data to send.
+
   // An offered burst keeps its ring and its valid until taken, whatever arrives meanwhile
   assign ar_ring = ar_hold_q ? ar_hold_ring_q :
       (arq_valid[RING_EXPRESS] ? RING_EXPRESS : RING_BULK);
   assign ar_head = arq_head[ar_ring];
   assign ar_done = ar_done_q[ar_ring];
-  assign ar_left = ar_head.ar_lines - ar_done;
-  assign ar_addr = ar_head.axi_addr + AXI_ADDR_W'({ar_done, 6'd0});
-  assign ar_to_4k = 7'd64 - 7'(ar_addr[11:6]);
-  assign ar_beats = (ar_left > (LINE_W + 1)'(ar_to_4k)) ? (LINE_W + 1)'(ar_to_4k) : ar_left;
 
-  assign bulk_read_limit = (reading_q[RING_EXPRESS] != '0) ?
-      (LINE_W + 1)'(BULK_READ_LINES_BESIDE) : (LINE_W + 1)'(BULK_READ_LINES);
+  // Each ring's next burst is worked out before the ring pick, to keep the pick off the adder
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_RING; r++) begin
+      logic [6:0] to_4k;
+      ring_left[r] = arq_head[r].ar_lines - ar_done_q[r];
+      ring_addr[r] = arq_head[r].axi_addr + AXI_ADDR_W'({ar_done_q[r], 6'd0});
+      to_4k = 7'd64 - 7'(ring_addr[r][11:6]);
+      ring_beats[r] = (ring_left[r] > (LINE_W + 1)'(to_4k)) ? (LINE_W + 1)'(to_4k) : ring_left[r];
+    end
+  end
+
+  assign ar_left = ring_left[ar_ring];
+  assign ar_addr = ring_addr[ar_ring];
+  assign ar_beats = ring_beats[ar_ring];
+
+  assign bulk_read_room = reading_q[RING_BULK] <
+      (((reading_q[RING_EXPRESS] != '0) && (bulk_ready_q >= (LINE_W + 1)'(BULK_READY_LINES))) ?
+       (LINE_W + 1)'(BULK_READ_LINES_BESIDE) : (LINE_W + 1)'(BULK_READ_LINES));
   assign axi_arvalid = arq_valid[ar_ring] && rq_push_ready[ar_head.ctx] &&
-      (ar_hold_q || (ar_ring == RING_EXPRESS) || (reading_q[RING_BULK] < bulk_read_limit));
+      (ar_hold_q || (ar_ring == RING_EXPRESS) || bulk_read_room);
   assign axi_arid = AXI_ID_W'(ar_head.ctx);
   assign axi_araddr = ar_addr;
   assign axi_arlen = ar_beats - 1'b1;
@@ -719,6 +737,7 @@ module bnv_dma_c2h
       line_err_q <= '0;
       alloc_q <= '0;
       used_q <= '0;
+      bulk_ready_q <= '0;
     end else begin
       line_valid_q <= (line_valid_q & ~line_clr) | line_set;
       line_err_q   <= (line_err_q & ~line_clr) | (err_valid ? line_set : '0);
@@ -732,6 +751,11 @@ module bnv_dma_c2h
           alloc_q[r] <= alloc_q[r] + LINE_W'(taken);
         end
         used_q[r] <= used_q[r] + taken - released;
+        // Every line that leaves was read, so lines in minus lines freed are the ones waiting
+        if (1'(r) == RING_BULK) begin
+          bulk_ready_q <= bulk_ready_q + (LINE_W + 1)'(axi_rvalid && (r_ring == RING_BULK)) -
+              released;
+        end
       end
     end
   end
