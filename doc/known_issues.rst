@@ -27,6 +27,12 @@ Failing tests
 * ``unit:arb:qd1_load:seed_gentle_rain`` expects ``queue-depth-1 latency 28 cycles``: the same two
   cycles take the queue-depth-1 grant latency beside seven saturated functions to 28 cycles
   against the bench's limit of 24.
+* ``unit:dma:dma_express_stall:seed_gentle_rain`` expects ``function 1 waited behind function 0's
+  MWr``: with the AXI ports and the TX write port stalled, the queue-depth-1 function's worst XFER to
+  XFER_DONE is 231 cycles beside the function that fills the bulk ring against 180 alone, 51 cycles
+  of growth against the bench's allowance of 48. On the mover's own branch it was 217 against 170.
+  The merged design registers the DMA engine's PRP request, which moves this timing, and where the
+  three extra cycles go has not been analysed. seed_quiet_harbor passes (229 against 182).
 * ``top:top:backpressure:seed_gentle_rain`` expects ``watchdog: test did not finish in``: the test
   stops on its cycle watchdog of 130,000. Run with a watchdog of 400,000 it passes after 138,617
   cycles, and seed_amber_hill passes within its own (97,397 cycles). The extra cycles do not come
@@ -55,7 +61,9 @@ Failing tests
   completions, so it is no hang. The same seed took 76,685 cycles on the translation cache branch
   before the other changes of this release were merged. The test draws its stimulus against the
   design's timing, so a change of timing gives a seed other resets and errors, and why this seed
-  now runs 70% longer has not been analysed. The watchdog has not been changed.
+  now runs 70% longer has not been analysed. The watchdog has not been changed. The 130,555 cycles are of the
+  previous release. On this release the seed still stops on the watchdog, and the cycles it needs
+  have not been measured.
 * ``top:top:latency_loaded_backend:seed_gentle_rain`` expects ``p99 1019 controller cycles, target
   400``: with the back end taking one COMMAND every 160 cycles beside 63 loaded functions, the
   queue-depth-1 function's doorbell-to-dispatch latency is above the 400-cycle p99 target: p99 1,019
@@ -263,45 +271,39 @@ Checks
 Weaknesses
 ----------
 
-* ``ats_miss_flood`` passes on this release, but the latency isolation that it measures rests on
-  a cause that is not fixed. Beside a function whose reads always miss in the translation cache
-  (function 0, 64 in flight, answers after 2,000 cycles), a queue-depth-1 function whose
-  translations are all cached (function 1) kept its doorbell-to-dispatch p99 within 4 cycles of
-  its run alone (34 and 38) on the previous release, but its COMMAND-to-CQE p99 grew from 169 to
-  251 cycles (worst 302), above the test's allowance of 80. A probe on every transfer of
-  function 1 splits the time as follows (p99 beside function 0, against alone).
-
-  ============================================ ================== =======
-  Step                                         Beside function 0  Alone
-  ============================================ ================== =======
-  XFER waits in the DMA queue                  5 (worst 6)        4
-  Translation request to answer                2                  2
-  Translation answer to first MWr planned      2 (worst 14)       2
-  Last MWr planned to XFER_DONE                148 (worst 191)    80
-  COMPLETE to CQE                              18                 14
-  ============================================ ================== =======
-
-  The growth is the shared controller-to-host mover. MWr leave in plan order, and function 0's
-  segments, which become ready together because its translations come back together, fill the
-  8 KiB of the staging ring while function 1 is idle, so function 1's MWr wait behind up to 36 of
-  function 0's. The DMA queue adds one cycle, and translation fills taking lookup slots add none
-  at the p99. With the DMA queue's order before this release the p99 is 243 (worst 262) and the
-  test passes, because function 0's transfers then start and come back in another pattern, while
-  function 1's own wait in the queue is still 4 cycles. With the translation cache whose fills
-  have a write port of their own, which is not in this release, the p99 is 254 (worst 302) with
-  the same split, so the fills' share is within the spread between runs. Two limits on the mover were
-  built and not kept. A limit of 32 lines planned ahead per function while another function
-  offers left the p99 at 251, because function 0 fills the ring while it is alone, and it moved
-  the DMA bench's byte shares (``dma_share``, weights 1 to 4) to 0.109, 0.215, 0.340 and 0.336.
-  A limit of weight x 32 lines at all times gave a p99 of 254 (worst 257) and shares of 0.092,
-  0.188, 0.311 and 0.410, outside that test's 5%. A flat limit of 64 lines gave 0.105, 0.232,
-  0.336 and 0.326. The ring is where the weights of the transfer order take effect, so a limit has
-  to follow each active function's weighted share of it, and at equal weights a fair share still
-  lets function 0 move 4 KiB while function 1's 4 KiB waits or interleaves, about 80 cycles, the
-  whole allowance. On this release, whose translation cache decides its waiter delivery from
-  flops and leaves a client's missed translations out of every cycle in which that client has a
-  lookup in the compare stage, the test passes with a p99 of 223 against 169 alone (a growth of
-  54). Why that change moves the mover's pattern has not been analysed.
+* A queue-depth-1 function's MWr go through an express staging ring of their own, so they no
+  longer wait behind another function's planned MWr, but its buffer reads still wait for the bulk
+  reads already issued (at most 32 lines and one burst), and a bulk MWr leaves whenever the express
+  ring's next MWr still waits for its data. In ``ats_miss_flood`` this leaves 22 to 54 cycles of
+  COMMAND-to-CQE growth at the p99 on the four seeds run by hand on the mover's branch
+  (seed_gentle_rain, seed_misty_harbor, seed_brisk_otter and seed_amber_hill), against an
+  allowance of 80. On this release the CI line gives 170 alone and 210 beside (a growth of 40). Only the
+  first 4 KiB of a transfer of a function with no other transfer open or queued goes express, so a
+  queue-depth-1 function with larger transfers still waits behind the bulk ring for the rest.
+* ``random_err`` seed_lone_heron passes in 107,874 of its 110,000 watchdog cycles on this
+  release (78,969 to 90,277 on the branches it was merged from), so the next change of timing may
+  take it past the watchdog. Why this merge costs it 20% more cycles has not been analysed.
+* A PRP list read still open when its walk ends is handed to its tag, and the tag keeps its own
+  function busy until the read ends, so that function's reset can wait up to READ_TIMEOUT for a
+  lost list read. Other functions are not held by it.
+* When all 32 PRP list read tags are in use, at least 16 of them quarantined, the list reads of
+  every function wait for a tag to leave quarantine. No test empties the tag pool.
+* A kept PRP walk that a chunk request already in flight continues after the DMA engine stopped
+  its transfer reports the abandon of a list read that was never sent as Data Transfer Error on the
+  stopped transfer, whose status stays Command Abort Requested. No test reaches this window, and
+  the PRP bench's ``prp_orphan_sweep`` stops its transfers outside it.
+* A list read that the PRP engine has handed to the transmit unit leaves before its transfer can
+  end, but after a stopped or failed transfer it can still wait in the transmit unit's hold or
+  output register during a long ``pcie_tx_ready`` stall after the XFER_DONE has reached ``be_cmd``.
+  ``prp_read_after_done`` holds TX around XFER_DONE and has not seen it.
+* The host-to-controller mover returns completion-buffer space in issue order, so a read whose
+  completion is lost keeps the space of every later read, of every function, until READ_TIMEOUT
+  (100,000 cycles at the reset value). Once it times out and is quarantined it holds nothing. No
+  test loses a data read completion while other functions read.
+* The translation cache closes an MSHR for an invalidation of its page that arrives after the ATS
+  agent has taken its request, because the answer may still carry the old translation. A later
+  miss on that page then sends a second request while the first is unanswered, which the
+  specification allows.
 * An SQ is granted again only while fewer than 32 of its SQEs are in fetch, so one SQ gets at
   most about 32 commands per host round trip. With weight 1 and ``QSCALE`` 1 each grant carries
   one or two SQEs, so such a function spends a fetch slot and a read header on every command or

@@ -1347,7 +1347,8 @@ module tb_dma;
     if (rst_n) begin
       if (prp_tx_valid && !prp_tx_held_q) begin
         int c;
-        c = int'(prp_tx_hdr.tag) - PRP_TAG_BASE;
+        // List tags come from a pool, so the context is read from the PRP engine's TX register
+        c = int'(u_prp.tx_ctx_q);
         list_reads_checked++;
         if (c >= 0 && c < NUM_XCTX && ctx_ended[c])
           fail($sformatf("list read of context %0d offered after the XFER_DONE of tag %0d", c,

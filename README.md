@@ -310,7 +310,7 @@ says otherwise. Every test that fails is in the known issues.
 | Same over 1,000 commands, controller cycles | 400 | 49 (p50 38, worst 54), raw p99 452, on the current design | `make test-long` (`latency_loaded_admin`) |
 | Same with a back end that takes every COMMAND at once and starts one every 160 cycles (511.4 of 512 in flight), controller cycles | 400 | 35 (p50 35, worst 35) over 260 commands, raw p99 437 | `make test` (`latency_loaded_backend_hold`, twin) |
 | Same over 1,000 commands (511.4 of 512 in flight), controller cycles | 400 | 35 (p50 35, worst 35), raw p99 437 | `make test-long` (`latency_loaded_backend_hold`) |
-| Queue-depth-1 function on cached translations beside a function whose 4 KiB reads always miss (64 in flight, translations answered after 2,000 cycles), p99 against a run without it, doorbell to back-end dispatch (controller cycles) and COMMAND to CQE | no move (the test allows 16 and 80 cycles) | 34 alone and 38 beside it, 169 alone and 223 beside it (251 before the express staging ring), no translation request of its own | `make test` (`ats_miss_flood`) |
+| Queue-depth-1 function on cached translations beside a function whose 4 KiB reads always miss (64 in flight, translations answered after 2,000 cycles), p99 against a run without it, doorbell to back-end dispatch (controller cycles) and COMMAND to CQE | no move (the test allows 16 and 80 cycles) | 34 alone and 38 beside it, 170 alone and 210 beside it, no translation request of its own | `make test` (`ats_miss_flood`) |
 | FLR done after ABORT_ACK, 62 other VFs running 4 KiB reads at queue depth 64 | 20,000 cycles | 7,426 cycles | `make test` (`flr_containment_full`, twin) |
 | Other functions' completions together in a 60,000-cycle FLR window against one without | within 5% | within 0.17% | `make test` (`flr_containment_full`, twin) |
 | Each other function's completions in a 300,000-cycle FLR window against one without | within 5% | missed, 6.25% (function 63, 48 and 45 commands), with the 62 functions together at 2,873 and 2,872 (see the known issues) | `make test-long` (`flr_containment_full`) |
@@ -344,9 +344,9 @@ says otherwise. Every test that fails is in the known issues.
 | Arbiter shares, weights 1 to 8, every 16,384-command window | within 5% | within 5% in all 4 windows | `make test` (`arb:share`) |
 | Arbiter grant rate under full load | 1 every 2 cycles | 0.50 per cycle | `make test` (`arb:grant_rate`) |
 | Queue-depth-1 doorbell to grant beside 7 saturated functions | none | 28 cycles (above the bench's own limit of 24, see the known issues) | `make test` (`arb:qd1_load`) |
-| DMA controller-to-host, beats per cycle at the TX port | none | 0.997, 0.992 with a PRP1 offset | `make test` (`dma:dma_rate_c2h`) |
-| DMA queue-depth-1 function's worst XFER to XFER_DONE, alone and beside a function that fills the bulk ring, write port ready 60% of cycles (cycles) | none (the bench allows 48 cycles of growth) | 157 alone, 198 beside it, and 170 and 217 with the other ports ready 85% of cycles | `make test` (`dma:dma_express`, `dma:dma_express_stall`) |
-| DMA host-to-controller, beats per cycle at the AXI port | none | 0.956 | `make test` (`dma:dma_rate_h2c`) |
+| DMA controller-to-host, beats per cycle at the TX port | none | 0.997, 0.991 with a PRP1 offset | `make test` (`dma:dma_rate_c2h`) |
+| DMA queue-depth-1 function's worst XFER to XFER_DONE, alone and beside a function that fills the bulk ring, write port ready 60% of cycles (cycles) | none (the bench allows 48 cycles of growth) | 161 to 170 alone and 190 to 197 beside it, and 180 to 182 and 229 to 231 with the other ports ready 85% of cycles (one seed past the allowance, see the known issues) | `make test` (`dma:dma_express`, `dma:dma_express_stall`) |
+| DMA host-to-controller, beats per cycle at the AXI port | none | 0.959 | `make test` (`dma:dma_rate_h2c`) |
 | RTL lines and branches covered by the top-level list | 90% each | 98.4% and 97.1%, in the clean-clone `.ci/run` | `make coverage` |
 | Test plan cover points hit | all | 100 of 100, in the clean-clone `.ci/run` | `make coverage` |
 
@@ -382,12 +382,12 @@ slack.
 | `bnv_cpl_msix` | +410 ps | 104,825 | 26,910 | 11,742 | 50 register files (409,600 bits) | Per-vector arrays and their decodes, 12,736 square microns, then the MSI-X table (32 macros) and the coalescing stamps (16 macros, 17 of 64 bits used) | `make synth-unit UNIT=bnv_cpl_msix` |
 | `bnv_cpl` (with `bnv_cpl_hold` and `bnv_cpl_msix`) | -3 ps (TNS -3 ps), from the `life_fn_gen` input to the `cpl_track_free_tag` output, on the RTL before the tag free gained its flop, and +173 ps on its worst register path (`ring_head_q`) | 185,484 | 51,204 | 24,307 | 99 register files | `bnv_cpl_msix`, 104,291 cells and 26,758 square microns (50 macros) | `make synth-unit UNIT=bnv_cpl` |
 | `bnv_cpl` (with `bnv_cpl_hold`, `bnv_cpl_msix` left out) | +345 ps, from the `atc_cpl_rsp` input to the `cpl_life_fatal_valid` output | 80,357 | 24,264 | 12,574 | 49 register files | The 49 macros of the CQ context, CQE ring, tail and phase, and held-tag links, 13,485 square microns | The flow's synthesis with `bnv_cpl_msix` as a black box and the unit timing script, not a make target, because the whole unit did not finish in time |
-| `bnv_dma` (with `bnv_dma_c2h`, `bnv_dma_h2c` and `bnv_dma_queue`) | +131 ps (TNS 0) with driven inputs and loaded outputs, from a context's stop flag (`stop_q`) through the host-to-controller mover's take to the context's byte position. The run before the `dma_prp_req` output gained its register gave -17 ps (TNS -3.1 ns), from a context's error flag (`err_q`) through the PRP request pick to that output | 283,153 | 97,970 | 31,397 | 229 register files | XFER queue (140 macros), the host-to-controller mover (70 macros) and the 16 transfer contexts | `make synth-unit UNIT=bnv_dma` |
+| `bnv_dma` (with `bnv_dma_c2h`, `bnv_dma_h2c` and `bnv_dma_queue`) | +201 ps (TNS 0) with driven inputs and loaded outputs, from a context's stop flag (`stop_q`) through the host-to-controller mover's take to the context's byte position. The run before the `dma_prp_req` output gained its register gave -17 ps (TNS -3.1 ns), from a context's error flag (`err_q`) through the PRP request pick to that output | 301,685 | 101,181 | 33,596 | 232 register files | XFER queue (140 macros), the host-to-controller mover (70 macros) and the 16 transfer contexts | `make synth-unit UNIT=bnv_dma` |
 | `bnv_dma_c2h` | +103 ps with driven inputs and loaded outputs, from the `offer` input through the planner's pick to `p1_mps_q` (-112 ps from `ctx_pos` before each context's ring was registered, and -65 ps at `axi_araddr` before each ring's read burst was worked out ahead of the ring pick) | 59,263 | 13,206 | 6,302 | 22 register files | The two staging rings in two banks of 8 macros, a transmit queue of 3 macros for each ring, and the planner and stream logic | `make synth-unit UNIT=bnv_dma_c2h` |
 | `bnv_pcie_tx` | +449 ps with driven and buffered inputs, from `fetch_tx_valid` to `dma_tx_rd_ready` (+507 ps before) | 12,518 | 1,548 | 1,279 | 0 | The six-way select of 512-bit client beats into the hold register and the header and beat registers | `make synth-unit UNIT=bnv_pcie_tx` |
 | `bnv_arb_sq` | +416 ps, from the pointer RAM through stage B to `c_ptr_q` (-272 ps before the fetch done was registered and its counts moved into RAM) | 26,306 (was 116,691) | 14,764 (was 23,576) | 2,904 | 42 register files | Pointer, CQ and configuration RAMs and three count RAMs of 16 lanes, with the 1,088 SQ valid bits left in flops | `make synth-unit UNIT=bnv_arb_sq` |
 | `bnv_arb_db` | +490 ps, from `push_data` through the bypass to `pop_data` (+618 ps before) | 14,661 (was 27,029) | 11,952 (was 13,855) | 2,433 | 36 register files | The two FIFO RAMs and the two value RAMs of 1,088 entries (9 macros each), each value word with its live bit, and the two queued-flag vectors (2 x 1,088 flop bits) | `make synth-unit UNIT=bnv_arb_db` |
-| `bnv_atc` | +380 ps, from the miss unit's response index register to the epoch counters (no whole-unit figure before the fill port; the first fill-port run gave -375 ps) | 217,766 | 32,504 | 21,085 | 18 register files | Way RAMs behind the lookup pipeline, the valid bits and pseudo-LRU trees in flops, the MSHR array and waiter table, and the epoch counters | `make synth-unit UNIT=bnv_atc` |
+| `bnv_atc` | +368 ps, from the miss unit's response index register to the epoch counters (no whole-unit figure before the fill port; the first fill-port run gave -375 ps) | 219,370 | 32,940 | 21,214 | 18 register files | Way RAMs behind the lookup pipeline, the valid bits and pseudo-LRU trees in flops, the MSHR array and waiter table, and the epoch counters | `make synth-unit UNIT=bnv_atc` |
 
 The units not in the table have not been timed at their current RTL, and are listed in the known
 issues. The fetch engine now packs SQ base and last slot into one word and four SQ heads to a
