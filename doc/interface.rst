@@ -696,8 +696,9 @@ write permissions. Status ATS_FAIL, ATS_DENIED, or a success without the needed 
 the translation fail for every DMA that waited on it.
 
 An invalidation request arrives on the same ``ats_in`` stream with ``inval`` set, an id from 0
-to 31, the function, the first page and ``range_log2``. It covers 2^range_log2 pages, and a
-``range_log2`` of 52 or more covers every page of the function. The core has at most 32
+to 31, the function, the first page and ``range_log2``. It covers the naturally aligned block of
+2^range_log2 pages that holds the first page, and a ``range_log2`` of 52 or more covers every page
+of the function. The core has at most 32
 invalidations outstanding and uses unique ids. The block answers each with one ``ats_cpl``
 carrying the function and the id.
 
