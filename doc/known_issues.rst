@@ -48,7 +48,7 @@ Failing tests
   or replayed, and a ready waiter is held back in 8 of its 277 cycles. The watchdog has not been
   changed.
 * ``long:top:flr_containment_full:seed_gentle_rain`` expects ``f63 throughput moved 6.25% during the
-  FLR``: at full length the FLR is done 4,980 cycles after its ABORT_ACK (target 20,000), and the 62
+  FLR``: at full length the FLR is done 4,978 cycles after its ABORT_ACK (target 20,000), and the 62
   loaded functions completed 2,873 commands before and 2,872 during the 300,000-cycle FLR window,
   but function 63 moved by 6.25% (48 commands before, 45 during), against the target of 5%. On the
   previous release the worst function moved 4.44% (47 and 45 commands). One command in such a window
@@ -212,22 +212,10 @@ Failing tests
   units with ``make pnr-unit``. ``bnv_qctx`` (29,896 cells, 36 macros, 17,333 pins) stopped at pin
   placement at the default ``UNIT_UTIL`` of 8, and at ``UNIT_UTIL=7`` it spent 4,768 seconds in
   global placement and 1,597 seconds in the resizer and had not reached routing when it was
-  stopped. ``bnv_pcie_tx`` at ``UNIT_UTIL=8`` (die of 19,907 square microns, 5,575 pins) runs
-  with every repair step of the flow. After global route it has 20,725 cells (2,101 square
-  microns, 10.9% utilization) and, with global-route parasitics, setup slack of +344 ps at the
-  slow corner and +650 ps at the fast one, and hold slack of +34 ps and -0.1 ps (TNS under 1 ps).
-  Hold repair added 486 buffers after the clock tree and 615 after global route, where the worst
-  hold endpoints were in the 512-bit hold register. Placement, the clock tree and global route
-  took about 30 minutes on two cores. Detailed routing left 5,730 violations after its first pass
-  and ended with none (about an hour on two cores, 11.3 GB). ``make pnr-report`` on the finished
-  run, with extracted parasitics, gives setup slack of +375.8 ps at the slow corner and +677.7 ps
-  at the fast one, and hold slack of +25.9 ps at the slow corner and -9.0 ps at the fast one (TNS
-  -0.134 ns), so the unit misses by 9 ps of hold at the fast corner. The failing hold endpoints
-  have not been read, and a second attempt has not been made. The design was the RTL of the
-  previous release with the new port delays.
-  Before the port delays followed the clock tree, the first run of this unit failed in clock tree
-  synthesis, because hold repair inserted 3,926 buffers on its input paths and stopped at the
-  flow's buffer limit with -186 ps left.
+  stopped. ``bnv_pcie_tx`` at ``UNIT_UTIL=8`` routes with no DRC violation and meets setup
+  and hold at both corners (README, unit layout). Its hold margin of +13.0 ps at the fast corner
+  comes from hold repair aimed 20 ps past zero, because the repair works on estimated parasitics.
+  Without that margin the previous layout missed by 9.0 ps of hold at the fast corner.
 * The port delays follow the clock arrival at one flop of the block, the first D flop that the
   constraints find. After the clock tree, port paths are therefore off by that flop's skew
   against the flop at the other end. In ``bnv_pcie_tx`` its clock arrives at 324 ps at the slow

@@ -31,4 +31,7 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION = 40
+# Hold repair aims 20 ps past zero, because the repair after global route is timed on estimated
+# parasitics and the extracted ones took a fast-corner endpoint 9 ps below zero.
+export HOLD_SLACK_MARGIN ?= 20
 export PLACE_DENSITY = 0.55

@@ -304,17 +304,17 @@ says otherwise. Every test that fails is in the known issues.
 | Same, raw, with the host model's SQE read included | none | 435 to 467 | `make test` (`latency_idle`) |
 | Doorbell to back-end dispatch at queue depth 1 beside 63 functions running 4 KiB reads, link-bound with the window full (511.0 of 512 in flight), p99 of 437 commands, controller cycles | 400 | 39 (p50 37, worst 44) | `make test` (`latency_loaded`, twin) |
 | Same, raw | none | p99 441, p50 439 | `make test` (`latency_loaded`, twin) |
-| Same over 1,000 commands (511.0 of 512 in flight, 99.5% of the link payload rate), controller cycles | 400 | 39 (p50 37, worst 43), raw p99 442, on the current design | `make test-long` (`latency_loaded`) |
+| Same over 1,000 commands (511.0 of 512 in flight, 99.5% of the link payload rate), controller cycles | 400 | 38 (p50 37, worst 43), raw p99 442, on the current design | `make test-long` (`latency_loaded`) |
 | Same at queue depth 1 with the back end taking one COMMAND every 160 cycles | 400 | missed, p99 1,019 over 5 commands in the twin and 1,019 over 57 commands at full length (see the known issues) | `make test` and `make test-long` (`latency_loaded_backend`) |
 | Doorbell to back-end dispatch at queue depth 1 beside the same link-bound load and 16 guests that each keep one admin command outstanding, p99 of 434 commands, controller cycles | 400 | 50 (p50 39, worst 51), raw p99 452, before the arbiter SQ pipeline and lifecycle changes of this release | `make test` (`latency_loaded_admin`, twin) |
-| Same over 1,000 commands, controller cycles | 400 | 49 (p50 38, worst 54), raw p99 452, on the current design | `make test-long` (`latency_loaded_admin`) |
+| Same over 1,000 commands, controller cycles | 400 | 49 (p50 41, worst 53), raw p99 451, on the current design | `make test-long` (`latency_loaded_admin`) |
 | Same with a back end that takes every COMMAND at once and starts one every 160 cycles (511.4 of 512 in flight), controller cycles | 400 | 35 (p50 35, worst 35) over 260 commands, raw p99 437 | `make test` (`latency_loaded_backend_hold`, twin) |
-| Same over 1,000 commands (511.4 of 512 in flight), controller cycles | 400 | 35 (p50 35, worst 35), raw p99 437 | `make test-long` (`latency_loaded_backend_hold`) |
+| Same over 1,000 commands (511.4 of 512 in flight), controller cycles | 400 | 34 (p50 34, worst 37), raw p99 436 | `make test-long` (`latency_loaded_backend_hold`) |
 | Queue-depth-1 function on cached translations beside a function whose 4 KiB reads always miss (64 in flight, translations answered after 2,000 cycles), p99 against a run without it, doorbell to back-end dispatch (controller cycles) and COMMAND to CQE | no move (the test allows 16 and 80 cycles) | 34 alone and 38 beside it, 170 alone and 210 beside it, no translation request of its own | `make test` (`ats_miss_flood`) |
 | FLR done after ABORT_ACK, 62 other VFs running 4 KiB reads at queue depth 64 | 20,000 cycles | 7,426 cycles | `make test` (`flr_containment_full`, twin) |
 | Other functions' completions together in a 60,000-cycle FLR window against one without | within 5% | within 0.17% | `make test` (`flr_containment_full`, twin) |
 | Each other function's completions in a 300,000-cycle FLR window against one without | within 5% | missed, 6.25% (function 63, 48 and 45 commands), with the 62 functions together at 2,873 and 2,872 (see the known issues) | `make test-long` (`flr_containment_full`) |
-| FLR done after ABORT_ACK in the same run | 20,000 cycles | 4,980 cycles, on the current design | `make test-long` (`flr_containment_full`) |
+| FLR done after ABORT_ACK in the same run | 20,000 cycles | 4,978 cycles, on the current design | `make test-long` (`flr_containment_full`) |
 | FLR done after ABORT_ACK, 8 functions running 4 KiB reads | 20,000 cycles | 5,906 cycles | `make test` (`flr_containment`) |
 | Other functions' completions in a 100,000-cycle FLR window against one without | within 5% | within 2.54% | `make test` (`flr_containment`) |
 | FLR done after ABORT_ACK with read completions still arriving | 20,000 cycles | 6,665 cycles | `make test` (`flr_reads`) |
@@ -412,12 +412,14 @@ pick into the entry-valid lookup of the table read. Packing two coalescing stamp
 ### Unit layout
 
 `bnv_pcie_tx` is the one unit laid out so far. `make pnr-unit UNIT=bnv_pcie_tx` at a `UNIT_UTIL` of
-8, with every repair step of the flow, routes with no router DRC violation in about 92 minutes on
-two cores, and `make pnr-report` gives 20,725 cells, 2,101 square microns and 10.9% utilization,
-setup slack of +375.8 ps (slow corner) and +677.7 ps (fast corner), and hold slack of +25.9 ps
-(slow) and -9.0 ps (fast, TNS -0.134 ns), so it misses by 9 ps of hold at the fast corner (see the
-known issues). The layout was of the previous release's RTL, which this release does not change
-in that unit.
+8, with every repair step of the flow and hold repair aimed 20 ps past zero (`HOLD_SLACK_MARGIN` in
+`syn/config.mk`), routes with no router DRC violation, and `make pnr-report` gives 23,839 cells,
+2,328 square microns and 12.1% utilization, setup slack of +347.5 ps (slow corner) and +664.5 ps
+(fast corner), and hold slack of +68.6 ps (slow) and +13.0 ps (fast), with parasitics extracted
+from the routed layout. Synthesis to global route took about 30 minutes. Detailed routing needs
+about 12 to 14 GB, and it was stopped twice by the machine running out of memory beside other
+builds, and then finished in 49 minutes with two threads. The RTL of the unit is that of this
+release.
 
 ### Whole chip
 
