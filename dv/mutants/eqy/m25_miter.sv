@@ -5,7 +5,10 @@ module m25_miter
   import bnv_pkg::*;
 #(
     parameter int unsigned NUM_FUNC = 2,
-    parameter int unsigned NUM_TAG  = 64
+    parameter int unsigned NUM_TAG  = 64,
+    // M12 sets this: a stopped context's error flag may then differ, because it is read only
+    // beside its stop flag, which stays set until the context is taken again
+    parameter bit STOP_MASKS_ERR = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -382,10 +385,11 @@ module m25_miter
     same_idle = 1'b1;
     for (int c = 0; c < NUM_CTX; c++) begin
       if (gold.busy_q[c]) begin
-        same_idle = same_idle && (gold.err_q[c] == gate.err_q[c]) &&
+        same_idle = same_idle &&
+            ((gold.err_q[c] == gate.err_q[c]) || (STOP_MASKS_ERR && gold.stop_q[c])) &&
             (gold.status_q[c] == gate.status_q[c]) && (32'(gold.xfer_q[c].func) < NUM_FUNC);
       end
-      if (gold.err_q[c] != gate.err_q[c]) begin
+      if ((gold.err_q[c] != gate.err_q[c]) && !(STOP_MASKS_ERR && gold.stop_q[c])) begin
         same_idle = same_idle && !gold.busy_q[c] && (gold.segq_count_q[c] == '0) &&
             !(3'(gold.seg_state_q[c]) inside {SEG_XLATE, SEG_XWAIT, SEG_RUN}) &&
             !(gold.atc_hold_q && (gold.atc_hold_ctx_q == 4'(c)));
