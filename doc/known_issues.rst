@@ -30,9 +30,14 @@ Failing tests
 * ``unit:dma:dma_express_stall:seed_gentle_rain`` expects ``function 1 waited behind function 0's
   MWr``: with the AXI ports and the TX write port stalled, the queue-depth-1 function's worst XFER to
   XFER_DONE is 231 cycles beside the function that fills the bulk ring against 180 alone, 51 cycles
-  of growth against the bench's allowance of 48. On the mover's own branch it was 217 against 170.
-  The merged design registers the DMA engine's PRP request, which moves this timing, and where the
-  three extra cycles go has not been analysed. seed_quiet_harbor passes (229 against 182).
+  of growth against the bench's allowance of 48. The registered PRP request adds one cycle to every
+  transfer alone and beside, and with it taken out the seed grows by 62. Beside function 0, function
+  1's buffer reads take longer, because the bench's AXI model hands out read beats of different IDs
+  in random order, as AXI4 allows, and function 0's bulk bursts take beats in the middle of function
+  1's reads. About 40 such beats fall inside function 1's read phase, which grows from 91 to 125
+  cycles on average. Over 40 other seeds the growth is above 48 in 15 on this design and in 11 on the
+  mover's own branch, at most 60 and 66. seed_quiet_harbor passes (229 against 182). The allowance
+  has not been changed.
 * ``top:top:backpressure:seed_gentle_rain`` expects ``watchdog: test did not finish in``: the test
   stops on its cycle watchdog of 130,000. Run with a watchdog of 400,000 it passes after 138,617
   cycles, and seed_amber_hill passes within its own (97,397 cycles). The extra cycles do not come
@@ -48,13 +53,15 @@ Failing tests
   or replayed, and a ready waiter is held back in 8 of its 277 cycles. The watchdog has not been
   changed.
 * ``long:top:flr_containment_full:seed_gentle_rain`` expects ``f63 throughput moved 6.25% during the
-  FLR``: at full length the FLR is done 4,978 cycles after its ABORT_ACK (target 20,000), and the 62
-  loaded functions completed 2,873 commands before and 2,872 during the 300,000-cycle FLR window,
-  but function 63 moved by 6.25% (48 commands before, 45 during), against the target of 5%. On the
-  previous release the worst function moved 4.44% (47 and 45 commands). One command in such a window
-  is about 2% of a function's count, so the figure moves in steps of that size, and whether function
-  63's loss comes from the FLR or from the stimulus that this release's timing gave it has not been
-  analysed.
+  FLR``: at full length the FLR is done 4,978 cycles after its ABORT_ACK (target 20,000), and function
+  63 completed 48 commands before and 45 during the 300,000-cycle window. The FLR does not cause
+  this. A run of the same seed with the FLR left out gives every function the same counts, and all
+  6,769 CQEs up to the end of the window land in the same cycles. The FLR only returns the VF's 64
+  window places, so 64 more COMMANDs reach the back end earlier, and the link-bound data path absorbs
+  them. Each function's CQEs repeat a pattern of five in 32,896 cycles with gaps of 3,237 to 9,921
+  cycles, so a 300,000-cycle window holds 45 to 48 of function 63's CQEs depending only on where it
+  starts, and every loaded function varies by 2 or 3. The per-function 5% check is therefore finer
+  than such a window can resolve. The check has not been changed.
 * ``top:top:random_err:seed_gentle_rain`` expects ``watchdog: test did not finish in``: the test
   stops on its cycle watchdog of 130,000. Run again with a watchdog of 400,000 it passes after
   130,555 cycles, 0.4% past the limit, with 13 function resets, 35 faulty commands and 9 faulty
