@@ -246,6 +246,15 @@ the completion status and the byte count. A completion that fails a check, or a 
 Successful Completion, ends the read with an error as described for each owner. A completion
 for a tag with no read outstanding is dropped by the owner without being counted.
 
+A poisoned completion (EP set) whose byte count is within its own payload, or that has no data,
+carries the end of its read. It is passed to the owner with its status changed to Completer Abort,
+so the read ends with an error at once and its tag is not quarantined. A poisoned completion with
+more of its read still to come is dropped and counted like any other dropped TLP. The next
+completion of that read then fails the byte count check and ends the read, and the tag is
+quarantined until the read's last completion arrives. For example, when a 512-byte read is answered
+by four 128-byte completions and the second one is poisoned, the second is dropped, the third ends
+the read with an error, and the fourth ends the quarantine.
+
 Function sideband
 -----------------
 

@@ -29,6 +29,7 @@ module bnv_pcie_rx
 );
 
   localparam int unsigned DROP_OWED_W = 2;
+  localparam logic [2:0] CPL_CA = 3'b100;
 
   typedef enum logic [1:0] {
     ROUTE_DROP = 2'd0,
@@ -90,6 +91,10 @@ module bnv_pcie_rx
   logic [7:0] hdr_fmt_type;
   logic hdr_four_dw;
   logic hdr_poisoned;
+  logic hdr_poison_drop;
+  logic [12:0] hdr_cpl_bytes;
+  logic [12:0] hdr_cpl_payload;
+  logic hdr_cpl_ends_read;
   logic [9:0] hdr_len;
   logic [3:0] hdr_first_be;
   logic [3:0] hdr_last_be;
@@ -192,10 +197,18 @@ module bnv_pcie_rx
     hdr_mmio.bad = !hdr_len_ok;
   end
 
+  // Poisoned completion that carries the last bytes of its read. It goes on as Completer Abort,
+  // so the read fails at once instead of waiting for its timeout. An earlier poisoned piece of a
+  // split read is dropped, and the next piece then fails the owner's byte count check.
+  assign hdr_cpl_bytes = (hdr_dw1[11:0] == '0) ? 13'd4096 : 13'(hdr_dw1[11:0]);
+  assign hdr_cpl_payload = (hdr_len == '0) ? 13'd4096 : {1'b0, hdr_len, 2'b00};
+  assign hdr_cpl_ends_read = hdr_is_cpl || (hdr_is_cpld && (hdr_cpl_bytes <= hdr_cpl_payload));
+  assign hdr_poison_drop = hdr_poisoned && !hdr_cpl_ends_read;
+
   always_comb begin
     hdr_cpl.tag = hdr_dw2[15:8];
     hdr_cpl.req_id = hdr_dw2[31:16];
-    hdr_cpl.status = hdr_dw1[15:13];
+    hdr_cpl.status = hdr_poisoned ? CPL_CA : hdr_dw1[15:13];
     hdr_cpl.byte_count = hdr_dw1[11:0];
     hdr_cpl.lower_addr = hdr_dw2[6:0];
     hdr_cpl.len_dw = hdr_len;
@@ -246,7 +259,7 @@ module bnv_pcie_rx
       // A sop inside a TLP ends the earlier one, which is lost
       drop_prev = in_tlp_q && (route_q != ROUTE_DROP);
 
-      if (hdr_poisoned) begin
+      if (hdr_poison_drop) begin
         drop_now = 1'b1;
       end else if (hdr_is_mrd && hdr_bar0 && beat_eop_s0) begin
         mmio_emit = 1'b1;

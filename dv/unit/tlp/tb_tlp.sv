@@ -495,6 +495,8 @@ module tb_tlp;
   rx_cpl_t rx_exp_cpl[3][$];
   int rx_exp_drops;
   int rx_seen_drops;
+  // Poisoned completions passed on and dropped
+  int rx_poisoned[2];
   int rx_checked;
   int rx_mmio_checked;
   int rx_gap_pct;
@@ -597,6 +599,7 @@ module tb_tlp;
   task automatic rx_gen_cpl();
     logic with_data;
     logic ep;
+    logic drop;
     int len;
     int owner;
     int beats;
@@ -609,7 +612,7 @@ module tb_tlp;
     logic [TLP_W-1:0] h;
     rx_cpl_t c;
     with_data = ($urandom % 5 != 0);
-    ep = ($urandom % 30 == 0);
+    ep = ($urandom % 8 == 0);
     len = with_data ? 1 + $urandom % 128 : 0;
     tag = 8'($urandom);
     cid = 16'($urandom);
@@ -627,9 +630,13 @@ module tb_tlp;
     c.byte_count = bc;
     c.lower_addr = la;
     c.len_dw = 10'(len);
+    // A poisoned completion with the last bytes of its read reaches the owner as Completer Abort
+    drop = ep && with_data && ((bc == 0 ? 4096 : int'(bc)) > 4 * len);
+    if (ep) c.status = 3'b100;
+    if (ep) rx_poisoned[drop]++;
     if (!with_data) begin
       rx_push(h, 1'b1, 1'b1, 16'h0007, $urandom % NUM_FUNC, 7);
-      if (ep) rx_exp_drops++;
+      if (drop) rx_exp_drops++;
       else begin
         c.first = 1'b1;
         c.last  = 1'b1;
@@ -638,7 +645,7 @@ module tb_tlp;
     end else begin
       beats = (len + TLP_DW - 1) / TLP_DW;
       rx_push(h, 1'b1, 1'b0, 16'h0007, $urandom % NUM_FUNC, 7);
-      if (ep) rx_exp_drops++;
+      if (drop) rx_exp_drops++;
       for (int b = 0; b < beats; b++) begin
         int n;
         logic [TLP_W-1:0] d;
@@ -646,7 +653,7 @@ module tb_tlp;
         d = '0;
         for (int i = 0; i < n; i++) d[32*i+:32] = $urandom;
         rx_push(d, 1'b0, b == beats - 1, 16'((17'd1 << n) - 1), 0, 0);
-        if (!ep) begin
+        if (!drop) begin
           c.has_data = 1'b1;
           c.first = (b == 0);
           c.last = (b == beats - 1);
@@ -889,6 +896,10 @@ module tb_tlp;
     rx_gen_mix(16000);
     rx_drive();
     rx_check_done();
+    $display("rx_split: %0d poisoned completions passed on, %0d dropped", rx_poisoned[0],
+             rx_poisoned[1]);
+    if (rx_poisoned[0] == 0 || rx_poisoned[1] == 0)
+      fail("both poisoned completion cases not reached");
   endtask
 
   task automatic test_tx_arb();

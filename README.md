@@ -373,7 +373,7 @@ slack.
 | `bnv_regs` (with `bnv_regs_db`) | +751 ps | 91,627 | 17,081 | 15,130 | 18 | Register arrays and the per-function select, 68,181 cells | `make synth-unit UNIT=bnv_regs` |
 | `bnv_regs_db` | +567 ps | 8,140 | 5,905 | 843 | 18 | Two size-and-valid RAMs | `make synth-unit UNIT=bnv_regs_db` |
 | `bnv_qctx` | +727 ps | 29,896 | 13,349 | 2,757 | 36 | SQ and CQ RAMs | `make synth-unit UNIT=bnv_qctx` |
-| `bnv_pcie_rx` | +1,344 ps with driven and buffered inputs (+1,352 ps before) | 4,770 | 793 | 1,351 | 0 | Beat registers | `make synth-unit UNIT=bnv_pcie_rx` |
+| `bnv_pcie_rx` | +1,301 ps with driven and buffered inputs, from `pcie_rx_func` to the beat's bus master flag (+1,344 ps before poisoned completions were passed on) | 5,037 | 848 | 1,351 | 0 | Beat registers | `make synth-unit UNIT=bnv_pcie_rx` |
 | `bnv_prp` (with `bnv_prp_fetch`) | +90 ps, from the `rx_cpl_beat` tag through the list tag's context and the release pick to `tag_stamp_q` (+126 ps before open list reads were handed to their tags) | 160,566 | 50,251 | 15,950 | 112 register files (917,504 bits) | Per-tag cursor RAM, 96 macros and 27,200 square microns, and the list fetcher's per-context state and list tags, 94,128 cells | `make synth-unit UNIT=bnv_prp` |
 | `bnv_life` | +754 ps, from the `qctx_life_done_valid` input to the sequencer state (+791 ps before the drains waited for the arbiter's stop latency) | 31,140 | 4,759 | 3,681 | 3 register files (24,576 bits) | Per-function sequencer state and its next-state logic | `make synth-unit UNIT=bnv_life` |
 | `bnv_fw_regs` | +585 ps | 109,909 | 14,383 | 16,958 | 1 register file (8,192 bits) | Per-function configuration flops, which every unit reads in parallel, and their APB read select | `make synth-unit UNIT=bnv_fw_regs` |
