@@ -56,6 +56,7 @@ class tb_tests_err extends tb_tests;
       "evq_flood": t_evq_flood();
       "bad_doorbell": t_bad_doorbell();
       "err_data": t_err_data();
+      "err_poison": t_err_poison();
       "err_ats": t_err_ats();
       "err_bme": t_err_bme();
       "random_err": t_random_err();
@@ -865,6 +866,44 @@ class tb_tests_err extends tb_tests;
     check_list_reads(done);
     tb_info($sformatf("prp_err_list_stop: %s: %0d list reads up to qword %0d, limit %0d, XFER_DONE at %0d",
                       k.what, k.reads, k.last_pos, k.limit, k.cmd.xfer_err_cycle));
+  endtask
+
+  // Poisoned data completions at the reset READ_TIMEOUT, while another function moves data from
+  // the host. Each poisoned read must fail its command within a few host round trips, and the
+  // other function's reads must not wait for it.
+  task t_err_poison();
+    int f = 1;
+    int other = 2;
+    int bound = 4 * int'(knobs.host_rt) + 2000;
+    env.fw_setup();
+    setup_fn(f, 1);
+    setup_fn(other, 1);
+    rm.allow_errors(f, 1);
+    fork_stream(other, 1, 64, 8, 1, 8, 32);
+    cycles(1500);
+
+    for (int i = 0; i < 4; i++) begin
+      host_cmd c = host.io_cmd(f, 1, 0, rng.range(0, 1 << 20), int'(rng.range(1, 16)));
+      longint unsigned start;
+      longint unsigned taken;
+      env.pcie.fault_page[dma_guard::key(f, c.pages[0] >> 12)] = CPL_FAULT_POISON;
+      expect_fault(c, ST_DATA_XFER_ERROR);
+      start = cyc;
+      host.submit(c);
+      expect_status(c, ST_DATA_XFER_ERROR, "poisoned completion");
+      taken = cyc - start;
+      tb_info($sformatf("err_poison: command %0d of %0d blocks failed %0d cycles after submission",
+                        i, c.total / 512, taken));
+      tb_check(!env.pcie.fault_page.exists(dma_guard::key(f, c.pages[0] >> 12)),
+               "poisoned completion never sent");
+      tb_check(taken <= bound, $sformatf(
+               "err_poison: poisoned read failed its command %0d cycles after submission, bound %0d",
+               taken, bound));
+      clean_cmd(f, 1, "after a poisoned completion");
+    end
+
+    wait_streams(1, 60000);
+    env.drain(20000, "err_poison");
   endtask
 
   // Each PRP error of the walk ends a command while its next list read is outstanding or about to
