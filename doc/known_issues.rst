@@ -268,9 +268,6 @@ Weaknesses
   allowance of 80. On this release the CI line gives 170 alone and 210 beside (a growth of 40). Only the
   first 4 KiB of a transfer of a function with no other transfer open or queued goes express, so a
   queue-depth-1 function with larger transfers still waits behind the bulk ring for the rest.
-* ``random_err`` seed_lone_heron passes in 107,874 of its 110,000 watchdog cycles on this
-  release (78,969 to 90,277 on the branches it was merged from), so the next change of timing may
-  take it past the watchdog. Why this merge costs it 20% more cycles has not been analysed.
 * A PRP list read still open when its walk ends is handed to its tag, and the tag keeps its own
   function busy until the read ends, so that function's reset can wait up to READ_TIMEOUT for a
   lost list read. Other functions are not held by it.
@@ -286,8 +283,14 @@ Weaknesses
   ``prp_read_after_done`` holds TX around XFER_DONE and has not seen it.
 * The host-to-controller mover returns completion-buffer space in issue order, so a read whose
   completion is lost keeps the space of every later read, of every function, until READ_TIMEOUT
-  (100,000 cycles at the reset value). Once it times out and is quarantined it holds nothing. No
-  test loses a data read completion while other functions read.
+  (100,000 cycles at the reset value). Once it times out and is quarantined it holds nothing.
+  Transfers to the host stop as well. With READ_TIMEOUT at 20,000 cycles, a lost data completion
+  leaves 14,900 to 18,300 cycles in which no transfer of any function finishes, in either direction
+  (``random_err`` seed_gentle_rain and seed_lone_heron, measured with poisoned completions
+  dropped). That every transfer context is then held by a transfer whose reads wait is likely but
+  has not been confirmed. A poisoned completion that ends its read is not lost in this sense,
+  because RX passes it on as Completer Abort, and no test now loses a data read completion while
+  other functions read.
 * The translation cache closes an MSHR for an invalidation of its page that arrives after the ATS
   agent has taken its request, because the answer may still carry the old translation. A later
   miss on that page then sends a second request while the first is unanswered, which the
