@@ -39,19 +39,13 @@ Failing tests
   mover's own branch, at most 60 and 66. seed_quiet_harbor passes (229 against 182). The allowance
   has not been changed.
 * ``top:top:backpressure:seed_gentle_rain`` expects ``watchdog: test did not finish in``: the test
-  stops on its cycle watchdog of 130,000. Run with a watchdog of 400,000 it passes after 138,617
-  cycles, and seed_amber_hill passes within its own (97,397 cycles). The extra cycles do not come
-  from the translation cache. The test's streams draw their command sizes and directions from the
-  same random generator as the per-cycle port stalls, so any change of timing gives a seed a
-  different set of commands. With the cache's fill port, seed_gentle_rain draws more commands that
-  read host memory (2,845 memory reads and 421 KB of written payload, against 1,994 and 591 KB with
-  the cache before it). Their data returns through the receive path, which this test stalls with 25%
-  gaps and 128-byte completions. When both caches are given the same 64 commands (the streams
-  drawing from a generator of their own, a testbench change that has not landed), seed_gentle_rain
-  takes 92,235 cycles against 91,603 before, and seed_amber_hill 92,283 against 92,178. In those
-  runs the cache is almost idle. Hits take 2 cycles, misses up to 84 (81 before), no miss is parked
-  or replayed, and a ready waiter is held back in 8 of its 277 cycles. The watchdog has not been
-  changed.
+  stops on its cycle watchdog of 130,000 and passes in 156,355 cycles with a larger one. The cycles
+  go to function 0's second SQ at queue depth 2, whose eight large commands (seven host-to-controller
+  commands of 40 to 127 KiB) the back end splits into 2 KiB XFERs served one at a time. Such an XFER
+  of a list-based command takes 839 cycles on average, about two host round trips, because each XFER
+  reads its PRP list block again before its data (335 list reads for 629 XFERs), as the
+  specification allows. No wait is longer than the specification allows. seed_amber_hill passes
+  within its own watchdog. The watchdog has not been changed.
 * ``long:top:flr_containment_full:seed_gentle_rain`` expects ``f63 throughput moved 6.25% during the
   FLR``: at full length the FLR is done 4,978 cycles after its ABORT_ACK (target 20,000), and function
   63 completed 48 commands before and 45 during the 300,000-cycle window. The FLR does not cause
@@ -62,15 +56,6 @@ Failing tests
   cycles, so a 300,000-cycle window holds 45 to 48 of function 63's CQEs depending only on where it
   starts, and every loaded function varies by 2 or 3. The per-function 5% check is therefore finer
   than such a window can resolve. The check has not been changed.
-* ``top:top:random_err:seed_gentle_rain`` expects ``watchdog: test did not finish in``: the test
-  stops on its cycle watchdog of 130,000. Run again with a watchdog of 400,000 it passes after
-  130,555 cycles, 0.4% past the limit, with 13 function resets, 35 faulty commands and 9 faulty
-  completions, so it is no hang. The same seed took 76,685 cycles on the translation cache branch
-  before the other changes of this release were merged. The test draws its stimulus against the
-  design's timing, so a change of timing gives a seed other resets and errors, and why this seed
-  now runs 70% longer has not been analysed. The watchdog has not been changed. The 130,555 cycles are of the
-  previous release. On this release the seed still stops on the watchdog, and the cycles it needs
-  have not been measured.
 * ``top:top:latency_loaded_backend:seed_gentle_rain`` expects ``p99 1019 controller cycles, target
   400``: with the back end taking one COMMAND every 160 cycles beside 63 loaded functions, the
   queue-depth-1 function's doorbell-to-dispatch latency is above the 400-cycle p99 target: p99 1,019
