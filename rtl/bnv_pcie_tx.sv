@@ -5,7 +5,8 @@
 // until its last transfer, so back-to-back TLPs leave without a bubble when everyone is ready.
 // A request whose function has lost bus mastering, or an empty TLP from the completion engine, is
 // cut as its header would enter the output register: its beats pass as bubbles and its
-// translation is released in order.
+// translation is released in order. A PRP list read is reported to its client as its header
+// leaves the port or one cycle after it is cut, so the PRP engine knows when the read has gone.
 module bnv_pcie_tx
   import bnv_pkg::*;
 #(
@@ -56,6 +57,7 @@ module bnv_pcie_tx
     output logic [7:0] tx_rd_drop_tag,
     output logic tx_dma_wr_hdr_valid,
     output logic tx_dma_wr_hdr_cut,
+    output logic tx_prp_hdr_valid,
     input logic [NUM_FUNC-1:0] fn_bme,
     input logic [NUM_FUNC-1:0][15:0] fn_rid
 );
@@ -70,6 +72,7 @@ module bnv_pcie_tx
   localparam logic [CLIENT_W-1:0] CLIENT_REGS = 3'd0;
   localparam logic [CLIENT_W-1:0] CLIENT_CPL = 3'd1;
   localparam logic [CLIENT_W-1:0] CLIENT_RR_BASE = 3'd2;
+  localparam logic [CLIENT_W-1:0] CLIENT_PRP = 3'd3;
   localparam logic [CLIENT_W-1:0] CLIENT_DMA_WR = 3'd5;
 
   localparam logic [2:0] FMT_3DW = 3'b000;
@@ -132,6 +135,7 @@ module bnv_pcie_tx
   logic out_rel_d;
   logic out_rel_q;
   logic out_cut_eop_q;
+  logic out_prp_hdr_q;
   epoch_rel_t out_rel_info_d;
   epoch_rel_t out_rel_info_q;
 
@@ -358,6 +362,10 @@ module bnv_pcie_tx
   assign tx_dma_wr_hdr_valid = out_load && hold_emit_hdr && (owner_q == CLIENT_DMA_WR);
   assign tx_dma_wr_hdr_cut = cut_start;
 
+  // A PRP header, sent or cut, in the output register. A cut one leaves a bubble there, so its
+  // report in the next cycle never meets a header on the port.
+  assign tx_prp_hdr_valid = out_prp_hdr_q && (!pcie_tx_valid || pcie_tx_ready);
+
   // Next beat for the output register
   always_comb begin
     out_sop_d = 1'b0;
@@ -396,6 +404,7 @@ module bnv_pcie_tx
       pcie_tx_eop <= 1'b0;
       out_rel_q <= 1'b0;
       out_cut_eop_q <= 1'b0;
+      out_prp_hdr_q <= 1'b0;
       remain_q <= '0;
     end else begin
       out_cut_eop_q <= out_load && cut_beat && out_eop_d;
@@ -406,6 +415,11 @@ module bnv_pcie_tx
         out_rel_q <= out_rel_d;
       end else if (pcie_tx_ready) begin
         pcie_tx_valid <= 1'b0;
+      end
+      if (out_load) begin
+        out_prp_hdr_q <= hold_emit_hdr && (owner_q == CLIENT_PRP);
+      end else if (tx_prp_hdr_valid) begin
+        out_prp_hdr_q <= 1'b0;
       end
       if (out_load && remain_en) begin
         remain_q <= remain_d;

@@ -24,7 +24,10 @@ module bnv_pcie_tx_sva
     input logic hold_request,
     input logic hold_null_q,
     input logic [FUNC_W-1:0] hold_func,
-    input logic [63:0] fn_bme
+    input logic [63:0] fn_bme,
+    input logic tx_rd_drop_valid,
+    input logic prp_hdr_load,
+    input logic tx_prp_hdr_valid
 );
 
   logic reset_seen;
@@ -139,6 +142,49 @@ module bnv_pcie_tx_sva
                      client_open_q[i] |-> ((client_ready & ~(6'd1 << i)) == '0));
   end
 
+  // PRP list reads: each one taken from the client is reported exactly once, in the cycle its
+  // header leaves on the port or in the cycle after it is cut
+  localparam int unsigned CLIENT_PRP = 3;
+  logic prp_out_q;
+  logic prp_cut_q;
+  logic port_prp_hdr;
+  logic [2:0] prp_inside_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prp_out_q <= 1'b0;
+      prp_cut_q <= 1'b0;
+      prp_inside_q <= '0;
+    end else begin
+      if (out_load) begin
+        prp_out_q <= prp_hdr_load;
+      end
+      prp_cut_q <= prp_hdr_load && cut_beat;
+      prp_inside_q <= prp_inside_q + 3'(client_valid[CLIENT_PRP] && client_ready[CLIENT_PRP]) -
+          3'(tx_prp_hdr_valid);
+    end
+  end
+
+  assign port_prp_hdr = port_fire && pcie_tx_sop && prp_out_q;
+
+  a_prp_sent_reported :
+  assert property (@(posedge clk) disable iff (!rst_n) port_prp_hdr |-> tx_prp_hdr_valid);
+
+  a_prp_cut_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   prp_cut_q |-> tx_prp_hdr_valid && !pcie_tx_valid);
+
+  a_prp_report_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   tx_prp_hdr_valid |-> port_prp_hdr || prp_cut_q);
+
+  a_prp_cut_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) prp_hdr_load && cut_beat |-> tx_rd_drop_valid);
+
+  a_prp_inside_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (prp_inside_q <= 3'd2) && (!tx_prp_hdr_valid || (prp_inside_q != '0)));
+
   a_ready_low_in_reset :
   assert property (@(posedge clk) !rst_n && reset_seen |->
                    (client_ready == '0) && !pcie_tx_valid);
@@ -168,5 +214,8 @@ bind bnv_pcie_tx bnv_pcie_tx_sva u_bnv_pcie_tx_sva (
     .hold_request(hold_request),
     .hold_null_q(hold_null_q),
     .hold_func(hold_hdr_q.func),
-    .fn_bme(64'(fn_bme))
+    .fn_bme(64'(fn_bme)),
+    .tx_rd_drop_valid(tx_rd_drop_valid),
+    .prp_hdr_load(out_load && hold_emit_hdr && (owner_q == CLIENT_PRP)),
+    .tx_prp_hdr_valid(tx_prp_hdr_valid)
 );

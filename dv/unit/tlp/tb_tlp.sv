@@ -43,6 +43,7 @@ module tb_tlp;
   logic cl_null;
   logic tx_rd_drop_valid;
   logic [7:0] tx_rd_drop_tag;
+  logic tx_prp_hdr_valid;
   logic [NUM_FUNC-1:0] fn_bme;
   logic [NUM_FUNC-1:0][15:0] fn_rid;
 
@@ -115,6 +116,7 @@ module tb_tlp;
       .tx_atc_rel(tx_atc_rel),
       .tx_rd_drop_valid(tx_rd_drop_valid),
       .tx_rd_drop_tag(tx_rd_drop_tag),
+      .tx_prp_hdr_valid(tx_prp_hdr_valid),
       .fn_bme(fn_bme),
       .fn_rid(fn_rid)
   );
@@ -182,6 +184,15 @@ module tb_tlp;
   longint unsigned cut_cycle;
   longint unsigned sop_offer_cycle;
   logic port_hold_q;
+
+  // PRP client reads taken and not yet reported, with the cycle each was taken
+  logic [7:0] prp_inside_tag[$];
+  longint prp_inside_cycle[$];
+  bit prp_cut_q;
+  logic [7:0] prp_cut_tag_q;
+  int tx_prp_checked;
+  int tx_prp_cuts;
+  longint tx_prp_longest;
 
   // Port reassembly
   logic [TLP_W-1:0] port_beats[$];
@@ -275,10 +286,15 @@ module tb_tlp;
         if (cl_fire[c] && cl_beat[c] == 0) begin
           check_arbitration(c);
           tx_expect.push_back(cl_queue[c][0]);
+          if (c == 3) begin
+            prp_inside_tag.push_back(cl_queue[c][0].hdr.tag);
+            prp_inside_cycle.push_back(cycle);
+          end
         end
         if (cl_fire[c]) tx_locked = !cl_last[c];
       end
       if (pcie_tx_valid && !port_hold_q) sop_offer_cycle = cycle;
+      prp_report_check();
       if (pcie_tx_valid && pcie_tx_ready) port_beat();
       else if (tx_atc_rel_valid) cut_event(1'b1);
       if (tx_rd_drop_valid) cut_event(1'b0);
@@ -288,6 +304,33 @@ module tb_tlp;
       if (pcie_tx_valid) tx_started = 1'b1;
     end
   end
+
+  // A PRP read is reported in the cycle its header leaves on the port, or in the cycle after it
+  // is cut, and in no other cycle
+  task automatic prp_report_check();
+    bit sent;
+    bit expected;
+    logic [7:0] tag;
+    sent = pcie_tx_valid && pcie_tx_ready && pcie_tx_sop && tx_expect.size() != 0 &&
+        tx_expect[0].client == 3;
+    expected = sent || prp_cut_q;
+    tag = sent ? tx_expect[0].hdr.tag : prp_cut_tag_q;
+    if (sent && prp_cut_q) fail("PRP read sent in the cycle after a PRP read was cut");
+    if (tx_prp_hdr_valid != expected)
+      fail($sformatf("PRP report %0d, expected %0d", tx_prp_hdr_valid, expected));
+    if (expected) begin
+      if (prp_inside_tag.size() == 0) fail("PRP report with no PRP read inside");
+      if (prp_inside_tag[0] != tag)
+        fail($sformatf("PRP report of tag %0d, oldest read inside is %0d", tag, prp_inside_tag[0]));
+      if (cycle - prp_inside_cycle[0] > tx_prp_longest) tx_prp_longest = cycle - prp_inside_cycle[0];
+      void'(prp_inside_tag.pop_front());
+      void'(prp_inside_cycle.pop_front());
+      tx_prp_checked++;
+    end
+    prp_cut_q = 1'b0;
+    if (prp_inside_tag.size() > 2)
+      fail($sformatf("%0d PRP reads inside the transmit unit", prp_inside_tag.size()));
+  endtask
 
   function automatic int tx_pending();
     int n;
@@ -359,6 +402,9 @@ module tb_tlp;
       tx_rel_checked++;
     end else begin
       if (t.hdr.kind != TX_MRD || tx_rd_drop_tag != t.hdr.tag) fail("read drop report does not match");
+      prp_cut_q = (t.client == 3);
+      prp_cut_tag_q = t.hdr.tag;
+      if (t.client == 3) tx_prp_cuts++;
     end
     tx_cut_checked++;
   endtask
@@ -840,6 +886,9 @@ module tb_tlp;
     tx_expect.delete();
     port_beats.delete();
     port_dw_en.delete();
+    prp_inside_tag.delete();
+    prp_inside_cycle.delete();
+    prp_cut_q = 1'b0;
     tx_locked = 1'b0;
     tx_rr_next = 0;
     pcie_rx_valid = 1'b0;
@@ -927,6 +976,38 @@ module tb_tlp;
     if (tx_cut_checked == 0) fail("no TLP was cut");
   endtask
 
+  // PRP reads wait through long port stalls, some of them cut when function 1 loses bus
+  // mastering. Each one is reported exactly once, as it leaves or after its cut.
+  task automatic test_tx_prp_report();
+    cl_go_pct = 90;
+    for (int round = 0; round < 6; round++) begin
+      tx_fill(40, 16, 1'b0);
+      for (int i = 0; i < 40; i++) cl_queue[3].push_back(make_tlp(3, 16));
+      // Writes stay off function 1, because the offer check reads the cycle of a TLP's last beat
+      for (int c = 1; c < NUM_CLIENT; c += 4) begin
+        foreach (cl_queue[c][i]) if (cl_queue[c][i].hdr.func == 1) cl_queue[c][i].hdr.func = 0;
+      end
+      for (int burst = 0; burst < 100; burst++) begin
+        port_ready_pct = ($urandom % 8 == 0) ? 100 : 0;
+        repeat (20 + $urandom % 300) @(posedge clk);
+        if (round % 2 == 1 && burst == 10) begin
+          #3;
+          cut_func = 1;
+          cut_cycle = cycle;
+          fn_bme[1] = 1'b0;
+        end
+      end
+      port_ready_pct = 30;
+      tx_wait_done();
+      cut_cycle = 0;
+      fn_bme = '1;
+    end
+    $display("tx: %0d PRP reads reported, %0d of them cut, the longest %0d cycles after it was taken",
+             tx_prp_checked, tx_prp_cuts, tx_prp_longest);
+    if (tx_prp_longest < 200) fail("no PRP read waited long inside");
+    if (tx_prp_cuts == 0) fail("no PRP read was cut");
+  endtask
+
   task automatic test_tx_nobubble();
     cl_go_pct = 100;
     port_ready_pct = 100;
@@ -979,6 +1060,11 @@ module tb_tlp;
     port_hold_q = 1'b0;
     tx_cut_checked = 0;
     tx_null_on = 1'b1;
+    prp_cut_q = 1'b0;
+    prp_cut_tag_q = '0;
+    tx_prp_checked = 0;
+    tx_prp_cuts = 0;
+    tx_prp_longest = 0;
     do_reset();
     case (test_name)
       "rx_split": test_rx_split();
@@ -986,10 +1072,13 @@ module tb_tlp;
       "tx_backpressure": test_tx_backpressure();
       "tx_nobubble": test_tx_nobubble();
       "tx_cutoff": test_tx_cutoff();
+      "tx_prp_report": test_tx_prp_report();
       "reset_mid": test_reset_mid();
       default: fail("unknown test");
     endcase
     if (rx_checked + tx_tlps_checked == 0) fail("nothing was checked");
+    if (test_name == "tx_prp_report" && (tx_prp_checked == 0 || prp_inside_tag.size() != 0))
+      fail($sformatf("%0d PRP reads reported, %0d never", tx_prp_checked, prp_inside_tag.size()));
     $display(
         "checked: rx %0d outputs (%0d MMIO), %0d drops; tx %0d TLPs, %0d grants, %0d epoch releases, %0d cut",
         rx_checked, rx_mmio_checked, rx_seen_drops, tx_tlps_checked, tx_arb_checked,
