@@ -34,6 +34,7 @@ module bnv_prp
     input rx_cpl_t rx_cpl_beat,
     input logic tx_rd_drop_valid,
     input logic [RD_TAG_W-1:0] tx_rd_drop_tag,
+    input logic tx_prp_hdr_valid,
     output logic [NUM_FUNC-1:0] prp_fn_busy,
     input logic [NUM_FUNC-1:0][31:0] regs_fn_cc,
     input logic [NUM_FUNC-1:0][GEN_W-1:0] life_fn_gen,
@@ -52,6 +53,7 @@ module bnv_prp
   localparam int unsigned LEFT_W = 21;
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned TX_UNIT_DEPTH = 2;
 
   typedef enum logic [1:0] {
     PHASE_PRP1 = 2'd0,
@@ -110,6 +112,17 @@ module bnv_prp
   logic tx_valid_q;
   tx_hdr_t tx_hdr_q;
   logic [CTX_W-1:0] tx_ctx_q;
+  logic tx_valid_d;
+  logic [CTX_W-1:0] tx_ctx_d;
+
+  // List reads taken by the transmit unit and not yet sent or cut there, oldest first
+  logic tx_take;
+  logic [TX_UNIT_DEPTH-1:0] tx_unit_valid_q;
+  logic [TX_UNIT_DEPTH-1:0][CTX_W-1:0] tx_unit_ctx_q;
+  logic [TX_UNIT_DEPTH-1:0] tx_unit_valid_d;
+  logic [TX_UNIT_DEPTH-1:0][CTX_W-1:0] tx_unit_ctx_d;
+  logic [NUM_CTX-1:0] tx_wait_q;
+  logic [NUM_CTX-1:0] tx_wait_d;
 
   // Fetcher interface
   logic start_valid;
@@ -160,7 +173,6 @@ module bnv_prp
 
   // Segment pipeline
   logic [NUM_CTX-1:0] ready;
-  logic [NUM_CTX-1:0] tx_reg_ctx;
   logic pick_found;
   logic [CTX_W-1:0] pick_ctx;
   logic [CTX_W-1:0] rr_ptr_q;
@@ -348,6 +360,8 @@ module bnv_prp
   // The list read's header leaves from a register, so bus mastering and the context choice of the
   // fetcher stay off the TX port
   assign fetch_tx_ready = !tx_valid_q || prp_tx_ready;
+  assign tx_valid_d = fetch_tx_ready ? fetch_tx_valid : tx_valid_q;
+  assign tx_ctx_d = fetch_tx_ready ? fetch_tx_ctx : tx_ctx_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -356,6 +370,49 @@ module bnv_prp
     end else if (fetch_tx_ready) begin
       tx_valid_q <= fetch_tx_valid;
       tx_ctx_q   <= fetch_tx_ctx;
+    end
+  end
+
+  // Reads in the transmit unit's hold and output registers. Each leaves in order with one report,
+  // as its header is sent or a cycle after it is cut.
+  assign tx_take = tx_valid_q && prp_tx_ready;
+
+  always_comb begin
+    tx_unit_valid_d = tx_unit_valid_q;
+    tx_unit_ctx_d   = tx_unit_ctx_q;
+    if (tx_prp_hdr_valid) begin
+      tx_unit_valid_d  = {1'b0, tx_unit_valid_q[1]};
+      tx_unit_ctx_d[0] = tx_unit_ctx_q[1];
+    end
+    if (tx_take) begin
+      if (tx_unit_valid_d[0]) begin
+        tx_unit_valid_d[1] = 1'b1;
+        tx_unit_ctx_d[1]   = tx_ctx_q;
+      end else begin
+        tx_unit_valid_d[0] = 1'b1;
+        tx_unit_ctx_d[0]   = tx_ctx_q;
+      end
+    end
+  end
+
+  // Contexts with a list read in the header register or in the transmit unit
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CTX; c++) begin
+      tx_wait_d[c] = (tx_valid_d && (tx_ctx_d == CTX_W'(c))) ||
+          (tx_unit_valid_d[0] && (tx_unit_ctx_d[0] == CTX_W'(c))) ||
+          (tx_unit_valid_d[1] && (tx_unit_ctx_d[1] == CTX_W'(c)));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_unit_valid_q <= '0;
+      tx_unit_ctx_q <= '0;
+      tx_wait_q <= '0;
+    end else begin
+      tx_unit_valid_q <= tx_unit_valid_d;
+      tx_unit_ctx_q <= tx_unit_ctx_d;
+      tx_wait_q <= tx_wait_d;
     end
   end
 
@@ -371,12 +428,11 @@ module bnv_prp
   assign prp_tx_last  = 1'b1;
 
   // Segment stage 0: pick a context that can make progress. A context whose list read is about to
-  // be sent, or waits in the header register, is not picked, so no segment can end its walk before
-  // the read has gone to TX.
+  // be sent, waits in the header register or is still inside the transmit unit is not picked, so
+  // no segment can end its walk before the read has left the block.
   always_comb begin
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
-      tx_reg_ctx[c] = tx_valid_q && (tx_ctx_q == CTX_W'(c));
-      ready[c] = active_q[c] && !busy_q[c] && !fetch_tx_wait[c] && !tx_reg_ctx[c] &&
+      ready[c] = active_q[c] && !busy_q[c] && !fetch_tx_wait[c] && !tx_wait_q[c] &&
           !((phase_q[c] == PHASE_LIST) && !cur_ok_q[c] && !err_q[c] && (list_left_q[c] != '0) &&
             (ring_fill[c] == rp_q[c]) && !fetch_err[c]);
     end

@@ -167,6 +167,7 @@ module bnv_prp_fetch
   logic [NUM_CTX-1:0] no_bme;
   logic [NUM_CTX-1:0] stale;
   logic [NUM_CTX-1:0] abandon;
+  logic [NUM_CTX-1:0] unsent_drop;
   logic [NUM_CTX-1:0] dead;
   logic cut_hit;
   logic [CTX_W-1:0] cut_ctx;
@@ -346,8 +347,8 @@ module bnv_prp_fetch
 
   // A block whose walk has ended or been replaced is never sent. A read is also held back while
   // the walker has a segment of its context in flight, because that segment can end the walk, and
-  // while the walk has no chunk open. The walker then cannot close the chunk before the read is on
-  // TX, so the read always leaves ahead of the transfer's XFER_DONE.
+  // while the walk has no chunk open. The walker then cannot close the chunk before the read has
+  // left the block, so the read always leaves ahead of the transfer's XFER_DONE.
   always_comb begin
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
       dead[c] = !ctx_run[c] || discard_q[c] || (start_valid && (start_ctx == CTX_W'(c)));
@@ -593,6 +594,7 @@ module bnv_prp_fetch
       // before it is sent
       abandon[c] = ((state_q[c] == FETCH_TX) && (!fn_bme[rd_func_q[c][FUNC_IDX_W-1:0]] || dead[c]) &&
           !(tx_hold_q && (tx_hold_ctx_q == CTX_W'(c)))) || ((state_q[c] == FETCH_READ) && cut_q[c]);
+      unsent_drop[c] = (state_q[c] == FETCH_TX) && dead[c];
       // A sent read whose walk is gone goes to its tag. It waits while a beat of it is in the
       // completion pipeline, and a timeout or cut in the same cycle ends it here instead.
       handoff[c] = (state_q[c] == FETCH_READ) && dead[c] && !timeout_read[c] && !cut_q[c] &&
@@ -899,12 +901,18 @@ module bnv_prp_fetch
           end
         end
 
-        // Read timeout or abandon. The tag alone stays quarantined.
+        // Read timeout or abandon. The tag alone stays quarantined. A block dropped unsent because
+        // its walk is gone is given back instead of failing, because a chunk request already on its
+        // way after a stop can still continue the walk, and then reads the block again.
         if (timeout_take[c]) begin
           state_q[c] <= FETCH_IDLE;
           if (!discard_q[c]) begin
-            err_q[c] <= 1'b1;
-            err_status_q[c] <= ST_DATA_XFER_ERROR;
+            if (unsent_drop[c]) begin
+              wp_q[c] <= block_base_q[c];
+            end else begin
+              err_q[c] <= 1'b1;
+              err_status_q[c] <= ST_DATA_XFER_ERROR;
+            end
           end
         end
         if (no_bme[c] && !discard_q[c]) begin

@@ -321,6 +321,8 @@ module bnv_top
   // Sent or cut, for each DMA MWr
   logic tx_dma_wr_hdr_valid;
   logic tx_dma_wr_hdr_cut;
+  // Sent or cut, for each PRP list read
+  logic tx_prp_hdr_valid;
 
   // Firmware configuration
   fn_cfg_t [NUM_FUNC-1:0] fw_fn_cfg;
@@ -664,6 +666,7 @@ module bnv_top
       .rx_cpl_beat(rx_cpl_beat),
       .tx_rd_drop_valid(tx_rd_drop_valid),
       .tx_rd_drop_tag(tx_rd_drop_tag),
+      .tx_prp_hdr_valid(tx_prp_hdr_valid),
       .prp_fn_busy(prp_fn_busy),
       .regs_fn_cc(regs_fn_cc),
       .life_fn_gen(life_fn_gen),
@@ -913,6 +916,7 @@ module bnv_top
       .tx_rd_drop_tag(tx_rd_drop_tag),
       .tx_dma_wr_hdr_valid(tx_dma_wr_hdr_valid),
       .tx_dma_wr_hdr_cut(tx_dma_wr_hdr_cut),
+      .tx_prp_hdr_valid(tx_prp_hdr_valid),
       .fn_bme(fn_bme),
       .fn_rid(fn_rid)
   );

@@ -41,7 +41,11 @@ module bnv_prp_sva
     input logic [LIST_TAG_W-1:0] rel_tag,
     input logic [NUM_XCTX-1:0] ctx_handoff,
     input logic [NUM_LIST_TAG-1:0] tag_handoff,
-    input logic [NUM_LIST_TAG-1:0] tag_owed
+    input logic [NUM_LIST_TAG-1:0] tag_owed,
+    input logic tx_prp_hdr_valid,
+    input logic [NUM_XCTX-1:0] tx_wait,
+    input logic walk_end,
+    input logic [XCTX_W-1:0] walk_end_ctx
 );
 
   localparam int unsigned FUNC_IDX_W = (NUM_FUNC > 1) ? $clog2(NUM_FUNC) : 1;
@@ -184,6 +188,58 @@ module bnv_prp_sva
   // The output FIFO never overflows, because stage 0 counts the pipeline
   assert property (@(posedge clk) disable iff (!rst_n) out_push_valid |-> out_push_ready);
 
+  // Contexts of the list reads inside the transmit unit, kept as a ring of their own. The unit
+  // holds two at most and reports each one once, in order.
+  localparam int unsigned SHADOW_DEPTH = 4;
+  logic [SHADOW_DEPTH-1:0][XCTX_W-1:0] shadow_ctx_q;
+  logic [1:0] shadow_wr_q;
+  logic [1:0] shadow_rd_q;
+  logic [2:0] shadow_count_q;
+  logic [NUM_XCTX-1:0] shadow_has;
+  logic tx_fire;
+
+  assign tx_fire = prp_tx_valid && prp_tx_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_ctx_q <= '0;
+      shadow_wr_q <= '0;
+      shadow_rd_q <= '0;
+      shadow_count_q <= '0;
+    end else begin
+      if (tx_fire) begin
+        shadow_ctx_q[shadow_wr_q] <= tx_ctx;
+        shadow_wr_q <= shadow_wr_q + 1'b1;
+      end
+      if (tx_prp_hdr_valid) begin
+        shadow_rd_q <= shadow_rd_q + 1'b1;
+      end
+      shadow_count_q <= shadow_count_q + 3'(tx_fire) - 3'(tx_prp_hdr_valid);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_XCTX; c++) begin
+      shadow_has[c] = prp_tx_valid && (tx_ctx == XCTX_W'(c));
+      for (int unsigned k = 0; k < SHADOW_DEPTH; k++) begin
+        if (({1'b0, 2'(k) - shadow_rd_q} < shadow_count_q) && (shadow_ctx_q[k] == XCTX_W'(c))) begin
+          shadow_has[c] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) tx_prp_hdr_valid |-> shadow_count_q != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) shadow_count_q <= 3'd2);
+  assert property (@(posedge clk) disable iff (!rst_n) tx_wait == shadow_has);
+
+  // No walk ends, and no chunk closes, while a list read of its context has not left the block
+  assert property (@(posedge clk) disable iff (!rst_n) walk_end |-> !shadow_has[walk_end_ctx])
+  else $error("walk of context %0d ended with its list read still in the block", walk_end_ctx);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    prp_dma_seg_valid && prp_dma_seg.last |-> !shadow_has[prp_dma_seg.ctx])
+  else $error("chunk of context %0d closed with its list read still in the block", prp_dma_seg.ctx);
+
 endmodule
 
 bind bnv_prp bnv_prp_sva #(
@@ -224,5 +280,9 @@ bind bnv_prp bnv_prp_sva #(
     .rel_tag(u_fetch.owed_tag),
     .ctx_handoff(u_fetch.handoff),
     .tag_handoff(u_fetch.tag_handoff),
-    .tag_owed(u_fetch.tag_owed_q)
+    .tag_owed(u_fetch.tag_owed_q),
+    .tx_prp_hdr_valid(tx_prp_hdr_valid),
+    .tx_wait(tx_wait_q),
+    .walk_end(s3_end),
+    .walk_end_ctx(s3_ctx_q)
 );

@@ -63,6 +63,20 @@ module tb_dma;
   rx_cpl_t rx_cpl_beat;
   logic tx_rd_drop_valid = 1'b0;
   logic [RD_TAG_W-1:0] tx_rd_drop_tag = '0;
+  logic tx_prp_hdr_valid = 1'b0;
+
+  // List reads inside the transmit unit model, and each context's transfer as the PRP engine saw
+  // its last chunk request
+  typedef struct {
+    tx_hdr_t hdr;
+    int ctx;
+    int xfer;
+    longint taken;
+  } prp_pipe_t;
+  prp_pipe_t prp_pipe[$];
+  int prp_left_late = 0;
+  int ctx_tag[NUM_XCTX];
+  bit ctx_ended[NUM_XCTX];
   logic tx_dma_wr_hdr_valid = 1'b0;
   logic tx_dma_wr_hdr_cut = 1'b0;
   logic [AXI_ID_W-1:0] axi_awid;
@@ -225,6 +239,7 @@ module tb_dma;
       .rx_cpl_beat(rx_cpl_beat),
       .tx_rd_drop_valid(tx_rd_drop_valid),
       .tx_rd_drop_tag(tx_rd_drop_tag),
+      .tx_prp_hdr_valid(tx_prp_hdr_valid),
       .prp_fn_busy(prp_fn_busy),
       .regs_fn_cc(regs_fn_cc),
       .life_fn_gen(life_fn_gen),
@@ -291,7 +306,7 @@ module tb_dma;
     end else begin
       prp_atc_req_ready <= coin(ready_pct);
       dma_atc_req_ready <= coin(ready_pct);
-      prp_tx_ready <= coin(ready_pct);
+      prp_tx_ready <= coin(ready_pct) && (prp_pipe.size() < 2);
       dma_tx_rd_ready <= coin(ready_pct);
       axi_arready <= coin(ready_pct);
       axi_awready <= coin(ready_pct);
@@ -462,6 +477,24 @@ module tb_dma;
   int cpl_follow_pct = 0;
   int cpl_follow_tag = -1;
 
+  // Transmit unit model for list reads. A read waits in the hold and output registers (two at
+  // most) for at least two cycles and a free port, and is reported as it leaves for the host. It
+  // must leave before the XFER_DONE of its transfer is taken.
+  always @(posedge clk) begin
+    tx_prp_hdr_valid <= 1'b0;
+    if (rst_n && prp_pipe.size() > 0 && ($time - prp_pipe[0].taken) >= 4 && coin(ready_pct)) begin
+      prp_pipe_t p;
+      p = prp_pipe.pop_front();
+      tx_prp_hdr_valid <= 1'b1;
+      if (ctx_tag[p.ctx] == p.xfer && ctx_ended[p.ctx]) begin
+        prp_left_late++;
+        fail($sformatf("list read of context %0d at %h left TX after the XFER_DONE of tag %0d",
+                       p.ctx, p.hdr.addr, p.xfer));
+      end
+      take_mrd(p.hdr, 1);
+    end
+  end
+
   task automatic take_mrd(tx_hdr_t h, bit is_prp);
     read_t r;
     r.tag = h.tag;
@@ -506,7 +539,14 @@ module tb_dma;
     tx_dma_wr_hdr_valid <= 1'b0;
     if (!rst_n) dma_tx_wr_ready <= 1'b0;
     if (rst_n) begin
-      if (prp_tx_valid && prp_tx_ready) take_mrd(prp_tx_hdr, 1);
+      if (prp_tx_valid && prp_tx_ready) begin
+        prp_pipe_t p;
+        p.hdr = prp_tx_hdr;
+        p.ctx = int'(u_prp.tx_ctx_q);
+        p.xfer = ctx_tag[p.ctx];
+        p.taken = $time;
+        prp_pipe.push_back(p);
+      end
       if (dma_tx_rd_valid && dma_tx_rd_ready) take_mrd(dma_tx_rd_hdr, 0);
       if (dma_tx_wr_valid && dma_tx_wr_ready) begin
         int n;
@@ -650,7 +690,8 @@ module tb_dma;
     tx_rd_drop_valid <= 1'b0;
     if (cut_test && rst_n && cycle_count == BME_OFF_CYCLE + 2) begin
       for (int i = reads.size() - 1; i >= 0; i--) begin
-        if (reads[i].rid == fn_rid[1] && reads[i].sent == 0 && i != rx_read) begin
+        if (reads[i].rid == fn_rid[1] && reads[i].sent == 0 && i != rx_read && !reads[i].is_prp)
+        begin
           cut_tags.push_back(reads[i].tag);
           reads.delete(i);
           if (rx_read > i) rx_read--;
@@ -1339,8 +1380,6 @@ module tb_dma;
 
   // No list read of a context is offered after its transfer's XFER_DONE was taken, until the
   // context asks for a chunk of its next transfer
-  int ctx_tag[NUM_XCTX];
-  bit ctx_ended[NUM_XCTX];
   bit prp_tx_held_q = 0;
   int list_reads_checked = 0;
   always @(posedge clk) begin

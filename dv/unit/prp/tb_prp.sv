@@ -40,6 +40,7 @@ module tb_prp;
   logic tx_rd_drop_valid = 1'b0;
   logic [NUM_XCTX-1:0] dma_prp_ctx_live = '0;
   logic [RD_TAG_W-1:0] tx_rd_drop_tag = '0;
+  logic tx_prp_hdr_valid = 1'b0;
   logic [NUM_FUNC-1:0][15:0] fn_rid;
   glb_cfg_t fw_glb_cfg;
 
@@ -72,6 +73,7 @@ module tb_prp;
       .rx_cpl_beat(rx_cpl_beat),
       .tx_rd_drop_valid(tx_rd_drop_valid),
       .tx_rd_drop_tag(tx_rd_drop_tag),
+      .tx_prp_hdr_valid(tx_prp_hdr_valid),
       .prp_fn_busy(prp_fn_busy),
       .regs_fn_cc(regs_fn_cc),
       .life_fn_gen(life_fn_gen),
@@ -153,6 +155,10 @@ module tb_prp;
     int ctx;
     int cmd;
     bit late;
+    bit lost;
+    bit hosted;
+    int job;
+    longint taken;
   } read_t;
   read_t reads[$];
   bit delay_first = 0;
@@ -203,10 +209,95 @@ module tb_prp;
   int stop_offsets[int];
   int first_read_bound = 100;
 
-  // Long TX stalls let several contexts' list reads wait behind the header register
+  // Transmit unit model. A read taken from the PRP port waits in the hold and output registers
+  // (two reads at most) for the port, then leaves and is reported, or is cut there when its
+  // function has lost bus mastering and is reported a cycle later. Long port stalls let several
+  // contexts' list reads wait behind the header register.
   bit tx_stall = 0;
+  int tx_stall_period = 64;
+  int tx_stall_open = 8;
+  bit tx_port_hold = 0;
+  // The orphan tests time their stops against the read's issue, so there a read reaches the
+  // host as it is taken and is reported in the next cycle
+  bit tx_direct = 0;
+  read_t tx_pipe[$];
+  bit tx_cut_report = 0;
+  int tx_left_late = 0;
+  int tx_longest_wait = 0;
+
+  function automatic bit tx_port_ready();
+    if (tx_port_hold) return 0;
+    if (tx_stall) return (cycle_count % tx_stall_period) >= (tx_stall_period - tx_stall_open);
+    if (tx_direct) return 1;
+    return $urandom() % 3 != 0;
+  endfunction
+
+  // A read reaches the host, or is lost there in the orphan tests
+  task automatic host_take(read_t r);
+    if (r.late && orphan_mode == 1) lost_at[int'(r.tag)] = cycle_count;
+    else reads.push_back(r);
+  endtask
+
+  // No list read leaves the block after its transfer has ended, which is the earliest the DMA
+  // engine could send the transfer's XFER_DONE
+  task automatic tx_leave(read_t r);
+    int wait_cycles;
+    wait_cycles = int'(($time - r.taken) / 2);
+    if (wait_cycles > tx_longest_wait) tx_longest_wait = wait_cycles;
+    if (r.job >= 0 && jobs[r.job].done && job_end[r.job] < cycle_count) begin
+      tx_left_late++;
+      fail($sformatf(
+           "list read of command %0d (function %0d) at %h left TX at cycle %0d after its transfer ended at cycle %0d",
+           r.cmd, prp_tx_hdr_func(r), r.addr, cycle_count, job_end[r.job]));
+    end
+  endtask
+
+  function automatic int prp_tx_hdr_func(read_t r);
+    return (r.cmd >= 0) ? cmds[r.cmd].func : -1;
+  endfunction
+
+  function automatic bit tx_can_leave(read_t r);
+    return ($time - r.taken) >= (tx_direct ? 2 : 4);
+  endfunction
+
   always @(posedge clk) begin
-    prp_tx_ready <= rst_n && (tx_stall ? ((cycle_count % 64) >= 56) : ($urandom() % 3 != 0));
+    tx_prp_hdr_valid <= 1'b0;
+    tx_rd_drop_valid <= 1'b0;
+    if (rst_n) begin
+      if (tx_cut_report) begin
+        // The cut read's bubble holds the output register for this cycle
+        tx_cut_report = 0;
+        tx_prp_hdr_valid <= 1'b1;
+      end else if (tx_pipe.size() > 0 && tx_can_leave(tx_pipe[0]) && tx_port_ready()) begin
+        read_t r;
+        r = tx_pipe.pop_front();
+        if (fn_bme[cmds[r.cmd].func]) begin
+          tx_prp_hdr_valid <= 1'b1;
+          tx_leave(r);
+          if (!r.hosted && r.lost) lost_at[int'(r.tag)] = cycle_count;
+          else if (!r.hosted) host_take(r);
+          // The next read enters the output register as this one leaves, and may be cut there
+          if (tx_pipe.size() > 0 && tx_can_leave(tx_pipe[0]) && !fn_bme[cmds[tx_pipe[0].cmd].func])
+          begin
+            r = tx_pipe.pop_front();
+            tx_rd_drop_valid <= 1'b1;
+            tx_rd_drop_tag <= r.tag;
+            bme_cut_reads++;
+            tx_cut_report = 1;
+          end
+        end else begin
+          tx_rd_drop_valid <= 1'b1;
+          tx_rd_drop_tag <= r.tag;
+          bme_cut_reads++;
+          tx_cut_report = 1;
+        end
+      end
+    end
+    begin
+      bit coin;
+      coin = tx_stall || ($urandom() % 3 != 0);
+      prp_tx_ready <= rst_n && (tx_pipe.size() < 2) && coin;
+    end
   end
 
   always @(posedge clk) begin
@@ -220,8 +311,8 @@ module tb_prp;
     end
   end
 
-  always @(posedge clk) begin
-    if (rst_n && prp_tx_valid && prp_tx_ready) begin
+  task automatic prp_take();
+    begin
       read_t r;
       if (prp_tx_hdr.kind != TX_MRD || !prp_tx_last) fail("list read is not a one-beat MRd");
       if (!prp_tx_hdr.at) fail("list read without translated address");
@@ -243,10 +334,16 @@ module tb_prp;
       r.ctx = int'(dut.tx_ctx_q);
       r.cmd = list_cmd(r.addr, r.bytes, int'(prp_tx_hdr.func));
       r.late = 0;
+      r.lost = 0;
+      r.job = ctx_job[r.ctx];
+      r.taken = $time;
       if (orphan_mode != 0) begin
         foreach (reads[i])
         if (reads[i].tag == prp_tx_hdr.tag)
           fail($sformatf("tag %0d reused while its read is open", prp_tx_hdr.tag));
+        foreach (tx_pipe[i])
+        if (tx_pipe[i].tag == prp_tx_hdr.tag)
+          fail($sformatf("tag %0d reused while its read waits at TX", prp_tx_hdr.tag));
         if (lost_at.exists(
                 int'(prp_tx_hdr.tag)
             ) && cycle_count < lost_at[int'(prp_tx_hdr.tag)] + int'(fw_glb_cfg.read_timeout) +
@@ -269,12 +366,16 @@ module tb_prp;
         lost_tag = int'(prp_tx_hdr.tag);
         r.wait_cycles = lost_cycles;
       end
-      // Function 1's list reads stay open long enough to be cut in the bus master test
-      if (test_name == "prp_bme" && prp_tx_hdr.func == 1) r.wait_cycles = 100 + rnd(300);
       reads_seen++;
-      if (r.late && orphan_mode == 1) lost_at[int'(r.tag)] = cycle_count;
-      else reads.push_back(r);
+      r.hosted = tx_direct;
+      if (tx_direct) host_take(r);
+      if (r.cmd < 0) fail("list read of no command");
+      else tx_pipe.push_back(r);
     end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && prp_tx_valid && prp_tx_ready) prp_take();
   end
 
   // The command whose list holds a read, as list pages are never shared
@@ -559,6 +660,7 @@ module tb_prp;
 
   cmd_t cmds[$];
   job_t jobs[$];
+  int job_end[int];
   int ctx_job[NUM_XCTX];
 
   // DMA side view of each context: live while it holds a transfer that has not been stopped. A
@@ -569,6 +671,7 @@ module tb_prp;
   int stop_active = 0;
   int stop_kept = 0;
   int stop_kept_pending = 0;
+  bit stop_cmds[int];
 
   always @(negedge clk) begin
     for (int k = 0; k < NUM_XCTX; k++)
@@ -584,6 +687,7 @@ module tb_prp;
     jobs[j].err = 1;
     jobs[j].waiting = 0;
     jobs[j].done = 1;
+    job_end[j] = cycle_count;
     ctx_stop[c] = 0;
     ctx_rest[c] = 2;
     ctx_job[c] = -1;
@@ -676,6 +780,7 @@ module tb_prp;
           jobs[j].err = 1;
           jobs[j].waiting = 0;
           jobs[j].done = 1;
+          job_end[j] = cycle_count;
           ctx_job[jobs[j].ctx] = -1;
           xfers_done++;
         end else if (prp_dma_seg.err) begin
@@ -691,6 +796,7 @@ module tb_prp;
           jobs[j].err = 1;
           jobs[j].waiting = 0;
           jobs[j].done = 1;
+          job_end[j] = cycle_count;
           ctx_job[jobs[j].ctx] = -1;
           xfers_done++;
         end else begin
@@ -718,6 +824,7 @@ module tb_prp;
             jobs[j].waiting = 0;
             if (jobs[j].pos == jobs[j].xfer_off + jobs[j].xfer_len) begin
               jobs[j].done = 1;
+              job_end[j] = cycle_count;
               ctx_job[jobs[j].ctx] = -1;
               xfers_done++;
             end
@@ -908,6 +1015,13 @@ module tb_prp;
         end
       end
     end
+    foreach (tx_pipe[i]) begin
+      if (tx_pipe[i].cmd == ci && !tx_pipe[i].hosted) begin
+        tx_pipe[i].late = 1;
+        tx_pipe[i].lost = (orphan_mode == 1);
+        tx_pipe[i].wait_cycles = late_cycles;
+      end
+    end
   endtask
 
   // Stop between two chunks of command ci while a list read of it is open and unanswered
@@ -924,6 +1038,7 @@ module tb_prp;
           continue;
         open = 0;
         foreach (reads[i]) if (reads[i].cmd == ci && reads[i].sent == 0 && i != rx_read) open = 1;
+        foreach (tx_pipe[i]) if (tx_pipe[i].cmd == ci) open = 1;
         if (open) begin
           orphan_stop(k, ci);
           return;
@@ -1073,28 +1188,21 @@ module tb_prp;
         begin
           wait (rst_n);
           repeat (200) @(posedge clk);
+          // Cleared while a list read of function 1 waits at TX, which holds it until it is cut
+          forever begin
+            bit found;
+            @(negedge clk);
+            found = 0;
+            foreach (tx_pipe[k]) if (cmds[tx_pipe[k].cmd].func == 1) found = 1;
+            if (found || cycle_count > 5000) break;
+          end
+          tx_port_hold = 1;
           fn_bme[1] <= 1'b0;
           @(posedge clk);
           bme_cut_cycle = cycle_count;
           bme_cut_func  = 1;
-          // List reads of function 1 not yet answered are cut at TX and reported by tag
-          begin
-            logic [7:0] cut_tags[$];
-            for (int i = reads.size() - 1; i >= 0; i--) begin
-              if (reads[i].rid == fn_rid[1] && reads[i].sent == 0 && i != rx_read) begin
-                cut_tags.push_back(reads[i].tag);
-                reads.delete(i);
-                if (rx_read > i) rx_read--;
-              end
-            end
-            foreach (cut_tags[k]) begin
-              tx_rd_drop_valid <= 1'b1;
-              tx_rd_drop_tag   <= cut_tags[k];
-              bme_cut_reads++;
-              @(posedge clk);
-            end
-            tx_rd_drop_valid <= 1'b0;
-          end
+          repeat (3) @(posedge clk);
+          tx_port_hold = 0;
         end
       join_none
     end else if (test_name == "prp_stale") begin
@@ -1217,6 +1325,59 @@ module tb_prp;
           end
         end
       join_none
+    end else if (test_name == "prp_read_leave") begin
+      // Chained lists read in 128-byte blocks while the port is stalled for all but 12 of every
+      // 600 cycles, so a prefetch read waits in the transmit unit as its walk ends. Walks end on a
+      // misaligned entry, by a stop or normally, in commands of one to three transfers.
+      tx_stall = 1;
+      tx_stall_period = 600;
+      tx_stall_open = 12;
+      for (int f = 0; f < NUM_FUNC; f++) fn_mrrs[f] = 3'd0;
+      for (int i = 0; i < 24; i++) begin
+        add_cmd(i % NUM_FUNC, 256 * 1024, 4 * rnd(1024), 'hfc0 - 8 * rnd(24), 0, 1 + rnd(3));
+        if (i % 3 == 0) corrupt_entry(i, 10 + rnd(40));
+        if (i % 3 == 1) stop_cmds[i] = 1;
+      end
+      fork
+        begin
+          wait (rst_n);
+          forever begin
+            @(negedge clk);
+            for (int k = 0; k < NUM_XCTX; k++) begin
+              int j;
+              j = ctx_job[k];
+              if (j >= 0 && stop_cmds.exists(jobs[j].cmd) && !ctx_stop[k] && !jobs[j].done &&
+                  jobs[j].pos > jobs[j].xfer_off + 16384 && rnd(jobs[j].waiting ? 400 : 20) == 0) begin
+                ctx_stop[k] = 1;
+                stop_active++;
+              end
+            end
+          end
+        end
+      join_none
+    end else if (test_name == "prp_stop_kept") begin
+      // A transfer is stopped in the cycle a chunk request that continues its kept walk reaches
+      // the walker, while the walk's next list block waits for that chunk. The walk must close
+      // the chunk without an error of its own.
+      for (int i = 0; i < 32; i++)
+      add_cmd(i % NUM_FUNC, 512 * 1024, 4 * rnd(1024), 8 * rnd(512), 0, 1);
+      foreach (cmds[i]) slow_lists(i, 2 + rnd(6));
+      fork
+        begin
+          wait (rst_n);
+          forever begin
+            int k;
+            @(negedge clk);
+            k = int'(dut.in_s1_req_q.ctx);
+            if (dut.in_s1_valid_q && dut.keep_q[k] && !dut.active_q[k] &&
+                int'(dut.u_fetch.state_q[k]) == 3 && ctx_job[k] >= 0 && !ctx_stop[k] &&
+                stop_kept < 24) begin
+              ctx_stop[k] = 1;
+              stop_kept++;
+            end
+          end
+        end
+      join_none
     end else if (test_name == "prp_quar_tag") begin
       // Function 0's first list read is lost and its tag stays quarantined for far longer than the
       // test. Function 1 then runs twenty list commands one after another, every one of them on the
@@ -1265,6 +1426,7 @@ module tb_prp;
       fw_glb_cfg.read_timeout = 24'd30000;
       ctx_lowest = 1;
       orphan_mode = (test_name == "prp_orphan_lost") ? 1 : 2;
+      tx_direct = 1;
       late_cycles = 1000;
       add_cmd(0, 1024 * 1024, 0, 0, 0, 1);
       for (int i = 1; i <= 8; i++) begin
@@ -1280,15 +1442,22 @@ module tb_prp;
       fw_glb_cfg.read_timeout = 24'd30000;
       ctx_lowest = 1;
       orphan_mode = 2;
+      tx_direct = 1;
       late_cycles = 200;
-      for (int i = 0; i < 32; i++) begin
+      for (int i = 0; i < 36; i++) begin
         add_cmd(0, 256 * 1024, 0, 8 * rnd(400), 0, 1);
         if (i > 0) cmd_after[2*i] = 2 * i - 1;
         add_cmd(1, 65536, 0, 8 * rnd(500), 0, 1);
         cmd_after[2*i+1] = 2 * i;
       end
+      // Most of these stops catch the walk before the block it needs next has arrived, so the
+      // stopped walk waits for the late answer itself. The last four stop between chunks with a
+      // prefetch read open, whose late answer then comes while other walks hold the context.
       fork
-        for (int i = 0; i < 32; i++) stop_near_issue(2 * i, i % 8);
+        begin
+          for (int i = 0; i < 32; i++) stop_near_issue(2 * i, i % 8);
+          for (int i = 32; i < 36; i++) stop_between_chunks(2 * i);
+        end
       join_none
     end else if (test_name == "prp_quarantine") begin
       // The list read times out and its completion comes long after both transfers have ended
@@ -1367,6 +1536,19 @@ module tb_prp;
       if (stop_pending == 0) fail("no transfer was stopped while a list read was being prepared");
       if (stop_active == 0) fail("no transfer was stopped with a chunk open");
       if (stop_kept == 0) fail("no transfer was stopped between chunks");
+    end
+    if (test_name == "prp_read_leave") begin
+      int failed;
+      failed = 0;
+      foreach (cmds[i]) if (cmd_failed(i)) failed++;
+      $display("prp: %0d transfers stopped, %0d commands failed, longest wait at TX %0d cycles",
+               stop_active, failed, tx_longest_wait);
+      if (stop_active == 0) fail("no transfer was stopped");
+      if (tx_longest_wait < 300) fail("no list read waited long at TX");
+    end
+    if (test_name == "prp_stop_kept") begin
+      $display("prp: %0d transfers stopped as a chunk request continued a kept walk", stop_kept);
+      if (stop_kept == 0) fail("no transfer was stopped as a chunk request continued a kept walk");
     end
     if (test_name == "prp_quar_tag") begin
       int last_done;
