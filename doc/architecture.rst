@@ -263,22 +263,31 @@ transfer is stopped between chunks with a list read open and the host never answ
 function 0's read.
 
 A walk can fail while the prefetcher is translating or sending the next block of its list. We
-drop such a block once its walk has ended or its context has taken a new walk, and the walker does
-not pick a context whose list read is ready for TX or waits in the header register. A segment
-that ends the walk therefore never overtakes the walk's own list read, and every list read of a
-failed transfer is on TX ahead of its XFER_DONE. A walk that fails at intake starts no prefetch.
-A read is loaded into the header register only while its walk has a chunk open. Since the walker
-then waits for the read to leave, the chunk cannot close, and the transfer cannot end, while the
-read waits for TX. A read prepared between chunks waits for the next one.
+drop such a block once its walk has ended or its context has taken a new walk. A walk that fails
+at intake starts no prefetch. A read is loaded into the header register only while its walk has
+a chunk open, and a read prepared between chunks waits for the next one. From then on the walker
+does not pick the context until the read has left the block. No list read therefore leaves after
+its transfer's XFER_DONE. ``bnv_pcie_tx`` reports each PRP read with ``tx_prp_hdr_valid`` as its
+header leaves the port, or in the cycle after it cuts the read at the bus master cutoff, and we
+keep the contexts of the reads inside it (two at most) in order. Because the DMA engine sends
+XFER_DONE only with the context's chunk closed, this covers a walk that fails, a transfer that the
+DMA engine stops or fails, and a read handed to its tag, which has always been sent by then. For
+example, when ``pcie_tx_ready`` is low for 2,000 cycles just as a walk reaches a misaligned entry
+while the read of its next block waits in the output register of ``bnv_pcie_tx``, the Invalid PRP
+Offset segment and the XFER_DONE behind it wait for that read to leave. With TX free, a context
+waits two cycles longer per list read than it would for the header register alone, the time the
+read takes through the hold and output registers.
 
 A transfer can also end outside the PRP engine, for example on an AXI error or an abort. The DMA
 engine drives a live bit per context from its own context flags (``dma_prp_ctx_live``), and we
 read a list only for a context whose bit is set. There is one exception. A stopped transfer cannot
 send its XFER_DONE while its chunk is open, so a walk with an open chunk and an empty ring may
 still read the block it needs to close that chunk. It closes the chunk with ordinary segments,
-which the stopped context drops, because an error segment of ours would replace the status the
-DMA engine has already chosen. A walk kept for the next chunk is given up as soon as the bit
-drops, so the next XFER of a command restarts from the cursor.
+which the stopped context drops. The walk reports no error of its own for the stop. A walk kept
+for the next chunk is given up as soon as the bit drops, so the next XFER of a command restarts
+from the cursor. A chunk request that left the DMA engine just before the stop can still continue
+such a walk. Its block that was chosen but not sent when the bit dropped is then given back to the
+ring instead of failing the walk, and the walk reads it again to close the chunk.
 
 ``bnv_dma`` is the largest unit. Controller-to-host data is read from the AXI buffer and
 realigned to the host address. Host-to-controller data is read from the host with MRd split at

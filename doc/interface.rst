@@ -595,9 +595,12 @@ failed data read or a refused translation of a data page. The DMA engine asks th
 the segments of a transfer in pieces of up to 4 KiB, and the XFER_DONE waits until the piece it
 asked for last is complete. A stopped walk therefore still reads a list block when it has no
 entries left and needs one to complete that piece, but it prefetches no further block. A list read
-is offered to TX only while its walk has a piece open, and the walk does not go on until the TX port
-has taken the read, so every list read of a transfer is taken before its XFER_DONE. A block chosen
-between two pieces waits for the next piece and is dropped if the context stops being live first.
+is offered to TX only while its walk has a piece open, and the walk does not go on until the read
+has left the block (``pcie_tx_valid`` and ``pcie_tx_ready`` on its header beat) or has been cut at
+the bus master cutoff, so the piece cannot complete before that. This holds for a transfer that
+completes, one whose walk fails and one that the DMA engine stops, however long ``pcie_tx_ready``
+stays low. A block chosen between two pieces waits for the next piece and is dropped if the
+context stops being live first.
 
 The walk is not kept from one XFER to the next, so each XFER of a command that the back end
 splits reads its current list block again. For example, when a 1 MiB command with a page-aligned
@@ -606,12 +609,11 @@ the entry for its first page, the 128th entry of the list.
 
 When the PRP engine ends a transfer with an error (Invalid PRP Offset, Data Transfer Error or
 Command Abort Requested), no further list read is sent for that transfer. A list block that was
-chosen but not yet sent is dropped, and a list read that was already sent leaves on the TX stream
-ahead of the command's CQE. A transfer that fails at its start (PRP1 not dword aligned, or an XFER
-that does not begin where the command's previous XFER stopped) reads no list at all. For example,
-when the 20th entry of a command's list is not page aligned and the translation of the next list
-block is still pending as the walk reaches it, the command completes with Invalid PRP Offset and
-no read of its list follows the CQE.
+chosen but not yet sent is dropped. A transfer that fails at its start (PRP1 not dword aligned, or
+an XFER that does not begin where the command's previous XFER stopped) reads no list at all. For
+example, when the 20th entry of a command's list is not page aligned and the translation of the
+next list block is still pending as the walk reaches it, the command completes with Invalid PRP
+Offset and no read of its list follows the CQE.
 
 Controller-to-host transfers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -276,14 +276,6 @@ Weaknesses
   lost list read. Other functions are not held by it.
 * When all 32 PRP list read tags are in use, at least 16 of them quarantined, the list reads of
   every function wait for a tag to leave quarantine. No test empties the tag pool.
-* A kept PRP walk that a chunk request already in flight continues after the DMA engine stopped
-  its transfer reports the abandon of a list read that was never sent as Data Transfer Error on the
-  stopped transfer, whose status stays Command Abort Requested. No test reaches this window, and
-  the PRP bench's ``prp_orphan_sweep`` stops its transfers outside it.
-* A list read that the PRP engine has handed to the transmit unit leaves before its transfer can
-  end, but after a stopped or failed transfer it can still wait in the transmit unit's hold or
-  output register during a long ``pcie_tx_ready`` stall after the XFER_DONE has reached ``be_cmd``.
-  ``prp_read_after_done`` holds TX around XFER_DONE and has not seen it.
 * The host-to-controller mover returns completion-buffer space in issue order, so a read whose
   completion is lost keeps the space of every later read, of every function, until READ_TIMEOUT
   (100,000 cycles at the reset value). Once it times out and is quarantined it holds nothing. No

@@ -362,7 +362,7 @@ The port delays count from the clock arrival at one of the block's own flops, wh
 ideal clocks and the corner's insertion delay once the clock tree is built, because a port is
 driven or sampled by a flop on the same tree. Every input is driven by a BUFx2 and buffered
 before the design repair, and every output carries 3.9 fF, so that a unit buffers the fanout of
-its own inputs. Only the rows of `bnv_pcie_tx`, `bnv_pcie_rx`, `bnv_dma` and `bnv_dma_c2h` were timed that way. The other
+its own inputs. Only the rows of `bnv_pcie_tx`, `bnv_pcie_rx`, `bnv_prp`, `bnv_dma` and `bnv_dma_c2h` were timed that way. The other
 rows come from the earlier form, with ideal input drivers, which on `bnv_pcie_tx` gave 58 ps more
 slack.
 
@@ -374,7 +374,7 @@ slack.
 | `bnv_regs_db` | +567 ps | 8,140 | 5,905 | 843 | 18 | Two size-and-valid RAMs | `make synth-unit UNIT=bnv_regs_db` |
 | `bnv_qctx` | +727 ps | 29,896 | 13,349 | 2,757 | 36 | SQ and CQ RAMs | `make synth-unit UNIT=bnv_qctx` |
 | `bnv_pcie_rx` | +1,344 ps with driven and buffered inputs (+1,352 ps before) | 4,770 | 793 | 1,351 | 0 | Beat registers | `make synth-unit UNIT=bnv_pcie_rx` |
-| `bnv_prp` (with `bnv_prp_fetch`) | +90 ps, from the `rx_cpl_beat` tag through the list tag's context and the release pick to `tag_stamp_q` (+126 ps before open list reads were handed to their tags) | 160,566 | 50,251 | 15,950 | 112 register files (917,504 bits) | Per-tag cursor RAM, 96 macros and 27,200 square microns, and the list fetcher's per-context state and list tags, 94,128 cells | `make synth-unit UNIT=bnv_prp` |
+| `bnv_prp` (with `bnv_prp_fetch`) | +47 ps with driven and buffered inputs, from the `dma_prp_ctx_live` input through the list fetcher's block pick to `calc_cap_qw_q` (+90 ps with ideal input drivers before a walk waited for its list read to leave the transmit unit) | 160,466 | 50,201 | 15,976 | 112 register files (917,504 bits) | Per-tag cursor RAM, 96 macros and 27,200 square microns, and the list fetcher's per-context state and list tags, 94,128 cells | `make synth-unit UNIT=bnv_prp` |
 | `bnv_life` | +754 ps, from the `qctx_life_done_valid` input to the sequencer state (+791 ps before the drains waited for the arbiter's stop latency) | 31,140 | 4,759 | 3,681 | 3 register files (24,576 bits) | Per-function sequencer state and its next-state logic | `make synth-unit UNIT=bnv_life` |
 | `bnv_fw_regs` | +585 ps | 109,909 | 14,383 | 16,958 | 1 register file (8,192 bits) | Per-function configuration flops, which every unit reads in parallel, and their APB read select | `make synth-unit UNIT=bnv_fw_regs` |
 | `bnv_dma_queue` | +525 ps, from `track_dma_abort_tag` to `pop_aborted` (+553 ps before its new order of transfer starts) | 72,347 (was 67,680) | 47,433 (was 47,013) | 7,813 | 140 register files (1,146,880 bits, was 192) | XFER RAM in four macro columns, 128 macros | `make synth-unit UNIT=bnv_dma_queue` |
@@ -384,7 +384,7 @@ slack.
 | `bnv_cpl` (with `bnv_cpl_hold`, `bnv_cpl_msix` left out) | +345 ps, from the `atc_cpl_rsp` input to the `cpl_life_fatal_valid` output | 80,357 | 24,264 | 12,574 | 49 register files | The 49 macros of the CQ context, CQE ring, tail and phase, and held-tag links, 13,485 square microns | The flow's synthesis with `bnv_cpl_msix` as a black box and the unit timing script, not a make target, because the whole unit did not finish in time |
 | `bnv_dma` (with `bnv_dma_c2h`, `bnv_dma_h2c` and `bnv_dma_queue`) | +201 ps (TNS 0) with driven inputs and loaded outputs, from a context's stop flag (`stop_q`) through the host-to-controller mover's take to the context's byte position. The run before the `dma_prp_req` output gained its register gave -17 ps (TNS -3.1 ns), from a context's error flag (`err_q`) through the PRP request pick to that output | 301,685 | 101,181 | 33,596 | 232 register files | XFER queue (140 macros), the host-to-controller mover (70 macros) and the 16 transfer contexts | `make synth-unit UNIT=bnv_dma` |
 | `bnv_dma_c2h` | +103 ps with driven inputs and loaded outputs, from the `offer` input through the planner's pick to `p1_mps_q` (-112 ps from `ctx_pos` before each context's ring was registered, and -65 ps at `axi_araddr` before each ring's read burst was worked out ahead of the ring pick) | 59,263 | 13,206 | 6,302 | 22 register files | The two staging rings in two banks of 8 macros, a transmit queue of 3 macros for each ring, and the planner and stream logic | `make synth-unit UNIT=bnv_dma_c2h` |
-| `bnv_pcie_tx` | +449 ps with driven and buffered inputs, from `fetch_tx_valid` to `dma_tx_rd_ready` (+507 ps before) | 12,518 | 1,548 | 1,279 | 0 | The six-way select of 512-bit client beats into the hold register and the header and beat registers | `make synth-unit UNIT=bnv_pcie_tx` |
+| `bnv_pcie_tx` | +476 ps with driven and buffered inputs, from `dma_tx_wr_valid` to `cpl_tx_ready` (+449 ps before the PRP read report) | 12,239 | 1,471 | 1,280 | 0 | The six-way select of 512-bit client beats into the hold register and the header and beat registers | `make synth-unit UNIT=bnv_pcie_tx` |
 | `bnv_arb_sq` | +416 ps, from the pointer RAM through stage B to `c_ptr_q` (-272 ps before the fetch done was registered and its counts moved into RAM) | 26,306 (was 116,691) | 14,764 (was 23,576) | 2,904 | 42 register files | Pointer, CQ and configuration RAMs and three count RAMs of 16 lanes, with the 1,088 SQ valid bits left in flops | `make synth-unit UNIT=bnv_arb_sq` |
 | `bnv_arb_db` | +490 ps, from `push_data` through the bypass to `pop_data` (+618 ps before) | 14,661 (was 27,029) | 11,952 (was 13,855) | 2,433 | 36 register files | The two FIFO RAMs and the two value RAMs of 1,088 entries (9 macros each), each value word with its live bit, and the two queued-flag vectors (2 x 1,088 flop bits) | `make synth-unit UNIT=bnv_arb_db` |
 | `bnv_atc` | +368 ps, from the miss unit's response index register to the epoch counters (no whole-unit figure before the fill port; the first fill-port run gave -375 ps) | 219,370 | 32,940 | 21,214 | 18 register files | Way RAMs behind the lookup pipeline, the valid bits and pseudo-LRU trees in flops, the MSHR array and waiter table, and the epoch counters | `make synth-unit UNIT=bnv_atc` |
