@@ -732,6 +732,7 @@ class back_end;
     int tag = int'(addr >> 17);
     int code;
     if (!tags.exists(tag) || !tags[tag].busy || tags[tag].cmd == null) return 2'b00;
+    if (addr - buf_base(tag) < longint'(tags[tag].cmd.axi_fault_from)) return 2'b00;
     code = tags[tag].cmd.axi_fault;
     if (write) code -= 2;
     if (code == 1) return 2'b10;

@@ -21,6 +21,8 @@ class host_cmd;
   // Error injection: AXI response fault code and a back-end hold time in cycles
   int axi_fault;
   int be_hold;
+  // Byte offset of the command's data from which the AXI fault applies
+  int axi_fault_from;
   // Set when the test gives the status itself, so a failed transfer does not change it
   bit fixed_status;
   int owner;

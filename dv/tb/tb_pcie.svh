@@ -147,6 +147,17 @@ class pcie_bfm;
   longint unsigned tx_trigger_iova;
   int tx_trigger_len;
   longint tx_trigger_cycle = -1;
+  // The trigger's hold starts this many cycles later
+  int tx_trigger_delay;
+  // A list MRd of tx_list_hold_func offered at an IOVA from tx_list_hold_lo up to tx_list_hold_hi
+  // starts a hold of tx_list_hold_len cycles at once, and the read waits on the port. It fires once.
+  int tx_list_hold_func = -1;
+  longint unsigned tx_list_hold_lo;
+  longint unsigned tx_list_hold_hi;
+  int tx_list_hold_len;
+  longint tx_list_hold_cycle = -1;
+  // Read completions held back by (function, IOVA page) until the test clears the entry
+  bit cpl_hold_page[longint unsigned];
   // Translated TLPs that used the old physical page of a moved page
   longint unsigned old_translation_tlps;
 
@@ -316,7 +327,10 @@ class pcie_bfm;
     int chunk;
     longint unsigned addr;
     foreach (pending[i])
-    if (pending[i].due <= cyc && !cpl_hold.exists(pending[i].func)) ready_idx.push_back(i);
+    if (pending[i].due <= cyc && !cpl_hold.exists(pending[i].func) &&
+        !(cpl_hold_page.size() > 0 &&
+          cpl_hold_page.exists(dma_guard::key(pending[i].func, pending[i].iova >> 12))))
+      ready_idx.push_back(i);
     if (ready_idx.size() == 0) return null;
     idx = ready_idx[rng.range(0, ready_idx.size()-1)];
     r = pending[idx];
@@ -470,10 +484,33 @@ class pcie_bfm;
       tx_tokens += knobs.link_rate_x8;
       if (tx_tokens > 8 * 512) tx_tokens = 8 * 512;
       @(negedge vif.clk);
+      if (tx_list_hold_func >= 0 && vif.rst_n && vif.pcie_tx_valid && vif.pcie_tx_sop &&
+          offered_list_read(tx_list_hold_func, tx_list_hold_lo, tx_list_hold_hi)) begin
+        tx_list_hold_func = -1;
+        tx_list_hold_cycle = longint'(cyc);
+        tx_hold_from = cyc;
+        tx_hold_until = cyc + longint'(tx_list_hold_len);
+      end
       vif.pcie_tx_ready = vif.rst_n && !(knobs.tx_stall_pct > 0 && rng.chance(knobs.tx_stall_pct))
           && (!knobs.link_limit || tx_tokens > 0) && !(cyc >= tx_hold_from && cyc < tx_hold_until);
     end
   endtask
+
+  // The TLP offered on TX is a list MRd of func with its IOVA in [lo, hi)
+  function bit offered_list_read(int func, longint unsigned lo, longint unsigned hi);
+    bit [TLP_W-1:0] data = vif.pcie_tx_data;
+    bit [7:0] fmt_type = data[31:24];
+    int tag = int'(data[47:40]);
+    int rid = int'(data[63:48]);
+    longint unsigned addr;
+    longint unsigned iova;
+    if (fmt_type != TLP_MRD32 && fmt_type != TLP_MRD64) return 0;
+    if (tag < PRP_TAG_BASE || tag >= DATA_TAG_BASE) return 0;
+    if (!func_of_rid.exists(rid) || func_of_rid[rid] != func) return 0;
+    addr = fmt_type[5] ? {data[95:64], data[127:98], 2'b00} : {32'h0, data[95:66], 2'b00};
+    iova = (data[11:10] == 2'b10) ? mmu.to_iova(func, addr) : addr;
+    return iova >= lo && iova < hi;
+  endfunction
 
   function void tx_start(bit [TLP_W-1:0] data);
     int rid = int'(data[63:48]);
@@ -654,7 +691,7 @@ class pcie_bfm;
         tx_trigger_iova < iova + longint'(bytes)) begin
       tx_trigger_armed = 0;
       tx_trigger_cycle = longint'(cyc);
-      tx_hold_from = cyc + 1;
+      tx_hold_from = cyc + 1 + longint'(tx_trigger_delay);
       tx_hold_until = tx_hold_from + longint'(tx_trigger_len);
     end
 
