@@ -74,7 +74,6 @@ module tb_dma;
     longint taken;
   } prp_pipe_t;
   prp_pipe_t prp_pipe[$];
-  int prp_left_late = 0;
   int ctx_tag[NUM_XCTX];
   bit ctx_ended[NUM_XCTX];
   logic tx_dma_wr_hdr_valid = 1'b0;
@@ -487,7 +486,6 @@ module tb_dma;
       p = prp_pipe.pop_front();
       tx_prp_hdr_valid <= 1'b1;
       if (ctx_tag[p.ctx] == p.xfer && ctx_ended[p.ctx]) begin
-        prp_left_late++;
         fail($sformatf("list read of context %0d at %h left TX after the XFER_DONE of tag %0d",
                        p.ctx, p.hdr.addr, p.xfer));
       end

@@ -222,7 +222,6 @@ module tb_prp;
   bit tx_direct = 0;
   read_t tx_pipe[$];
   bit tx_cut_report = 0;
-  int tx_left_late = 0;
   int tx_longest_wait = 0;
 
   function automatic bit tx_port_ready();
@@ -245,14 +244,13 @@ module tb_prp;
     wait_cycles = int'(($time - r.taken) / 2);
     if (wait_cycles > tx_longest_wait) tx_longest_wait = wait_cycles;
     if (r.job >= 0 && jobs[r.job].done && job_end[r.job] < cycle_count) begin
-      tx_left_late++;
       fail($sformatf(
            "list read of command %0d (function %0d) at %h left TX at cycle %0d after its transfer ended at cycle %0d",
-           r.cmd, prp_tx_hdr_func(r), r.addr, cycle_count, job_end[r.job]));
+           r.cmd, read_func(r), r.addr, cycle_count, job_end[r.job]));
     end
   endtask
 
-  function automatic int prp_tx_hdr_func(read_t r);
+  function automatic int read_func(read_t r);
     return (r.cmd >= 0) ? cmds[r.cmd].func : -1;
   endfunction
 
