@@ -150,7 +150,8 @@ class pcie_bfm;
   // The trigger's hold starts this many cycles later
   int tx_trigger_delay;
   // A list MRd of tx_list_hold_func offered at an IOVA from tx_list_hold_lo up to tx_list_hold_hi
-  // starts a hold of tx_list_hold_len cycles at once, and the read waits on the port. It fires once.
+  // starts a hold of tx_list_hold_len cycles at once, and the read waits on the port. It fires
+  // once.
   int tx_list_hold_func = -1;
   longint unsigned tx_list_hold_lo;
   longint unsigned tx_list_hold_hi;

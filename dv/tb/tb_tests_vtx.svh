@@ -56,8 +56,8 @@ class tb_tests_vtx extends tb_tests_err;
 
   // Command with the chained list, and the address of its second list page
   function host_cmd chained_cmd(int f, bit to_host, int lead);
-    host_cmd c = host.io_cmd(f, 1, to_host, rng.range(0, 1 << 20), CMD_PAGES * 4096 / knobs.lba_size,
-                             0, 4096 - 8 * lead);
+    int blocks = CMD_PAGES * 4096 / knobs.lba_size;
+    host_cmd c = host.io_cmd(f, 1, to_host, rng.range(0, 1 << 20), blocks, 0, 4096 - 8 * lead);
     longint unsigned link = c.sqe[8*32+:64] + 8 * (lead - 1);
     second_page = {host.rd32(f, link + 4), host.rd32(f, link)};
     return c;
@@ -177,7 +177,7 @@ class tb_tests_vtx extends tb_tests_err;
     done_in_hold = 0;
   endfunction
 
-  // One failing command whose data page page is bad: its list entry is off its page, or its data
+  // One failing command. Data page page is bad: its list entry is off its page, or its data
   // fails on the host read or on AXI. With trigger_page < 0 the hold starts when a list read past
   // the entry of that page is offered (any list read for page 0), else delay cycles after the
   // request carrying the first byte of data page trigger_page is taken. A data read fault is
@@ -251,12 +251,15 @@ class tb_tests_vtx extends tb_tests_err;
   // held for 1,000 to 3,000 cycles from the moment a list read past the bad entry is offered, or
   // from a swept offset after the data of an earlier page. The bad page is the first one, while
   // the first list read waits, or one whose entry lies near the point where the read of the next
-  // list block is due, with a first list page of 2 to 6 qwords.
+  // list block is due, with a first list page of 2 to 6 qwords. AXI faults on the second data
+  // page are also run with the buffer latency swept from 8 to 300 cycles.
   task t_prp_read_after_fail();
     int f = 5;
     int offsets[4] = '{0, 64, 128, 192};
     int bads[3] = '{8, 9, 10};
     int read_bads[3] = '{6, 7, 8};
+    int latencies[4] = '{8, 40, 120, 300};
+    int axi_latency = knobs.axi_latency;
     string names[FAIL_KINDS] = '{
         "read, entry off its page",
         "read, AXI read error",
@@ -295,7 +298,8 @@ class tb_tests_vtx extends tb_tests_err;
 
       // Hold from the list read past the bad entry
       for (int bad = 5; bad <= 10; bad++)
-        fail_run(f, kind, LEAD_QWORDS, LEAD_QWORDS + bad, -1, 0, int'(rng.range(HOLD_MIN, HOLD_MAX)),
+        fail_run(f, kind, LEAD_QWORDS, LEAD_QWORDS + bad, -1, 0,
+                 int'(rng.range(HOLD_MIN, HOLD_MAX)),
                  (kind == FAIL_H2C_READ) ? 2 + 20 * (bad - 5) : -1);
 
       // Hold from a swept offset after the data of one of the three pages before the bad one
@@ -308,6 +312,18 @@ class tb_tests_vtx extends tb_tests_err;
         end
       summary("prp_read_after_fail", names[kind]);
     end
+
+    // AXI faults from data page 1 with the buffer latency swept, so that the error lands at
+    // different points of the hold on the read of the second list page
+    foreach (latencies[i]) begin
+      knobs.axi_latency = latencies[i];
+      for (int lead = 2; lead <= LEAD_QWORDS; lead++) begin
+        fail_run(f, FAIL_C2H_AXI, lead, 1, -1, 0, int'(rng.range(HOLD_MIN, HOLD_MAX)), -1);
+        fail_run(f, FAIL_H2C_AXI, lead, 1, -1, 0, int'(rng.range(HOLD_MIN, HOLD_MAX)), -1);
+      end
+    end
+    knobs.axi_latency = axi_latency;
+    summary("prp_read_after_fail", "AXI faults from data page 1, AXI latency of 8 to 300 cycles");
 
     halted[BACKGROUND] = 1;
     wait_streams(1, 400000);
@@ -330,17 +346,18 @@ class tb_tests_vtx extends tb_tests_err;
   // request carrying the first byte of data page trigger_page. The stop comes stop_after cycles
   // into the hold. An SQ deletion is fetched before the hold, and the stop is the arrival of its
   // SQE.
-  task stop_run(int f, int kind, bit to_host, int first_qword, int trigger_page, int delay,
-                int stop_after, int hold);
+  task stop_run(int f, int kind, bit to_host, int lead, int first_qword, int trigger_page,
+                int delay, int stop_after, int hold);
     string kinds[STOP_KINDS] = '{"SQ deletion", "FLR", "bus master enable cleared"};
     longint unsigned admin_key = dma_guard::key(f, host.fns[f].sqs[0].base >> 12);
     bit deleted = 0;
     longint stop_cycle = -1;
     string what;
-    cmd = chained_cmd(f, to_host, LEAD_QWORDS);
-    what = $sformatf("prp_read_after_stop: f%0d %s stopped by %s %0d cycles into the hold, %s, hold %0d",
-                     f, to_host ? "read" : "write", kinds[kind], stop_after,
-                     (trigger_page < 0) ? $sformatf("hold at a list read from qword %0d", first_qword) :
+    cmd = chained_cmd(f, to_host, lead);
+    what = $sformatf("prp_read_after_stop: f%0d %s stopped by %s %0d cycles into the hold, %0d qwords on the first list page, %s, hold %0d",
+                     f, to_host ? "read" : "write", kinds[kind], stop_after, lead,
+                     (trigger_page < 0) ?
+                     $sformatf("hold at a list read from qword %0d", first_qword) :
                      $sformatf("hold %0d cycles after data page %0d", delay, trigger_page), hold);
     tb_info(what);
 
@@ -388,7 +405,8 @@ class tb_tests_vtx extends tb_tests_err;
     finish_hold();
     while (cmd.xfer_done_cycle < cmd.xfer_cycle && !cmd.done) begin
       cycles(1);
-      if (longint'(cyc) - run_start > CMD_LIMIT) tb_fail($sformatf("%s: XFER never answered", what));
+      if (longint'(cyc) - run_start > CMD_LIMIT)
+        tb_fail($sformatf("%s: XFER never answered", what));
     end
     cycles(300);
     check_run(what, stop_cycle);
@@ -428,7 +446,8 @@ class tb_tests_vtx extends tb_tests_err;
   // Commands with a chained PRP list are stopped while TX is held for 1,000 to 3,000 cycles: by
   // deleting their SQ, by an FLR of their function and by clearing its bus master enable. The
   // hold starts when a list read of the second list page is offered, or at an offset after the
-  // data of a page near the point where the read of the second block is due.
+  // data of a page near the point where the read of the second block is due. Short first list
+  // pages of 2 to 4 qwords put the read of the second page early in the transfer.
   task t_prp_read_after_stop();
     int f = 9;
     int firsts[2] = '{0, 1};
@@ -452,9 +471,18 @@ class tb_tests_vtx extends tb_tests_err;
       for (int to_host = 0; to_host < 2; to_host++) begin
         foreach (firsts[i])
           foreach (stops[j])
-            stop_run(f, kind, to_host, firsts[i], -1, 0, stops[j], int'(rng.range(HOLD_MIN, HOLD_MAX)));
-        stop_run(f, kind, to_host, 0, LEAD_QWORDS + 7, 0, 20, int'(rng.range(HOLD_MIN, HOLD_MAX)));
-        stop_run(f, kind, to_host, 0, LEAD_QWORDS + 8, 80, 20, int'(rng.range(HOLD_MIN, HOLD_MAX)));
+            stop_run(f, kind, to_host, LEAD_QWORDS, firsts[i], -1, 0, stops[j],
+                     int'(rng.range(HOLD_MIN, HOLD_MAX)));
+        stop_run(f, kind, to_host, LEAD_QWORDS, 0, LEAD_QWORDS + 7, 0, 20,
+                 int'(rng.range(HOLD_MIN, HOLD_MAX)));
+        stop_run(f, kind, to_host, LEAD_QWORDS, 0, LEAD_QWORDS + 8, 80, 20,
+                 int'(rng.range(HOLD_MIN, HOLD_MAX)));
+
+        // Short first list pages, so the read of the second page is due early in the transfer
+        for (int lead = 2; lead <= 4; lead++)
+          foreach (stops[j])
+            stop_run(f, kind, to_host, lead, 0, -1, 0, stops[j] / 2,
+                     int'(rng.range(HOLD_MIN, HOLD_MAX)));
       end
       summary("prp_read_after_stop", names[kind]);
     end
