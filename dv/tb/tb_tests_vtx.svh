@@ -177,9 +177,9 @@ class tb_tests_vtx extends tb_tests_err;
     done_in_hold = 0;
   endfunction
 
-  // One failing command. Data page page is bad: its list entry is off its page, or its data
-  // fails on the host read or on AXI. With trigger_page < 0 the hold starts when a list read past
-  // the entry of that page is offered (any list read for page 0), else delay cycles after the
+  // One failing command whose data page number page is bad: its list entry is off its page, or its
+  // data fails on the host read or on AXI. With trigger_page < 0 the hold starts when a list read
+  // past the entry of that page is offered (any list read for page 0), else delay cycles after the
   // request carrying the first byte of data page trigger_page is taken. A data read fault is
   // held back until release_after cycles into the hold when release_after is not negative.
   task fail_run(int f, int kind, int lead, int page, int trigger_page, int delay, int hold,
