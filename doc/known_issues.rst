@@ -243,6 +243,12 @@ Checks
 * The full-CQ rule and the phase check run as concurrent assertions only through
   ``bnv_top_ring_fv_sva`` (room in the CQ counted from accepted head doorbells). The host model of
   the testbench checks the phase it finds at every slot.
+* ``prp_read_after_fail`` and ``prp_read_after_stop`` reach the window of a list read left
+  inside the block at its transfer's XFER_DONE only in some of their runs. On the design before the
+  walk waited for its read to leave, the first test reached it in 9 of its 169 runs, all with an AXI
+  read error from the second data page, and the second only when bus master enable was cleared
+  during a read. Which run reaches it depends on the design's timing, so a later change of timing
+  can move those runs out of the window.
 * M33 is killed by the round-robin checker of the DMA bench, whose rule (contexts get their PRP
   chunks in turn) the specification does not state.
 * The tracker and fetch unit benches run the new RAM wrappers against the project's own macro
