@@ -205,9 +205,15 @@ Failing tests
   placement at the default ``UNIT_UTIL`` of 8, and at ``UNIT_UTIL=7`` it spent 4,768 seconds in
   global placement and 1,597 seconds in the resizer and had not reached routing when it was
   stopped. ``bnv_pcie_tx`` at ``UNIT_UTIL=8`` routes with no DRC violation and meets setup
-  and hold at both corners (README, unit layout). Its hold margin of +13.0 ps at the fast corner
-  comes from hold repair aimed 20 ps past zero, because the repair works on estimated parasitics.
-  Without that margin the previous layout missed by 9.0 ps of hold at the fast corner.
+  and hold at both corners (README, unit layout), on its RTL before it reported list reads
+  leaving the port. Its hold margin of +13.0 ps at the fast corner comes from hold repair aimed 20
+  ps past zero, because the repair works on estimated parasitics. Without that margin the previous
+  layout missed by 9.0 ps of hold at the fast corner.
+* ``bnv_pcie_rx`` routes with no DRC violation and meets setup at both corners, but misses hold at
+  the fast corner by 3.5 ps (TNS -0.025 ns). Hold repair aimed 20 ps or 10 ps past zero stops at
+  the flow's buffer limit after the clock tree (1,432 buffers, 1,344 endpoints short, nearly all of
+  them bits of the beat register that the RX data port feeds directly), so the layout was made
+  with the margin at 0. These were the first two attempts.
 * The port delays follow the clock arrival at one flop of the block, the first D flop that the
   constraints find. After the clock tree, port paths are therefore off by that flop's skew
   against the flop at the other end. In ``bnv_pcie_tx`` its clock arrives at 324 ps at the slow

@@ -411,15 +411,23 @@ pick into the entry-valid lookup of the table read. Packing two coalescing stamp
 
 ### Unit layout
 
-`bnv_pcie_tx` is the one unit laid out so far. `make pnr-unit UNIT=bnv_pcie_tx` at a `UNIT_UTIL` of
-8, with every repair step of the flow and hold repair aimed 20 ps past zero (`HOLD_SLACK_MARGIN` in
-`syn/config.mk`), routes with no router DRC violation, and `make pnr-report` gives 23,839 cells,
-2,328 square microns and 12.1% utilization, setup slack of +347.5 ps (slow corner) and +664.5 ps
-(fast corner), and hold slack of +68.6 ps (slow) and +13.0 ps (fast), with parasitics extracted
-from the routed layout. Synthesis to global route took about 30 minutes. Detailed routing needs
-about 12 to 14 GB, and it was stopped twice by the machine running out of memory beside other
-builds, and then finished in 49 minutes with two threads. The RTL of the unit is that of this
-release.
+Two units have been laid out with `make pnr-unit` at a `UNIT_UTIL` of 8 and every repair step of
+the flow. The figures are from `make pnr-report`, with parasitics extracted from the routed layout.
+
+| Unit | Cells | Area (square microns) | Router DRC | Setup slack, slow / fast | Hold slack, slow / fast | Hold margin | RTL |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `bnv_pcie_tx` | 23,839 | 2,328 | 0 | +347.5 / +664.5 ps | +68.6 / +13.0 ps | 20 ps | Before the unit reported list reads leaving the port |
+| `bnv_pcie_rx` | 8,262 | 1,035 | 0 | +999.3 / +1,350.5 ps | +33.2 / -3.5 ps (TNS -0.025 ns) | 0 ps | This release |
+
+Hold repair aims 20 ps past zero by default (`HOLD_SLACK_MARGIN` in `syn/config.mk`), because the
+repair works on estimated parasitics. For `bnv_pcie_tx` that margin took the fast corner from -9.0
+ps to +13.0 ps. For `bnv_pcie_rx` the repair after the clock tree stops at the flow's buffer limit,
+both at 20 ps and at 10 ps, after 1,432 hold buffers, with 1,344 endpoints short. Nearly all of
+them are bits of the 512-bit beat register that the RX data port feeds with no logic between. Its
+layout was therefore made with the margin at 0, and it misses hold at the fast corner by 3.5 ps.
+Detailed routing needs about 6.8 GB for `bnv_pcie_rx` and 12 to 14 GB for `bnv_pcie_tx`, and both
+were stopped by the machine running out of memory beside other builds before they finished with two
+threads (`bnv_pcie_rx` in 20 minutes, `bnv_pcie_tx` in 49).
 
 ### Whole chip
 
