@@ -32,6 +32,7 @@ class tb_tests;
       "wrap_2": t_wrap_2();
       "wrap_65536": t_wrap_65536();
       "msix_mask": t_msix_mask();
+      "end_to_end": t_end_to_end();
       "backpressure": t_backpressure();
       "random_init": t_random_init();
       "reset_mid_traffic": t_reset_mid_traffic();
@@ -516,6 +517,30 @@ class tb_tests;
     // Each message follows its CQE
     foreach (host.msix_log[i]) tb_check(host.msix_log[i].cycle >= 0, "message log");
     env.drain(10000, "msix_mask");
+  endtask
+
+  // One function from doorbell to MSI-X, one command at a time. The sizes take PRP1 alone, PRP1
+  // and PRP2, and a PRP list, each once to the host and once from it.
+  task t_end_to_end();
+    int blocks[3] = '{1, 9, 24};
+    host.enable(0);
+    host.msix_program(0, 1, 64'hfee0_1010, 32'h0000_4101, 0);
+    host.create_cq(0, 1, 16, 1, 1);
+    host.create_sq(0, 1, 16, 1);
+    knobs.lba_size = 512;
+
+    for (int i = 0; i < 6; i++) begin
+      bit to_host = (i % 2) == 0;
+      int off1 = (i < 4) ? 0 : int'(rng.range(1, 1023)) * 4;
+      host_cmd c = host.io_cmd(0, 1, to_host, rng.range(0, 1 << 20), blocks[i/2], off1);
+      host.submit(c);
+      host.wait_done(c, 60000);
+      tb_check(c.status == ST_SUCCESS, $sformatf("end_to_end command %0d status 0x%0h", i, c.status
+               ));
+      cycles(100);
+      msix_expect(1, i + 1, $sformatf("end_to_end command %0d", i));
+    end
+    env.drain(10000, "end_to_end");
   endtask
 
   // Every port stalls at random
