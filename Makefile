@@ -15,7 +15,7 @@ YOSYS ?= yosys
 #   simulation still drives a defined value.
 SLANG_WAIVERS := -Wno-useless-cast -Wno-case-redundant-default
 
-.PHONY: all lint elab test test-model test-unit test-top test-long formal coverage model mutants synth synth-unit pnr pnr-unit pnr-report gate-x clean
+.PHONY: all lint elab test test-model test-unit test-top test-long formal coverage model mutants synth synth-unit pnr pnr-unit pnr-report gate-x gate-test clean
 
 all: lint elab test
 
@@ -88,6 +88,10 @@ pnr:
 # The reduced-size netlist of make pnr's configuration, simulated from X through reset
 gate-x:
 	syn/gate_x.sh $(BUILD)/gate_x
+
+# The top-level test end_to_end on the netlist of gate-x, without the bound checkers
+gate-test:
+	syn/gate_test.sh $(BUILD)/gate_x
 
 pnr-unit:
 	syn/run_flow.sh unit-pnr $(BUILD)/unit_pnr/$(UNIT) $(UNIT)

@@ -246,8 +246,18 @@ Checks
   netlist leaves reset with every control output known in each of 2,000 cycles (README, gate-level
   reset check). Its inputs stay idle, so an X that traffic could carry from an unreset flop or an
   unwritten RAM word to a control output is not checked.
-* The synthesized netlist has not passed a top-level test, which a release needs. The top-level
-  testbench runs in Verilator only and has not been built against a netlist.
+* The synthesized netlist has not passed a top-level test, which a release needs. ``make
+  gate-test`` builds the top-level testbench in Verilator against the reduced-size netlist of
+  ``make gate-x`` (863,069 cells on this release), with the macro models and the flow's ASAP7 cell
+  models, and runs ``end_to_end``. The bound checkers are left out, because they name RTL signals.
+  The same build on the RTL at those sizes (``syn/gate_test.sh`` with ``rtl``) passes
+  ``end_to_end`` in 10,319 cycles. Verilator takes the cell models as they are, UDP flops
+  included, and the testbench binds to the netlist's ports with only the three size parameters
+  unmatched. The build itself outgrows the machine. Held to 9 GB, Verilator stopped with
+  ``std::bad_alloc`` after 52 seconds. Scaled from a 9,273-cell netlist of ``bnv_pcie_tx`` mapped
+  to the same library (about 36 KB, 1.7 CPU-milliseconds of Verilator and 5 CPU-milliseconds of
+  C++ compile per cell), the whole netlist needs about 30 GB and 100 CPU-minutes before the test
+  starts.
 * The full-CQ rule and the phase check run as concurrent assertions only through
   ``bnv_top_ring_fv_sva`` (room in the CQ counted from accepted head doorbells). The host model of
   the testbench checks the phase it finds at every slot.

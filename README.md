@@ -38,7 +38,7 @@ a target of 400 MHz on ASAP7.
 | `dv/` | Unit testbenches (`dv/unit/`), top-level testbench (`dv/tb/`), gate-level reset testbench (`dv/gate/`), reference model (`dv/model/`), test lists and mutation tables |
 | `doc/` | Interface specification, architecture, design review, known issues |
 | `model/` | Murphi models of the translation protocol |
-| `syn/` | Elaboration check, OpenROAD flow configuration, unit and chip timing scripts, crossing check, gate-level reset check, macro simulation models |
+| `syn/` | Elaboration check, OpenROAD flow configuration, unit and chip timing scripts, crossing check, gate-level reset check and top-level test, macro simulation models |
 | `sw/` | C register header for host drivers and firmware |
 
 ## Running
@@ -65,6 +65,7 @@ every Verilator build compiles with two.
 | `make synth-unit UNIT=<module>` | The same flow on one module at its default parameters, timed at the slow corner (outside CI) |
 | `make pnr` | OpenROAD flow layout of the reduced-size configuration (outside CI) |
 | `make gate-x` | Synthesis of the reduced-size configuration, and its netlist simulated from X through reset in Icarus Verilog, failing on a control output that is not 0 or 1 (outside CI) |
+| `make gate-test` | The top-level test `end_to_end` on the netlist of `make gate-x` in Verilator, with the ASAP7 cell models and without the bound checkers (outside CI, and it does not yet build on a 24 GB machine) |
 | `make pnr-unit UNIT=<module>` | OpenROAD flow layout of one module at its default parameters, on a die sized by `UNIT_UTIL` (percent, 8 by default) so that its perimeter holds every pin (outside CI) |
 | `make pnr-report UNIT=<module>` | Stage reached, cells, area, utilization, macros, router DRC count, and worst setup and hold slack with TNS at both corners of a unit layout, "not reached" for a stage the run has not reached (outside CI) |
 
