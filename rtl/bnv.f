@@ -34,6 +34,7 @@ rtl/bnv_dma_queue.sv
 rtl/bnv_dma_c2h.sv
 rtl/bnv_dma_tag_ram.sv
 rtl/bnv_dma_h2c.sv
+rtl/bnv_dma_park.sv
 rtl/bnv_dma.sv
 rtl/bnv_atc_miss.sv
 rtl/bnv_atc_epoch.sv

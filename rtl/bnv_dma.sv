@@ -3,7 +3,8 @@
 // up to 4 KiB, translates one segment at a time and offers it to bnv_dma_c2h (MWr) or bnv_dma_h2c
 // (MRd). Every XFER ends with exactly one XFER_DONE, sent once nothing of it is in flight. Aborts,
 // stale generations and fatal functions stop a context before its next TLP, and an XFER that is
-// already dead when it leaves the queue is answered without a context.
+// already dead when it leaves the queue is answered without a context. A context whose translation
+// is slow while another function waits for a context is parked in bnv_dma_park.
 module bnv_dma
   import bnv_pkg::*;
 #(
@@ -100,6 +101,10 @@ module bnv_dma
   localparam int unsigned CHUNK_BYTES = 4096;
   localparam int unsigned OUTST_W = 8;
   localparam int unsigned SEGQ_DEPTH = 2;
+  localparam int unsigned NUM_ID = 64;
+  localparam int unsigned ID_W = $clog2(NUM_ID);
+  localparam int unsigned WAIT_W = 7;
+  localparam int unsigned PARK_WAIT = 64;
 
   typedef enum logic [2:0] {
     SEG_NONE  = 3'd0,
@@ -109,20 +114,13 @@ module bnv_dma
     SEG_DRAIN = 3'd4
   } seg_state_e;
 
-  typedef struct packed {
-    logic [ADDR_W-1:0] addr;
-    logic [12:0] len;
-    logic err;
-    logic [STATUS_W-1:0] status;
-  } seg_entry_t;
-
   // Context state
   logic [NUM_CTX-1:0] busy_q;
   xfer_req_t [NUM_CTX-1:0] xfer_q;
   logic [NUM_CTX-1:0][XFER_LEN_W-1:0] req_pos_q;
   logic [NUM_CTX-1:0] chunk_open_q;
   logic [NUM_CTX-1:0] prp_done_q;
-  seg_entry_t [NUM_CTX-1:0][SEGQ_DEPTH-1:0] segq_q;
+  dma_seg_t [NUM_CTX-1:0][SEGQ_DEPTH-1:0] segq_q;
   logic [NUM_CTX-1:0][1:0] segq_count_q;
   logic [NUM_CTX-1:0] segq_rd_q;
   seg_state_e [NUM_CTX-1:0] seg_state_q;
@@ -135,6 +133,8 @@ module bnv_dma
   logic [NUM_CTX-1:0] stop_q;
   logic [NUM_CTX-1:0] err_q;
   logic [NUM_CTX-1:0][STATUS_W-1:0] status_q;
+  logic [NUM_CTX-1:0][ID_W-1:0] ctx_id_q;
+  logic [NUM_CTX-1:0][WAIT_W-1:0] xwait_q;
 
   // Per-function counters
   logic [NUM_FUNC-1:0][CTX_W:0] fn_ctx_q;
@@ -224,6 +224,12 @@ module bnv_dma
   logic [CTX_W-1:0] atc_rr_q;
   logic atc_hold_q;
   logic [CTX_W-1:0] atc_hold_ctx_q;
+  logic [ID_W-1:0] atc_hold_id_q;
+  logic [ID_W-1:0] atc_id;
+  logic atc_id_valid;
+  logic atc_take;
+  logic id_free_valid;
+  logic [ID_W-1:0] id_free;
   logic done_push_ready;
   // Queue occupancy is not needed, push_ready is enough
   /* verilator lint_off UNUSEDSIGNAL */
@@ -233,6 +239,42 @@ module bnv_dma
   logic wr_hdr_pend_q;
   logic [CTX_W-1:0] wr_hdr_ctx_q;
   logic [NUM_CTX-1:0][XFER_LEN_W-1:0] chunk_len;
+
+  // Parking
+  logic [NUM_FUNC-1:0] fn_ready;
+  logic [NUM_FUNC-1:0] fn_wait;
+  logic [NUM_FUNC-1:0] fn_reset;
+  logic [NUM_FUNC-1:0] fn_fail;
+  logic [FUNC_IDX_W-1:0] ready_first;
+  logic ready_any;
+  logic ready_many;
+  logic [NUM_CTX-1:0] ctx_stopping;
+  logic [NUM_CTX-1:0] park_quiet;
+  logic [NUM_CTX-1:0] park_want;
+  logic park_pick_found;
+  logic [CTX_W-1:0] park_pick_ctx;
+  logic park_sel_q;
+  logic [CTX_W-1:0] park_ctx_q;
+  logic park_go;
+  dma_park_t park_data;
+  logic park_room;
+  logic ctx_room;
+  logic resume_hold;
+  logic resume_valid;
+  dma_park_t resume_data;
+  logic [PAGE_W-1:0] resume_page;
+  logic resume_at;
+  logic [EPOCH_W-1:0] resume_epoch;
+  logic park_end_valid;
+  logic park_end_ready;
+  xfer_done_t park_end_done;
+  logic [FUNC_W-1:0] park_end_func;
+  logic park_rel_valid;
+  logic park_rel_ready;
+  epoch_rel_t park_rel;
+  logic done_from_park;
+  logic done_from_ctx;
+  logic [FUNC_W-1:0] done_func;
 
   function automatic logic [CTX_W-1:0] rr_pick(input logic [NUM_CTX-1:0] req,
                                                input logic [CTX_W-1:0] start, output logic found);
@@ -323,6 +365,7 @@ module bnv_dma
     end
     free_one = (free_count != '0);
     free_two = (free_count > (CTX_W + 1)'(1));
+    ctx_room = pop_valid ? free_two : free_one;
     for (int unsigned f = 0; f < NUM_FUNC; f++) begin
       logic [CTX_W:0] limit;
       logic room_now;
@@ -332,7 +375,9 @@ module bnv_dma
       room_now = (fn_ctx_q[f] < limit);
       room_after_pop = ((fn_ctx_q[f] + 1'b1) < limit);
       pop_here = pop_valid && (pop_xfer.func == FUNC_W'(f));
-      fn_can_start[f] = (pop_here ? room_after_pop : room_now) && (pop_valid ? free_two : free_one);
+      fn_can_start[f] = (pop_here ? room_after_pop : room_now) && ctx_room && !fn_wait[f] &&
+          !resume_hold;
+      fn_ready[f] = fn_queued[f] && room_now && !fn_wait[f] && !fn_flush[f];
     end
   end
 
@@ -356,6 +401,101 @@ module bnv_dma
       want_done[c] = finished[c];
     end
   end
+
+  // Parking. A context that has waited PARK_WAIT cycles for its translation and has nothing else in
+  // flight is parked when no context is free and another function has a transfer ready, or a parked
+  // transfer waits to resume. The choice is registered and checked again before the write.
+  always_comb begin
+    for (int unsigned f = 0; f < NUM_FUNC; f++) begin
+      fn_reset[f] = (life_fn_state[f] == FN_RESET);
+      fn_fail[f]  = (life_fn_state[f] == FN_FATAL) || !fn_bme[f];
+    end
+    ready_any   = (fn_ready != '0);
+    ready_many  = ((fn_ready & (fn_ready - 1'b1)) != '0);
+    ready_first = '0;
+    for (int f = NUM_FUNC - 1; f >= 0; f--) begin
+      if (fn_ready[f]) begin
+        ready_first = FUNC_IDX_W'(f);
+      end
+    end
+    for (int unsigned c = 0; c < NUM_CTX; c++) begin
+      ctx_stopping[c] = (track_dma_abort_valid && (track_dma_abort_tag == xfer_q[c].tag)) ||
+          (xfer_q[c].gen != life_fn_gen[xfer_q[c].func]) ||
+          fn_reset[xfer_q[c].func[FUNC_IDX_W-1:0]] || fn_fail[xfer_q[c].func[FUNC_IDX_W-1:0]];
+      park_quiet[c] = busy_q[c] && !stop_q[c] && !err_q[c] && !ctx_stopping[c] &&
+          (seg_state_q[c] == SEG_XWAIT) && (xwait_q[c] == WAIT_W'(PARK_WAIT)) &&
+          !chunk_open_q[c] && (outst_q[c] == '0) &&
+          !(wr_hdr_pend_q && (wr_hdr_ctx_q == CTX_W'(c))) &&
+          !(dma_prp_req_valid && (prp_ctx == CTX_W'(c))) &&
+          !(atc_dma_rsp_valid && (atc_dma_rsp.id == ATC_REQ_ID_W'(ctx_id_q[c])));
+      park_want[c] = park_quiet[c] && (resume_hold || ready_many ||
+          (ready_any && (ready_first != xfer_q[c].func[FUNC_IDX_W-1:0])));
+    end
+    park_pick_ctx = rr_pick(park_want, '0, park_pick_found);
+    park_go = park_sel_q && park_quiet[park_ctx_q];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      park_sel_q <= 1'b0;
+      park_ctx_q <= '0;
+    end else begin
+      park_sel_q <= !park_sel_q && park_pick_found && (free_count == '0) && park_room;
+      if (park_pick_found) begin
+        park_ctx_q <= park_pick_ctx;
+      end
+    end
+  end
+
+  always_comb begin
+    park_data.xfer = xfer_q[park_ctx_q];
+    park_data.req_pos = req_pos_q[park_ctx_q];
+    park_data.prp_done = prp_done_q[park_ctx_q];
+    park_data.segq = segq_q[park_ctx_q];
+    park_data.segq_count = segq_count_q[park_ctx_q];
+    park_data.segq_rd = segq_rd_q[park_ctx_q];
+    park_data.seg_addr = seg_addr_q[park_ctx_q];
+    park_data.seg_rem = seg_rem_q[park_ctx_q];
+    park_data.seg_pos = seg_pos_q[park_ctx_q];
+  end
+
+  bnv_dma_park #(
+      .NUM_FUNC(NUM_FUNC),
+      .NUM_ID  (NUM_ID)
+  ) u_park (
+      .clk(clk),
+      .rst_n(rst_n),
+      .id_free_valid(id_free_valid),
+      .id_free(id_free),
+      .id_take(atc_take),
+      .id_take_id(atc_id),
+      .atc_dma_rsp_valid(atc_dma_rsp_valid),
+      .atc_dma_rsp(atc_dma_rsp),
+      .park_room(park_room),
+      .park_valid(park_go),
+      .park_id(ctx_id_q[park_ctx_q]),
+      .park_data(park_data),
+      .track_dma_abort_valid(track_dma_abort_valid),
+      .track_dma_abort_tag(track_dma_abort_tag),
+      .fn_reset(fn_reset),
+      .fn_fail(fn_fail),
+      .life_fn_gen(life_fn_gen),
+      .ctx_room(ctx_room),
+      .resume_hold(resume_hold),
+      .resume_valid(resume_valid),
+      .resume_data(resume_data),
+      .resume_page(resume_page),
+      .resume_at(resume_at),
+      .resume_epoch(resume_epoch),
+      .end_valid(park_end_valid),
+      .end_ready(park_end_ready),
+      .end_done(park_end_done),
+      .end_func(park_end_func),
+      .rel_valid(park_rel_valid),
+      .rel_ready(park_rel_ready),
+      .rel(park_rel),
+      .fn_wait(fn_wait)
+  );
 
   // PRP chunk requests
   always_comb begin
@@ -413,12 +553,15 @@ module bnv_dma
       atc_ctx   = atc_hold_ctx_q;
       atc_found = 1'b1;
     end
-    dma_atc_req_valid = atc_found;
+    // Each request takes a free id, which the park store guarantees while a context asks
+    atc_id = atc_hold_q ? atc_hold_id_q : id_free;
+    atc_id_valid = atc_hold_q || id_free_valid;
+    dma_atc_req_valid = atc_found && atc_id_valid;
     dma_atc_req.func = xfer_q[atc_ctx].func;
     dma_atc_req.gen = xfer_q[atc_ctx].gen;
     dma_atc_req.page = seg_addr_q[atc_ctx][ADDR_W-1:12];
     dma_atc_req.write = !xfer_q[atc_ctx].to_ctrl;
-    dma_atc_req.id = ATC_REQ_ID_W'(atc_ctx);
+    dma_atc_req.id = ATC_REQ_ID_W'(atc_id);
     rel_found = 1'b0;
     rel_ctx = '0;
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
@@ -431,9 +574,20 @@ module bnv_dma
     if (c2h_drop_rel_valid) begin
       rel_found = 1'b0;
     end
-    rel_valid = rel_found || c2h_drop_rel_valid;
-    rel.func = c2h_drop_rel_valid ? c2h_drop_rel.func : xfer_q[rel_ctx].func;
-    rel.epoch = c2h_drop_rel_valid ? c2h_drop_rel.epoch : seg_epoch_q[rel_ctx];
+    // A parked transfer that ends here goes next
+    park_rel_ready = !c2h_drop_rel_valid;
+    if (park_rel_valid) begin
+      rel_found = 1'b0;
+    end
+    rel_valid = rel_found || c2h_drop_rel_valid || park_rel_valid;
+    if (c2h_drop_rel_valid) begin
+      rel = c2h_drop_rel;
+    end else if (park_rel_valid) begin
+      rel = park_rel;
+    end else begin
+      rel.func  = xfer_q[rel_ctx].func;
+      rel.epoch = seg_epoch_q[rel_ctx];
+    end
     done_found = 1'b0;
     done_ctx = '0;
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
@@ -450,17 +604,21 @@ module bnv_dma
       atc_rr_q <= '0;
       atc_hold_q <= 1'b0;
       atc_hold_ctx_q <= '0;
+      atc_hold_id_q <= '0;
     end else begin
       atc_hold_q <= dma_atc_req_valid && !dma_atc_req_ready;
       atc_hold_ctx_q <= atc_ctx;
+      atc_hold_id_q <= atc_id;
       if (dma_prp_req_valid && dma_prp_req_ready) begin
         prp_rr_q <= prp_ctx + 1'b1;
       end
-      if (dma_atc_req_valid && dma_atc_req_ready) begin
+      if (atc_take) begin
         atc_rr_q <= atc_ctx + 1'b1;
       end
     end
   end
+
+  assign atc_take = dma_atc_req_valid && dma_atc_req_ready;
 
   // The transmit port holds one DMA MWr at most until it sends or cuts its header. Its context
   // stays open until then, so a write cut behind a TX stall never reports success.
@@ -476,8 +634,13 @@ module bnv_dma
     end
   end
 
-  // XFER_DONE queue. A dead XFER goes first, and a finished context waits a cycle.
+  // XFER_DONE queue. A dead XFER goes first, then a parked transfer that ends without a context,
+  // and a finished context waits a cycle.
   assign done_from_dead = dead_valid_q;
+  assign done_from_park = !dead_valid_q && park_end_valid;
+  assign done_from_ctx = !dead_valid_q && !park_end_valid && done_found;
+  assign park_end_ready = !dead_valid_q && done_push_ready;
+  assign done_func = done_from_park ? park_end_func : xfer_q[done_ctx].func;
 
   bnv_fifo #(
       .DEPTH(NUM_CTX),
@@ -485,9 +648,10 @@ module bnv_dma
   ) u_done_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .push_valid(done_from_dead || done_found),
+      .push_valid(done_from_dead || done_from_park || done_from_ctx),
       .push_ready(done_push_ready),
-      .push_data(done_from_dead ? dead_done_q : {xfer_q[done_ctx].tag, status_q[done_ctx]}),
+      .push_data(done_from_dead ? dead_done_q :
+                 (done_from_park ? park_end_done : {xfer_q[done_ctx].tag, status_q[done_ctx]})),
       .pop_valid(dma_track_done_valid),
       .pop_ready(dma_track_done_ready),
       .pop_data(dma_track_done),
@@ -516,6 +680,8 @@ module bnv_dma
         stop_q[c] <= 1'b0;
         err_q[c] <= 1'b0;
         status_q[c] <= ST_SUCCESS;
+        ctx_id_q[c] <= '0;
+        xwait_q[c] <= '0;
       end
     end else begin
       for (int unsigned c = 0; c < NUM_CTX; c++) begin
@@ -604,10 +770,16 @@ module bnv_dma
             !(atc_hold_q && (atc_hold_ctx_q == CTX_W'(c)))) begin
           seg_state_q[c] <= SEG_NONE;
         end
-        if (dma_atc_req_valid && dma_atc_req_ready && (atc_ctx == CTX_W'(c))) begin
+        if (atc_take && (atc_ctx == CTX_W'(c))) begin
           seg_state_q[c] <= SEG_XWAIT;
+          ctx_id_q[c] <= atc_id;
         end
-        if (atc_dma_rsp_valid && (atc_dma_rsp.id == ATC_REQ_ID_W'(c)) &&
+        if ((seg_state_q[c] == SEG_XWAIT) && (xwait_q[c] != WAIT_W'(PARK_WAIT))) begin
+          xwait_q[c] <= xwait_q[c] + 1'b1;
+        end else if (seg_state_q[c] != SEG_XWAIT) begin
+          xwait_q[c] <= '0;
+        end
+        if (atc_dma_rsp_valid && busy_q[c] && (atc_dma_rsp.id == ATC_REQ_ID_W'(ctx_id_q[c])) &&
             (seg_state_q[c] == SEG_XWAIT)) begin
           if (atc_dma_rsp.ok) begin
             seg_state_q[c] <= SEG_RUN;
@@ -674,8 +846,33 @@ module bnv_dma
         end
 
         // Completion and a new transfer
-        if (done_found && done_push_ready && !done_from_dead && (done_ctx == CTX_W'(c))) begin
+        if (done_from_ctx && done_push_ready && (done_ctx == CTX_W'(c))) begin
           busy_q[c] <= 1'b0;
+        end
+        // Parking frees the context, and a resume refills a free one with the answer applied
+        if (park_go && (park_ctx_q == CTX_W'(c))) begin
+          busy_q[c] <= 1'b0;
+          seg_state_q[c] <= SEG_NONE;
+        end
+        if (resume_valid && (free_ctx == CTX_W'(c))) begin
+          busy_q[c] <= 1'b1;
+          xfer_q[c] <= resume_data.xfer;
+          req_pos_q[c] <= resume_data.req_pos;
+          chunk_open_q[c] <= 1'b0;
+          prp_done_q[c] <= resume_data.prp_done;
+          segq_q[c] <= resume_data.segq;
+          segq_count_q[c] <= resume_data.segq_count;
+          segq_rd_q[c] <= resume_data.segq_rd;
+          seg_state_q[c] <= SEG_RUN;
+          seg_addr_q[c] <= {resume_page, resume_data.seg_addr[11:0]};
+          seg_rem_q[c] <= resume_data.seg_rem;
+          seg_pos_q[c] <= resume_data.seg_pos;
+          seg_at_q[c] <= resume_at;
+          seg_epoch_q[c] <= resume_epoch;
+          outst_q[c] <= '0;
+          err_q[c] <= 1'b0;
+          stop_q[c] <= 1'b0;
+          status_q[c] <= ST_SUCCESS;
         end
         if (pop_live && (free_ctx == CTX_W'(c))) begin
           busy_q[c] <= 1'b1;
@@ -705,8 +902,7 @@ module bnv_dma
         logic inc;
         logic dec;
         inc = pop_live && (pop_xfer.func == FUNC_W'(f));
-        dec = done_found && done_push_ready && !done_from_dead &&
-            (xfer_q[done_ctx].func == FUNC_W'(f));
+        dec = (done_from_park || done_from_ctx) && done_push_ready && (done_func == FUNC_W'(f));
         if (inc != dec) begin
           fn_ctx_q[f] <= inc ? fn_ctx_q[f] + 1'b1 : fn_ctx_q[f] - 1'b1;
         end

@@ -375,6 +375,26 @@ package bnv_pkg;
     logic [STATUS_W-1:0] status;
   } prp_seg_t;
 
+  // Transfer context state of the DMA engine, as kept while its translation is outstanding
+  typedef struct packed {
+    logic [ADDR_W-1:0] addr;
+    logic [12:0] len;
+    logic err;
+    logic [STATUS_W-1:0] status;
+  } dma_seg_t;
+
+  typedef struct packed {
+    xfer_req_t xfer;
+    logic [XFER_LEN_W-1:0] req_pos;
+    logic prp_done;
+    dma_seg_t [1:0] segq;
+    logic [1:0] segq_count;
+    logic segq_rd;
+    logic [ADDR_W-1:0] seg_addr;
+    logic [12:0] seg_rem;
+    logic [XFER_LEN_W-1:0] seg_pos;
+  } dma_park_t;
+
   // Translation requests from the three clients
   typedef struct packed {
     logic [FUNC_W-1:0] func;

@@ -63,7 +63,14 @@ module bnv_dma_sva
     input logic c2h_sop,
     input logic tx_dma_wr_hdr_valid,
     input logic wr_hdr_pend,
-    input logic [XCTX_W-1:0] wr_hdr_ctx
+    input logic [XCTX_W-1:0] wr_hdr_ctx,
+    input logic atc_want,
+    input logic atc_id_valid,
+    input logic pop_live,
+    input logic resume_valid,
+    input logic resume_ctx_busy,
+    input logic park_go,
+    input logic park_ctx_idle
 );
 
   localparam int unsigned TAG_IDX_W = $clog2(NUM_TAG);
@@ -161,6 +168,16 @@ module bnv_dma_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     done_push && wr_hdr_pend |-> (done_ctx != wr_hdr_ctx));
 
+  // A context that asks for a translation always finds a free id
+  assert property (@(posedge clk) disable iff (!rst_n) atc_want |-> atc_id_valid);
+
+  // A resume fills a free context that no pop takes in the same cycle
+  assert property (@(posedge clk) disable iff (!rst_n)
+    resume_valid |-> !resume_ctx_busy && !pop_live);
+
+  // Only a context waiting for its translation with nothing else in flight is parked
+  assert property (@(posedge clk) disable iff (!rst_n) park_go |-> park_ctx_idle);
+
 endmodule
 
 bind bnv_dma bnv_dma_sva #(
@@ -209,7 +226,7 @@ bind bnv_dma bnv_dma_sva #(
     .axi_rvalid(axi_rvalid),
     .segq_count(segq_count_q),
     .busy(busy_q),
-    .done_push(done_found && done_push_ready && !done_from_dead),
+    .done_push(done_from_ctx && done_push_ready),
     .done_ctx(done_ctx),
     .r_open(u_c2h.rq_pop_valid),
     .c2h_used(u_c2h.used_q),
@@ -224,5 +241,15 @@ bind bnv_dma bnv_dma_sva #(
     .c2h_sop(c2h_sop_valid),
     .tx_dma_wr_hdr_valid(tx_dma_wr_hdr_valid),
     .wr_hdr_pend(wr_hdr_pend_q),
-    .wr_hdr_ctx(wr_hdr_ctx_q)
+    .wr_hdr_ctx(wr_hdr_ctx_q),
+    .atc_want(want_atc != '0),
+    .atc_id_valid(atc_id_valid),
+    .pop_live(pop_live),
+    .resume_valid(resume_valid),
+    .resume_ctx_busy(busy_q[free_ctx]),
+    .park_go(park_go),
+    .park_ctx_idle(busy_q[park_ctx_q] && !stop_q[park_ctx_q] && !err_q[park_ctx_q] &&
+                   (seg_state_q[park_ctx_q] == SEG_XWAIT) && !chunk_open_q[park_ctx_q] &&
+                   (outst_q[park_ctx_q] == '0) &&
+                   !(wr_hdr_pend_q && (wr_hdr_ctx_q == park_ctx_q)))
 );

@@ -9,6 +9,7 @@ rtl/sva/bnv_cpl_sva.sv
 rtl/sva/bnv_cpl_msix_sva.sv
 rtl/sva/bnv_dma_fv_sva.sv
 rtl/sva/bnv_dma_sva.sv
+rtl/sva/bnv_dma_park_sva.sv
 rtl/sva/bnv_dma_h2c_sva.sv
 rtl/sva/bnv_dma_c2h_sva.sv
 rtl/sva/bnv_fetch_sva.sv
