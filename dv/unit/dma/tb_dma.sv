@@ -354,6 +354,43 @@ module tb_dma;
     int delay;
   } xl_t;
   xl_t xl_q[$];
+  int xl_due;
+
+  // Translations held: functions 0 to 2 miss on every data page for HOLD_MISS_DELAY cycles and
+  // fill all 16 contexts at their limit of 6. Function 3 sends one 4 KiB XFER at a time from
+  // HOLD_START on, and each must end within HOLD_LIMIT cycles of being offered, which is far less
+  // than the misses' round trip.
+  localparam int HOLD_MISS_FUNCS = 3;
+  localparam int HOLD_MISS_DELAY = 3000;
+  localparam int HOLD_START = 600;
+  localparam int HOLD_LIMIT = 600;
+  localparam int HOLD_COUNT = 6;
+  localparam int HOLD_FIRST_F3 = 8 * HOLD_MISS_FUNCS;
+  // A parked transfer is aborted at HOLD_ABORT_CYCLE. In the reset variant, the function of another
+  // parked transfer is reset at HOLD_RESET_CYCLE, and it must be idle within HOLD_RESET_LIMIT cycles
+  // although the other missing functions keep their contexts.
+  localparam int HOLD_ABORT_CYCLE = 1500;
+  localparam int HOLD_RESET_CYCLE = 1800;
+  localparam int HOLD_RESET_LIMIT = 300;
+  bit hold_reset_test = 0;
+  int hold_reset_idle = -1;
+  int hold_abort_tag = -1;
+  int hold_reset_func = -1;
+  int hold_parks = 0;
+  int hold_resumes = 0;
+  int hold_resume_mid = 0;
+  int hold_ends = 0;
+  bit hold_test = 0;
+  bit hold_f3_open = 0;
+  int hold_f3_next = HOLD_START;
+  int hold_f3_start = 0;
+  int hold_f3_done = 0;
+  int hold_worst = 0;
+
+  function automatic bit hold_release(int i);
+    if (!hold_test || cmds[i].func != 3) return 1;
+    return !hold_f3_open && cycle_count >= hold_f3_next;
+  endfunction
 
 
   always @(posedge clk) begin
@@ -371,6 +408,7 @@ module tb_dma;
         x.is_dma = 1;
         x.req = dma_atc_req;
         x.delay = (stop_kind != STOP_NONE) ? STOP_XLATE_DELAY : rnd(6);
+        if (hold_test && int'(dma_atc_req.func) < HOLD_MISS_FUNCS) x.delay = HOLD_MISS_DELAY;
         xl_q.push_back(x);
         if ((stop_kind inside {STOP_RESET_XLATE, STOP_ABORT_XLATE}) && stop_trigger < 0)
           stop_trigger = cycle_count;
@@ -378,12 +416,21 @@ module tb_dma;
       if (prp_atc_rel_valid) xl_open--;
       if (dma_atc_rel_valid) xl_open--;
       foreach (xl_q[i]) if (xl_q[i].delay > 0) xl_q[i].delay--;
-      if (xl_q.size() > 0 && xl_q[0].delay == 0) begin
+      // The cache drops the misses of a function in reset
+      if (hold_test)
+        foreach (xl_q[i])
+        if (life_fn_state[xl_q[i].req.func] == FN_RESET && xl_q[i].delay > 20)
+          xl_q[i].delay = rnd(20);
+      // Answers leave in order, except in the hold test, where a hit passes the slow misses
+      xl_due = (xl_q.size() > 0 && xl_q[0].delay == 0) ? 0 : -1;
+      if (hold_test) foreach (xl_q[i]) if (xl_due < 0 && xl_q[i].delay == 0) xl_due = i;
+      if (xl_due >= 0) begin
         atc_rsp_t r;
         bit ok;
-        x = xl_q.pop_front();
+        x = xl_q[xl_due];
+        xl_q.delete(xl_due);
         ok = (longint'(x.req.page) != refuse_page) &&
-            !((stop_kind != STOP_NONE) && (life_fn_state[x.req.func] == FN_RESET));
+            !(((stop_kind != STOP_NONE) || hold_test) && (life_fn_state[x.req.func] == FN_RESET));
         if (x.is_dma && !ok && stop_fail_cycle < 0) begin
           stop_fail_cycle = cycle_count;
           if (stop_kind == STOP_ERROR_ABORT) stop_trigger = cycle_count;
@@ -883,6 +930,53 @@ module tb_dma;
         express_f1_done++;
         express_f1_open = 0;
         express_f1_next = cycle_count + 20 + rnd(81);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (hold_test && rst_n) begin
+      if (dut.u_park.park_valid) hold_parks++;
+      if (dut.u_park.resume_valid) begin
+        hold_resumes++;
+        if (dut.u_park.resume_data.req_pos < dut.u_park.resume_data.xfer.length) hold_resume_mid++;
+      end
+      if (dut.u_park.end_valid && dut.u_park.end_ready) hold_ends++;
+      if (cycle_count == HOLD_ABORT_CYCLE) begin
+        for (int e = 0; e < 64; e++)
+        if (hold_abort_tag < 0 && dut.u_park.parked_q[e]) hold_abort_tag = int'(dut.u_park.tag_q[e]);
+        if (hold_abort_tag < 0) fail("no transfer parked when the abort is due");
+        else begin
+          abort_pending_tag = hold_abort_tag;
+          abort_wait = 0;
+          any_status_of_tag[hold_abort_tag] = 1;
+          want_status_of_tag[hold_abort_tag] = ST_ABORT_REQUESTED;
+        end
+      end
+      if (hold_reset_test && cycle_count == HOLD_RESET_CYCLE) begin
+        for (int e = 0; e < 64; e++)
+        if (hold_reset_func < 0 && dut.u_park.parked_q[e] &&
+            int'(dut.u_park.tag_q[e]) != hold_abort_tag)
+          hold_reset_func = int'(dut.u_park.func_q[e]);
+        if (hold_reset_func < 0) hold_reset_func = 1;
+        life_fn_state[hold_reset_func] <= FN_RESET;
+        life_fn_gen[hold_reset_func] <= life_fn_gen[hold_reset_func] + 1'b1;
+        foreach (cmds[i]) begin
+          if (cmds[i].open && cmds[i].func == hold_reset_func) begin
+            any_status_of_tag[i]  = 1;
+            want_status_of_tag[i] = ST_ABORT_REQUESTED;
+          end
+        end
+      end
+      if (hold_reset_test && cycle_count > HOLD_RESET_CYCLE + 1 && hold_reset_idle < 0 &&
+          !dma_fn_busy[hold_reset_func])
+        hold_reset_idle = cycle_count;
+      if (dma_track_done_valid && dma_track_done_ready && hold_f3_open &&
+          int'(dma_track_done.tag) >= HOLD_FIRST_F3) begin
+        if (cycle_count - hold_f3_start > hold_worst) hold_worst = cycle_count - hold_f3_start;
+        hold_f3_done++;
+        hold_f3_open = 0;
+        hold_f3_next = cycle_count + 50;
       end
     end
   end
@@ -1441,7 +1535,7 @@ module tb_dma;
       foreach (cmds[i]) begin
         if (!cmds[i].open && cmds[i].xfer_lens.size() > 0 && coin(
                 30
-            ) && (i == 0 || cycle_count >= hold_others) && express_release(i) &&
+            ) && (i == 0 || cycle_count >= hold_others) && express_release(i) && hold_release(i) &&
                 (cmds[i].race_hold < 0 || (race_open < 0 && race_release < 0 &&
                                            xfer_q.size() == 0 && abort_pending_tag < 0))) begin
           xfer_req_t x;
@@ -1473,6 +1567,10 @@ module tb_dma;
             any_status_of_tag[i]  = 1;
             want_status_of_tag[i] = ST_ABORT_REQUESTED;
           end
+          if (hold_reset_test && cmds[i].func == hold_reset_func) begin
+            any_status_of_tag[i]  = 1;
+            want_status_of_tag[i] = ST_ABORT_REQUESTED;
+          end
           if (reset_test && cmds[i].func >= 2) begin
             any_status_of_tag[i]  = 1;
             want_status_of_tag[i] = (cmds[i].func == 2) ? ST_DATA_XFER_ERROR : ST_ABORT_REQUESTED;
@@ -1494,6 +1592,10 @@ module tb_dma;
           cmds[i].next_off += l;
           cmds[i].open = 1;
           if (express_test && cmds[i].func == 1) express_f1_open = 1;
+          if (hold_test && cmds[i].func == 3) begin
+            hold_f3_open  = 1;
+            hold_f3_start = cycle_count;
+          end
           xfers_sent++;
           if (cmds[i].race_hold >= 0) begin
             // Abort after race_wait cycles, XFER at the port after race_hold cycles
@@ -1736,6 +1838,19 @@ module tb_dma;
           end
         end
       end
+    end else if (test_name == "dma_xlate_hold" || test_name == "dma_xlate_hold_reset") begin
+      // Function 0 writes 16 KiB through a list, so its transfers park between chunks, function 1
+      // reads 4 KiB, and function 2 moves 8 KiB from an offset both ways, 8 transfers each
+      int sizes[HOLD_MISS_FUNCS] = '{16384, 4096, 8192};
+      int offsets[HOLD_MISS_FUNCS] = '{0, 0, 'h200};
+      hold_test = 1;
+      hold_reset_test = (test_name == "dma_xlate_hold_reset");
+      for (int k = 0; k < 8; k++) begin
+        for (int f = 0; f < HOLD_MISS_FUNCS; f++) begin
+          add_cmd(f, (f == 2) ? k[0] : (f == 1), sizes[f], offsets[f], 'h40, 1);
+        end
+      end
+      for (int k = 0; k < HOLD_COUNT; k++) add_cmd(3, k[0], 4096, 64 * k, 'h40, 1);
     end else if (test_name == "dma_xctx_limit") begin
       xctx_test = 1;
       fw_fn_cfg[0].xctx_limit = 5'd2;
@@ -1967,6 +2082,30 @@ module tb_dma;
       for (int i = 17; i <= 18; i++)
       if (cmds[i].failed) fail($sformatf("late abort hit command %0d", i));
       if (cmds[0].failed) fail("background command failed");
+    end
+    if (hold_test) begin
+      $display("hold: function 3 took at most %0d cycles over %0d transfers (limit %0d)",
+               hold_worst, hold_f3_done, HOLD_LIMIT);
+      if (hold_f3_done != HOLD_COUNT) fail("function 3 did not finish its transfers");
+      if (hold_worst > HOLD_LIMIT)
+        fail($sformatf("function 3 waited %0d cycles beside functions whose translations miss",
+                       hold_worst));
+      if (hold_abort_tag >= 0 && !cmds[hold_abort_tag].failed)
+        fail("the aborted parked transfer passed");
+      $display("hold: %0d parks, %0d resumes (%0d with chunks left), %0d ended without a context",
+               hold_parks, hold_resumes, hold_resume_mid, hold_ends);
+      if (hold_parks == 0) fail("no transfer was parked");
+      if (!hold_reset_test && hold_resume_mid == 0)
+        fail("no parked transfer resumed with chunks left to walk");
+      if (hold_ends == 0) fail("no parked transfer ended without a context");
+      if (hold_reset_test) begin
+        $display("hold: function %0d idle %0d cycles after its reset", hold_reset_func,
+                 hold_reset_idle - HOLD_RESET_CYCLE);
+        if (hold_reset_idle < 0 || hold_reset_idle > HOLD_RESET_CYCLE + HOLD_RESET_LIMIT)
+          fail("the reset function stayed busy");
+        if (fail_count_fn[hold_reset_func] == 0)
+          fail("no transfer of the reset function was aborted");
+      end
     end
     if (test_name == "dma_xctx_limit") begin
       int want_max[NUM_FUNC] = '{2, 3, 1, 10};
