@@ -280,6 +280,17 @@ which the stopped context drops, because an error segment of ours would replace 
 DMA engine has already chosen. A walk kept for the next chunk is given up as soon as the bit
 drops, so the next XFER of a command restarts from the cursor.
 
+The DMA engine's translation requests take ids from a pool of 64 in ``bnv_dma_park``, not the
+number of their context, so an answer finds its transfer whether the transfer holds a context
+or has been parked. The park store is a RAM addressed by the id that the parked transfer waits
+on, and it is limited to 48 entries so that the 16 contexts always find a free id. A context is
+parked only when nothing of its transfer is in flight elsewhere, which makes parking look to the
+PRP engine like the end of one XFER and the start of the next XFER of the same command on
+another context: the live bit drops, the kept walk is given up, and the resumed transfer's next
+chunk request reloads the tag's cursor. Stops reach a parked entry through a tag compare for
+aborts and its function's reset, fatal and bus master state, so a stopped entry ends with the
+status of its first stop as soon as its translation is answered, without waiting for a context.
+
 ``bnv_dma`` is the largest unit. Controller-to-host data is read from the AXI buffer and
 realigned to the host address. Host-to-controller data is read from the host with MRd split at
 the function's MRRS, and each read reserves its tag and its completion-buffer space (in 64-byte

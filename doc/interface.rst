@@ -561,6 +561,21 @@ its weighted share of the admission window, so over time a function is granted n
 transfers start. For example, with 64 backlogged functions of weights 1 to 8 and 4 KiB reads,
 a weight-8 function must start 8 transfers per round while it may hold only 4 contexts.
 
+A transfer that waits long for the translation of a data page gives up its context. This
+happens once the translation has been outstanding for 64 cycles, while the transfer has no PRP
+chunk open and nothing in either data mover, and only when no context is free and either another
+function has an XFER ready to start or a parked transfer is ready to resume. The transfer's state
+then goes to a park store, which holds up to 48 transfers. A parked transfer still counts against
+its function's ``XCTX_LIMIT``, and while a function has a parked transfer whose translation is
+outstanding, the turn skips it and it keeps its deficit, as at its context limit. Once the
+translation is answered, the transfer takes the next free context ahead of every queued XFER and
+goes on where it stopped, and its next chunk is walked from the tag's cursor. A parked transfer
+that was stopped, or whose translation was refused, is answered with XFER_DONE straight from the
+park store without a context, and a good translation it holds is released once. For example,
+when functions 0 to 3 each hold 4 contexts with transfers whose data pages miss, function 5's
+XFER takes a context as soon as one of those transfers has waited 64 cycles, instead of after a
+whole ATS round trip, and functions 0 to 3 start no further transfer until their answers arrive.
+
 PRP walk
 ~~~~~~~~
 

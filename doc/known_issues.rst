@@ -338,12 +338,14 @@ Weaknesses
   a free transfer context before it is answered, because only a function in reset is flushed ahead
   of the turns. A deletion beside functions that hold every context with long transfers therefore
   takes longer than one that is alone. It is not charged to the function's deficit.
-* A transfer context keeps its context while it waits for its segment's translation, and a
-  function below its context limit keeps the DMA turn and starts more transfers while earlier ones
-  wait. Four functions whose translations miss, at the reset ``XCTX_LIMIT`` of 4, can therefore
-  hold all 16 contexts for a translation round trip, and every other function's ready transfer
-  waits that long for a context. ``ats_miss_flood`` has one such function and does not reach this
-  case, and no test does.
+* A transfer whose translation misses keeps its context for the first 64 cycles of the wait, and it
+  is parked only while it has no PRP chunk open and nothing in a data mover. A transfer that has
+  prefetched its next chunk is parked once that chunk is complete. The park store holds 48
+  transfers, so when more than twelve functions miss at once at the reset ``XCTX_LIMIT`` of 4, the
+  store fills and the transfers that do not fit keep their contexts for the round trip. A transfer
+  that is stopped while it waits for its translation in a context is not parked, and it holds the
+  context until the answer arrives. The DMA bench's ``dma_xlate_hold`` covers three missing
+  functions and a fourth function's transfers, and no test fills the park store.
 * Hardware admin commands wait while function resets or enables use the queue context store, so a
   stream of resets of other functions delays a Create or Delete by one queue clear per reset. The
   length of such a delay has not been measured.
