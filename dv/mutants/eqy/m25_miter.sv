@@ -1,5 +1,5 @@
-// M25 miter: the DMA engine and its mutated copy from one state, with the movers and the XFER
-// queue cut out. Their outputs are free and shared by both copies, and their inputs must match,
+// M25 miter: the DMA engine and its mutated copy from one state, with the movers, the XFER queue
+// and the park store cut out. Their outputs are free and shared by both copies, and their inputs must match,
 // which stands for two equal copies of each, started in one state.
 module m25_miter
   import bnv_pkg::*;
@@ -355,6 +355,16 @@ module m25_miter
         (gold_axi_awvalid == gate_axi_awvalid) && (gold_axi_wdata == gate_axi_wdata) &&
         (gold_axi_wstrb == gate_axi_wstrb) && (gold_axi_wlast == gate_axi_wlast) &&
         (gold_axi_wvalid == gate_axi_wvalid) && (gold_axi_bready == gate_axi_bready);
+    same_cut = same_cut && (gold.id_free_valid == gate.id_free_valid) &&
+        (gold.id_free == gate.id_free) && (gold.park_room == gate.park_room) &&
+        (gold.resume_hold == gate.resume_hold) && (gold.resume_valid == gate.resume_valid) &&
+        (gold.resume_data == gate.resume_data) && (gold.resume_page == gate.resume_page) &&
+        (gold.resume_at == gate.resume_at) && (gold.resume_epoch == gate.resume_epoch) &&
+        (gold.park_end_valid == gate.park_end_valid) &&
+        (gold.park_end_done == gate.park_end_done) &&
+        (gold.park_end_func == gate.park_end_func) &&
+        (gold.park_rel_valid == gate.park_rel_valid) && (gold.park_rel == gate.park_rel) &&
+        (gold.fn_wait == gate.fn_wait);
   end
 
   // What the cut-out units see from each copy
@@ -368,7 +378,13 @@ module m25_miter
       (gold.fn_flush == gate.fn_flush) &&
       (gold.h2c_bytes_ready == gate.h2c_bytes_ready) &&
       (gold_dma_track_done_valid == gate_dma_track_done_valid) &&
-      (gold_dma_track_done == gate_dma_track_done);
+      (gold_dma_track_done == gate_dma_track_done) && (gold.atc_take == gate.atc_take) &&
+      (gold.atc_id == gate.atc_id) && (gold.park_go == gate.park_go) &&
+      (gold.ctx_id_q[gold.park_ctx_q] == gate.ctx_id_q[gate.park_ctx_q]) &&
+      (gold.park_data == gate.park_data) && (gold.ctx_room == gate.ctx_room) &&
+      (gold.park_end_ready == gate.park_end_ready) &&
+      (gold.park_rel_ready == gate.park_rel_ready) && (gold.fn_reset == gate.fn_reset) &&
+      (gold.fn_fail == gate.fn_fail);
 
   // Every context matches, but for the error flag and status of an idle one. A flag can differ
   // only while its context has never been taken since reset, and then nothing reads it.
@@ -381,7 +397,8 @@ module m25_miter
         (gold.prp_done_q == gate.prp_done_q) && (gold.segq_q == gate.segq_q) &&
         (gold.segq_count_q == gate.segq_count_q) && (gold.segq_rd_q == gate.segq_rd_q) &&
         (gold.seg_state_q == gate.seg_state_q) && (gold.seg_pos_q == gate.seg_pos_q) &&
-        (gold.outst_q == gate.outst_q) && (gold.stop_q == gate.stop_q);
+        (gold.outst_q == gate.outst_q) && (gold.stop_q == gate.stop_q) &&
+        (gold.ctx_id_q == gate.ctx_id_q) && (gold.xwait_q == gate.xwait_q);
     same_idle = 1'b1;
     for (int c = 0; c < NUM_CTX; c++) begin
       if (gold.busy_q[c]) begin
@@ -398,7 +415,9 @@ module m25_miter
     same_misc = (gold.fn_ctx_q == gate.fn_ctx_q) && (gold.prp_rr_q == gate.prp_rr_q) &&
         (gold.prp_req_valid_q == gate.prp_req_valid_q) && (gold.prp_req_q == gate.prp_req_q) &&
         (gold.atc_rr_q == gate.atc_rr_q) && (gold.atc_hold_q == gate.atc_hold_q) &&
-        (gold.atc_hold_ctx_q == gate.atc_hold_ctx_q) && (gold.wr_hdr_pend_q == gate.wr_hdr_pend_q) &&
+        (gold.atc_hold_ctx_q == gate.atc_hold_ctx_q) && (gold.atc_hold_id_q == gate.atc_hold_id_q) &&
+        (gold.park_sel_q == gate.park_sel_q) && (gold.park_ctx_q == gate.park_ctx_q) &&
+        (gold.wr_hdr_pend_q == gate.wr_hdr_pend_q) &&
         (gold.wr_hdr_ctx_q == gate.wr_hdr_ctx_q) && (gold.run_q == gate.run_q) &&
         (gold.dead_valid_q == gate.dead_valid_q) && (gold.dead_done_q == gate.dead_done_q) &&
         (gold.dead_func_q == gate.dead_func_q) && (gold.ctx_express_q == gate.ctx_express_q) &&
@@ -426,8 +445,8 @@ module m25_miter
 
   // Both copies start from one state, with reset asserted in the first cycle. The PRP engine
   // sends segments only for a chunk it was asked for, an assumption of the PRP port that the
-  // engine's bound checker asserts in simulation (a_prp_segment_open), and the queue hands out
-  // transfers of existing functions.
+  // engine's bound checker asserts in simulation (a_prp_segment_open), and the queue and the park
+  // store hand out transfers of existing functions.
   // Two functions keep the model small, and the flag under test is per context.
   logic started = 1'b0;
   always_ff @(posedge clk) started <= 1'b1;
@@ -435,6 +454,7 @@ module m25_miter
   always_comb begin
     assume (same_cut);
     if (gold.pop_valid) assume (32'(gold.pop_xfer.func) < NUM_FUNC);
+    if (gold.resume_valid) assume (32'(gold.resume_data.xfer.func) < NUM_FUNC);
     if (prp_dma_seg_valid) begin
       assume (gold.busy_q[prp_dma_seg.ctx] && gold.chunk_open_q[prp_dma_seg.ctx]);
     end
