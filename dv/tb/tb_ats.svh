@@ -44,6 +44,9 @@ class ats_agent;
   // Responses of these functions wait this many cycles off the stream, so others overtake them
   int hold_of[int];
   ats_item_t held_q[$];
+  // Pages by (function, IOVA page) that are answered at the usual latency even when their
+  // function's responses are held
+  bit quick_page[longint unsigned];
 
   // Requests per function, and their cycles while the PCIe model logs requests
   longint unsigned requests_by_func[int];
@@ -161,7 +164,7 @@ class ats_agent;
       rsp.read_ok  = 1'b1;
       rsp.write_ok = !mmu.read_only.exists(k);
     end
-    if (hold_of.exists(int'(req.func))) begin
+    if (hold_of.exists(int'(req.func)) && !quick_page.exists(k)) begin
       ats_item_t item;
       item.msg = rsp;
       item.due = cyc + hold_of[int'(req.func)];
@@ -328,6 +331,7 @@ class ats_agent;
   function void reset_state();
     out_q.delete();
     held_q.delete();
+    quick_page.delete();
     given.delete();
     inval_pending.delete();
     open_reqs.delete();

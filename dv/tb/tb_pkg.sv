@@ -32,5 +32,6 @@ package tb_pkg;
   `include "tb_tests_atc.svh"
   `include "tb_tests_vatc.svh"
   `include "tb_tests_vprp.svh"
+  `include "tb_tests_vxlat.svh"
   `include "tb_suite.svh"
 endpackage
