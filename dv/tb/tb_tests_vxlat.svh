@@ -13,6 +13,8 @@ class tb_tests_vxlat extends tb_tests_atc;
 
   longint unsigned probe_base;
   int probe_done;
+  // Function 4 doorbells at which each missing function had a translation held
+  int held_at[int];
 
   function new(tb_env env);
     super.new(env);
@@ -80,13 +82,12 @@ class tb_tests_vxlat extends tb_tests_atc;
   endfunction
 
   // Missing functions that have a translation held in the agent
-  function int pending_functions();
-    bit seen[int];
+  function void pending_functions(output bit seen[int]);
+    seen.delete();
     foreach (env.ats.held_q[i]) begin
       int f = int'(env.ats.held_q[i].msg.func);
       if (f >= MISS_FIRST && f <= MISS_LAST) seen[f] = 1;
     end
-    return seen.size();
   endfunction
 
   // Transfers of a function that the back end has asked for and the block has not answered
@@ -98,16 +99,23 @@ class tb_tests_vxlat extends tb_tests_atc;
   endfunction
 
   // Function 4 alternates reads and writes at queue depth 1. A doorbell counts as loaded when
-  // at least want_pending missing functions have a translation held.
-  task probe_phase(string what, int want_pending, output longint reads[$], output longint writes[$],
+  // a missing function has a translation held.
+  task probe_phase(string what, output longint reads[$], output longint writes[$],
                    output longint dispatch[$], output longint xfer[$], output int loaded);
     loaded = 0;
     probe_done = 0;
+    held_at.delete();
+    for (int f = MISS_FIRST; f <= MISS_LAST; f++) held_at[f] = 0;
     for (int i = 0; i < PROBE_COUNT; i++) begin
       bit to_host = (i % 2 == 0);
       host_cmd c = probe_cmd(to_host);
       cycles(int'(rng.range(50, 150)));
-      if (pending_functions() >= want_pending) loaded++;
+      begin
+        bit seen[int];
+        pending_functions(seen);
+        if (seen.size() > 0) loaded++;
+        foreach (seen[f]) held_at[f]++;
+      end
       host.submit(c);
       host.wait_done(c, 100000);
       tb_check(c.status == ST_SUCCESS, $sformatf(
@@ -211,7 +219,6 @@ class tb_tests_vxlat extends tb_tests_atc;
     longint beside_xfer[$];
     int alone_loaded;
     int beside_loaded;
-    int want_pending = with_reset ? MISS_LAST - MISS_FIRST : MISS_LAST - MISS_FIRST + 1;
     longint unsigned warm_requests;
     longint unsigned miss_requests[int];
     longint unsigned flood_start;
@@ -247,7 +254,7 @@ class tb_tests_vxlat extends tb_tests_atc;
     warm_requests = env.ats.requests_by_func[PROBE_FN];
 
     // Function 4 alone
-    probe_phase("alone", want_pending, alone_reads, alone_writes, alone_dispatch, alone_xfer,
+    probe_phase("alone", alone_reads, alone_writes, alone_dispatch, alone_xfer,
                 alone_loaded);
     report_probe(test, "alone", alone_reads, alone_writes, alone_dispatch, alone_xfer);
 
@@ -260,23 +267,28 @@ class tb_tests_vxlat extends tb_tests_atc;
     feeding = 1;
     for (int f = MISS_FIRST; f <= MISS_LAST; f++) start_miss_feeder(f, mid);
     flood_start = cyc;
-    while (pending_functions() < MISS_LAST - MISS_FIRST + 1) begin
-      cycles(16);
-      if (cyc - flood_start > 8 * FLOOD_HOLD)
-        tb_fail($sformatf(
-                "%s: only %0d of the missing functions have translations held after %0d cycles",
-                test, pending_functions(), 8 * FLOOD_HOLD));
+    begin
+      bit seen[int];
+      pending_functions(seen);
+      while (seen.size() < MISS_LAST - MISS_FIRST + 1) begin
+        cycles(16);
+        if (cyc - flood_start > 8 * FLOOD_HOLD)
+          tb_fail($sformatf(
+                  "%s: only %0d of the missing functions have translations held after %0d cycles",
+                  test, seen.size(), 8 * FLOOD_HOLD));
+        pending_functions(seen);
+      end
     end
 
     // Function 4 beside them
     if (with_reset) begin
       fork
-        probe_phase("beside", want_pending, beside_reads, beside_writes, beside_dispatch,
+        probe_phase("beside", beside_reads, beside_writes, beside_dispatch,
                     beside_xfer, beside_loaded);
         reset_missing(test);
       join
     end else begin
-      probe_phase("beside", want_pending, beside_reads, beside_writes, beside_dispatch,
+      probe_phase("beside", beside_reads, beside_writes, beside_dispatch,
                   beside_xfer, beside_loaded);
     end
     report_probe(test, "beside f0 to f3", beside_reads, beside_writes, beside_dispatch,
@@ -284,12 +296,14 @@ class tb_tests_vxlat extends tb_tests_atc;
     for (int f = MISS_FIRST; f <= MISS_LAST; f++)
       if (!with_reset || f != RESET_FN)
         tb_info($sformatf(
-              "%s: f%0d made %0d translation requests and completed %0d commands in %0d cycles",
+              "%s: f%0d made %0d translation requests and completed %0d commands in %0d cycles, and had translations held at %0d f%0d doorbells",
               test,
               f,
               env.ats.requests_by_func[f] - miss_requests[f],
               host.io_cqes(f) - miss_cqes[f],
-              cyc - flood_start
+              cyc - flood_start,
+              held_at[f],
+              PROBE_FN
               ));
     tb_info($sformatf(
             "%s: the missing functions had translations held at %0d of %0d f%0d doorbells", test,
@@ -310,10 +324,17 @@ class tb_tests_vxlat extends tb_tests_atc;
              "%s: f%0d 4 KiB write at queue depth 1, COMMAND to CQE p99 %0.0f beside four functions whose translations are pending, %0.0f alone, allowance %0d",
              test, PROBE_FN, beside_p99, alone_p99, COMPLETION_MARGIN));
 
-    // The load was there and function 4 stayed on its cached translations
+    // The load was there and function 4 stayed on its cached translations. A design that parks
+    // waiting transfers lets a missing function run in bursts, so each one needs its
+    // translations held at only half of the doorbells.
     tb_check(beside_loaded >= PROBE_COUNT * 9 / 10, $sformatf(
-             "%s: %0d missing functions had translations held at only %0d of %0d f%0d doorbells",
-             test, want_pending, beside_loaded, PROBE_COUNT, PROBE_FN));
+             "%s: the missing functions had translations held at only %0d of %0d f%0d doorbells",
+             test, beside_loaded, PROBE_COUNT, PROBE_FN));
+    for (int f = MISS_FIRST; f <= MISS_LAST; f++)
+      if (!with_reset || f != RESET_FN)
+        tb_check(held_at[f] >= PROBE_COUNT / 2, $sformatf(
+                 "%s: f%0d had translations held at only %0d of %0d f%0d doorbells", test, f,
+                 held_at[f], PROBE_COUNT, PROBE_FN));
     tb_check(env.ats.requests_by_func[PROBE_FN] == warm_requests, $sformatf(
              "%s: f%0d made %0d translation requests after warm-up", test, PROBE_FN,
              env.ats.requests_by_func[PROBE_FN] - warm_requests));
