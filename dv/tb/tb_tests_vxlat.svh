@@ -225,6 +225,10 @@ class tb_tests_vxlat extends tb_tests_atc;
     longint unsigned miss_cqes[int];
     real alone_p99;
     real beside_p99;
+    // A run with +xlat_hold=0 answers every translation at the usual latency, which leaves the
+    // load of the missing functions without their misses, for comparison
+    int hold = FLOOD_HOLD;
+    void'($value$plusargs("xlat_hold=%d", hold));
 
     knobs.link_limit = 0;
     knobs.host_rt_jitter = 0;
@@ -260,14 +264,14 @@ class tb_tests_vxlat extends tb_tests_atc;
 
     // Functions 0 to 3 miss, and each has translations held before we measure
     for (int f = MISS_FIRST; f <= MISS_LAST; f++) begin
-      env.ats.hold_of[f] = FLOOD_HOLD;
+      if (hold > 0) env.ats.hold_of[f] = hold;
       miss_requests[f] = env.ats.requests_by_func.exists(f) ? env.ats.requests_by_func[f] : 0;
       miss_cqes[f] = host.io_cqes(f);
     end
     feeding = 1;
     for (int f = MISS_FIRST; f <= MISS_LAST; f++) start_miss_feeder(f, mid);
     flood_start = cyc;
-    begin
+    if (hold > 0) begin
       bit seen[int];
       pending_functions(seen);
       while (seen.size() < MISS_LAST - MISS_FIRST + 1) begin
