@@ -33,5 +33,6 @@ package tb_pkg;
   `include "tb_tests_vatc.svh"
   `include "tb_tests_vprp.svh"
   `include "tb_tests_vtx.svh"
+  `include "tb_tests_vxlat.svh"
   `include "tb_suite.svh"
 endpackage
