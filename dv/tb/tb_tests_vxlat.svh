@@ -205,8 +205,9 @@ class tb_tests_vxlat extends tb_tests_atc;
   endtask
 
   // Function 4 at queue depth 1 on cached translations, alone and then beside functions 0 to 3,
-  // which keep 64 commands each in flight on pages that miss and wait FLOOD_HOLD cycles for
-  // their translations
+  // which keep 64 commands each in flight on pages that miss. Their translations are answered
+  // first at the agent's usual latency and then after FLOOD_HOLD cycles, so the second run
+  // differs from the first only in the pending translations.
   task t_xlat_ctx_hold(bit mid, bit with_reset);
     string test = with_reset ? "xlat_ctx_hold_reset" : mid ? "xlat_ctx_hold_mid" : "xlat_ctx_hold";
     longint alone_reads[$];
@@ -217,18 +218,20 @@ class tb_tests_vxlat extends tb_tests_atc;
     longint beside_writes[$];
     longint beside_dispatch[$];
     longint beside_xfer[$];
+    longint prompt_reads[$];
+    longint prompt_writes[$];
+    longint prompt_dispatch[$];
+    longint prompt_xfer[$];
     int alone_loaded;
     int beside_loaded;
+    int prompt_loaded;
     longint unsigned warm_requests;
     longint unsigned miss_requests[int];
     longint unsigned flood_start;
     longint unsigned miss_cqes[int];
     real alone_p99;
     real beside_p99;
-    // A run with +xlat_hold=0 answers every translation at the usual latency, which leaves the
-    // load of the missing functions without their misses, for comparison
-    int hold = FLOOD_HOLD;
-    void'($value$plusargs("xlat_hold=%d", hold));
+    real prompt_p99;
 
     knobs.link_limit = 0;
     knobs.host_rt_jitter = 0;
@@ -262,16 +265,23 @@ class tb_tests_vxlat extends tb_tests_atc;
                 alone_loaded);
     report_probe(test, "alone", alone_reads, alone_writes, alone_dispatch, alone_xfer);
 
-    // Functions 0 to 3 miss, and each has translations held before we measure
+    // Functions 0 to 3 load the block, with their translations answered at the usual latency
+    feeding = 1;
+    for (int f = MISS_FIRST; f <= MISS_LAST; f++) start_miss_feeder(f, mid);
+    cycles(FLOOD_HOLD);
+    probe_phase("prompt", prompt_reads, prompt_writes, prompt_dispatch, prompt_xfer,
+                prompt_loaded);
+    report_probe(test, "beside f0 to f3 with prompt translations", prompt_reads, prompt_writes,
+                 prompt_dispatch, prompt_xfer);
+
+    // Their translations now wait in the agent, and each has some held before we measure
     for (int f = MISS_FIRST; f <= MISS_LAST; f++) begin
-      if (hold > 0) env.ats.hold_of[f] = hold;
+      env.ats.hold_of[f] = FLOOD_HOLD;
       miss_requests[f] = env.ats.requests_by_func.exists(f) ? env.ats.requests_by_func[f] : 0;
       miss_cqes[f] = host.io_cqes(f);
     end
-    feeding = 1;
-    for (int f = MISS_FIRST; f <= MISS_LAST; f++) start_miss_feeder(f, mid);
     flood_start = cyc;
-    if (hold > 0) begin
+    begin
       bit seen[int];
       pending_functions(seen);
       while (seen.size() < MISS_LAST - MISS_FIRST + 1) begin
@@ -295,7 +305,7 @@ class tb_tests_vxlat extends tb_tests_atc;
       probe_phase("beside", beside_reads, beside_writes, beside_dispatch,
                   beside_xfer, beside_loaded);
     end
-    report_probe(test, "beside f0 to f3", beside_reads, beside_writes, beside_dispatch,
+    report_probe(test, "beside f0 to f3 with pending translations", beside_reads, beside_writes, beside_dispatch,
                  beside_xfer);
     for (int f = MISS_FIRST; f <= MISS_LAST; f++)
       if (!with_reset || f != RESET_FN)
@@ -315,6 +325,18 @@ class tb_tests_vxlat extends tb_tests_atc;
     feeding = 0;
     env.drain(400000, test);
     for (int f = MISS_FIRST; f <= MISS_LAST; f++) env.ats.hold_of.delete(f);
+
+    // COMMAND to CQE in each direction against the same load with prompt translations
+    prompt_p99 = percentile(prompt_reads, 0.99);
+    beside_p99 = percentile(beside_reads, 0.99);
+    tb_check(beside_p99 <= prompt_p99 + COMPLETION_MARGIN, $sformatf(
+             "%s: f%0d 4 KiB read at queue depth 1, COMMAND to CQE p99 %0.0f beside four functions whose translations are pending, %0.0f beside the same load with prompt translations, allowance %0d",
+             test, PROBE_FN, beside_p99, prompt_p99, COMPLETION_MARGIN));
+    prompt_p99 = percentile(prompt_writes, 0.99);
+    beside_p99 = percentile(beside_writes, 0.99);
+    tb_check(beside_p99 <= prompt_p99 + COMPLETION_MARGIN, $sformatf(
+             "%s: f%0d 4 KiB write at queue depth 1, COMMAND to CQE p99 %0.0f beside four functions whose translations are pending, %0.0f beside the same load with prompt translations, allowance %0d",
+             test, PROBE_FN, beside_p99, prompt_p99, COMPLETION_MARGIN));
 
     // COMMAND to CQE in each direction against the run alone
     alone_p99 = percentile(alone_reads, 0.99);
