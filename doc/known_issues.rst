@@ -56,6 +56,21 @@ Failing tests
   cycles, so a 300,000-cycle window holds 45 to 48 of function 63's CQEs depending only on where it
   starts, and every loaded function varies by 2 or 3. The per-function 5% check is therefore finer
   than such a window can resolve. The check has not been changed.
+* ``top:top:xlat_ctx_hold:seed_four_tenants`` expects ``f4 4 KiB write at queue depth 1, COMMAND to
+  CQE p99``: beside four functions at queue depth 64 whose translations are held for 2,000 cycles,
+  the queue-depth-1 function waits at most 15 cycles for a transfer context, and its 4 KiB reads
+  stay within the allowance of 80 cycles (p99 233 against 170 alone). Its 4 KiB writes do not
+  (p99 1,517 against 660 alone). Their host reads share the host-to-controller mover's read issue,
+  which goes round robin over the 16 contexts, its completion buffer and its read tags with the
+  other functions' reads. The same load with every translation answered at once gives 1,762 for
+  writes and 326 for reads, so the cause is the shared mover and not the translations.
+* ``top:top:xlat_ctx_hold_mid:seed_four_tenants`` expects ``f4 4 KiB write at queue depth 1, COMMAND
+  to CQE p99``: the same with the loading functions' 16 KiB transfers part-way through when their
+  translations are held. Writes reach a p99 of 1,361 against 652 alone, reads 246 against 170.
+* ``top:top:xlat_ctx_hold_reset:seed_four_tenants`` expects ``f4 4 KiB write at queue depth 1,
+  COMMAND to CQE p99``: the same as ``xlat_ctx_hold`` with an FLR of function 2 while its transfers
+  wait for translations. Writes reach a p99 of 1,223 against 653 alone, reads 231 against 170, and
+  the FLR ends within its bound of 20,000 cycles after ABORT_ACK.
 * ``top:top:latency_loaded_backend:seed_gentle_rain`` expects ``p99 1019 controller cycles, target
   400``: with the back end taking one COMMAND every 160 cycles beside 63 loaded functions, the
   queue-depth-1 function's doorbell-to-dispatch latency is above the 400-cycle p99 target: p99 1,019
