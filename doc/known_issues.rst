@@ -29,14 +29,15 @@ Failing tests
   against the bench's limit of 24.
 * ``unit:dma:dma_express_stall:seed_gentle_rain`` expects ``function 1 waited behind function 0's
   MWr``: with the AXI ports and the TX write port stalled, the queue-depth-1 function's worst XFER to
-  XFER_DONE is 231 cycles beside the function that fills the bulk ring against 180 alone, 51 cycles
-  of growth against the bench's allowance of 48. The registered PRP request adds one cycle to every
-  transfer alone and beside, and with it taken out the seed grows by 62. Beside function 0, function
+  XFER_DONE is 226 cycles beside the function that fills the bulk ring against 176 alone, 50 cycles
+  of growth against the bench's allowance of 48 (231 against 180 before list reads waited to leave
+  the transmit unit). The registered PRP request adds one cycle to every transfer alone and beside,
+  and with it taken out the seed grew by 62. Beside function 0, function
   1's buffer reads take longer, because the bench's AXI model hands out read beats of different IDs
   in random order, as AXI4 allows, and function 0's bulk bursts take beats in the middle of function
   1's reads. About 40 such beats fall inside function 1's read phase, which grows from 91 to 125
   cycles on average. Over 40 other seeds the growth is above 48 in 15 on this design and in 11 on the
-  mover's own branch, at most 60 and 66. seed_quiet_harbor passes (229 against 182). The allowance
+  mover's own branch, at most 60 and 66. seed_quiet_harbor passes (221 against 179). The allowance
   has not been changed.
 * ``top:top:backpressure:seed_gentle_rain`` expects ``watchdog: test did not finish in``: the test
   stops on its cycle watchdog of 130,000 and passes in 156,355 cycles with a larger one. The cycles
