@@ -82,7 +82,7 @@ Failing tests
   holds the express grant behind it. Two changes were built and measured on this design and have not
   landed. With an arbiter whose normal grants leave 4 fetch slots for express and admin grants, the
   doorbell-to-SQE-read time was p50 26 and p99 341 and the whole p99 615, but ``fairness`` failed
-  (5.08% off in its arbiter-bound window 2, against 3.71% on this design), and ``bnv_arb`` cannot
+  (5.08% off in its arbiter-bound window 2, against 3.32% on this design), and ``bnv_arb`` cannot
   yet be timed. The slow reads then waited in the fetch engine's issue queue behind up to 37 normal
   MRds held by TX. With an express slot's MRd also sent ahead of that queue, the
   doorbell-to-SQE-read p99 was 43 and the whole p99 354 over the 6 commands, but its unit timing run

@@ -298,37 +298,37 @@ says otherwise. Every test that fails is in the known issues.
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
 | 4 KiB random reads, 64 functions at queue depth 64, 400-cycle host round trip | 3.0 M/s (133 cycles each) | 3.83 M/s (104.4 cycles each), 99.6% of the link payload rate | `make test` (`throughput_read_4k`) |
-| 4 KiB writes under the same load | none | 2.44 M/s (163.9 cycles each) | `make test` (`throughput_write_4k`) |
+| 4 KiB writes under the same load | none | 2.41 M/s (165.9 cycles each) | `make test` (`throughput_write_4k`) |
 | 128 KiB random reads under the same load, data rate over 65,536 cycles with the window of 512 commands in the back end | 90% of the link payload rate | 39.38 B/cycle, 100.0% of the link payload rate | `make test` (`throughput_read_128k`) |
-| 128 KiB writes, 64 functions at queue depth 4, same window | none | 24.41 B/cycle, 62.0% of the link payload rate | `make test` (`throughput_write_128k`) |
+| 128 KiB writes, 64 functions at queue depth 4, same window | none | 24.96 B/cycle, 63.4% of the link payload rate | `make test` (`throughput_write_128k`) |
 | Doorbell to back-end dispatch, idle, controller cycles | 80 | 34 | `make test` (`latency_idle`) |
-| Same, raw, with the host model's SQE read included | none | 435 to 467 | `make test` (`latency_idle`) |
+| Same, raw, with the host model's SQE read included | none | 437 to 475 | `make test` (`latency_idle`) |
 | Doorbell to back-end dispatch at queue depth 1 beside 63 functions running 4 KiB reads, link-bound with the window full (511.0 of 512 in flight), p99 of 437 commands, controller cycles | 400 | 39 (p50 37, worst 44) | `make test` (`latency_loaded`, twin) |
 | Same, raw | none | p99 441, p50 439 | `make test` (`latency_loaded`, twin) |
 | Same over 1,000 commands (511.0 of 512 in flight, 99.5% of the link payload rate), controller cycles | 400 | 38 (p50 37, worst 43), raw p99 442, on the current design | `make test-long` (`latency_loaded`) |
 | Same at queue depth 1 with the back end taking one COMMAND every 160 cycles | 400 | missed, p99 1,019 over 5 commands in the twin and 1,019 over 57 commands at full length (see the known issues) | `make test` and `make test-long` (`latency_loaded_backend`) |
-| Doorbell to back-end dispatch at queue depth 1 beside the same link-bound load and 16 guests that each keep one admin command outstanding, p99 of 434 commands, controller cycles | 400 | 50 (p50 39, worst 51), raw p99 452, before the arbiter SQ pipeline and lifecycle changes of this release | `make test` (`latency_loaded_admin`, twin) |
+| Doorbell to back-end dispatch at queue depth 1 beside the same link-bound load and 16 guests that each keep one admin command outstanding, p99 of 434 commands, controller cycles | 400 | 50 (p50 39, worst 53), raw p99 453 | `make test` (`latency_loaded_admin`, twin) |
 | Same over 1,000 commands, controller cycles | 400 | 49 (p50 41, worst 53), raw p99 451, on the current design | `make test-long` (`latency_loaded_admin`) |
-| Same with a back end that takes every COMMAND at once and starts one every 160 cycles (511.4 of 512 in flight), controller cycles | 400 | 35 (p50 35, worst 35) over 260 commands, raw p99 437 | `make test` (`latency_loaded_backend_hold`, twin) |
+| Same with a back end that takes every COMMAND at once and starts one every 160 cycles (511.4 of 512 in flight), controller cycles | 400 | 35 (p50 34, worst 37) over 260 commands, raw p99 437 | `make test` (`latency_loaded_backend_hold`, twin) |
 | Same over 1,000 commands (511.4 of 512 in flight), controller cycles | 400 | 34 (p50 34, worst 37), raw p99 436 | `make test-long` (`latency_loaded_backend_hold`) |
 | Queue-depth-1 function on cached translations beside a function whose 4 KiB reads always miss (64 in flight, translations answered after 2,000 cycles), p99 against a run without it, doorbell to back-end dispatch (controller cycles) and COMMAND to CQE | no move (the test allows 16 and 80 cycles) | 34 alone and 38 beside it, 170 alone and 210 beside it, no translation request of its own | `make test` (`ats_miss_flood`) |
-| FLR done after ABORT_ACK, 62 other VFs running 4 KiB reads at queue depth 64 | 20,000 cycles | 7,426 cycles | `make test` (`flr_containment_full`, twin) |
+| FLR done after ABORT_ACK, 62 other VFs running 4 KiB reads at queue depth 64 | 20,000 cycles | 7,409 cycles | `make test` (`flr_containment_full`, twin) |
 | Other functions' completions together in a 60,000-cycle FLR window against one without | within 5% | within 0.17% | `make test` (`flr_containment_full`, twin) |
 | Each other function's completions in a 300,000-cycle FLR window against one without | within 5% | missed, 6.25% (function 63, 48 and 45 commands), with the 62 functions together at 2,873 and 2,872 (see the known issues) | `make test-long` (`flr_containment_full`) |
 | FLR done after ABORT_ACK in the same run | 20,000 cycles | 4,978 cycles, on the current design | `make test-long` (`flr_containment_full`) |
-| FLR done after ABORT_ACK, 8 functions running 4 KiB reads | 20,000 cycles | 5,906 cycles | `make test` (`flr_containment`) |
-| Other functions' completions in a 100,000-cycle FLR window against one without | within 5% | within 2.54% | `make test` (`flr_containment`) |
-| FLR done after ABORT_ACK with read completions still arriving | 20,000 cycles | 6,665 cycles | `make test` (`flr_reads`) |
-| FLR done after ABORT_ACK of one of several FLRs, a VF disable and a CC.EN reset at once | 20,000 cycles | 8,611 cycles | `make test` (`flr_crowd`) |
-| FLR done after ABORT_ACK with an SQE fetch read timed out and quarantined | 20,000 cycles | 6,888 cycles | `make test` (`flr_fetch_timeout`) |
-| Same, with a bad fetch completion | 20,000 cycles | 6,266 cycles | `make test` (`flr_fetch_badcpl`) |
-| Delete I/O SQ of a function holding 64 commands in the back end | none | 5,558 cycles | `make test` (`delete_at_cap`) |
-| Shares of 64 functions, weights 1 to 8, no data, every 16,384-command window sliding by 1,024, at reset settings | within 5% | within 3.71%, on the current design | `make test` (`fairness`) |
-| Same, with the back end taking one COMMAND every 8 cycles | within 5% | within 1.95%, on the current design | `make test` (`fairness_backend`) |
+| FLR done after ABORT_ACK, 8 functions running 4 KiB reads | 20,000 cycles | 5,892 cycles | `make test` (`flr_containment`) |
+| Other functions' completions in a 100,000-cycle FLR window against one without | within 5% | within 2.46% | `make test` (`flr_containment`) |
+| FLR done after ABORT_ACK with read completions still arriving | 20,000 cycles | 6,609 cycles | `make test` (`flr_reads`) |
+| FLR done after ABORT_ACK of one of several FLRs, a VF disable and a CC.EN reset at once | 20,000 cycles | 9,164 cycles | `make test` (`flr_crowd`) |
+| FLR done after ABORT_ACK with an SQE fetch read timed out and quarantined | 20,000 cycles | 6,882 cycles | `make test` (`flr_fetch_timeout`) |
+| Same, with a bad fetch completion | 20,000 cycles | 6,294 cycles | `make test` (`flr_fetch_badcpl`) |
+| Delete I/O SQ of a function holding 64 commands in the back end | none | 4,585 cycles | `make test` (`delete_at_cap`) |
+| Shares of 64 functions, weights 1 to 8, no data, every 16,384-command window sliding by 1,024, at reset settings | within 5% | within 3.32% | `make test` (`fairness`) |
+| Same, with the back end taking one COMMAND every 8 cycles | within 5% | within 1.95% | `make test` (`fairness_backend`) |
 | Same, 4 KiB reads at the link's payload rate, one SQ per function, pairwise share bound of the specification over 800,000 cycles | the bound | worst pair at 32% of the bound (f4 and f15) | `make test` (`fairness_link`, twin) |
-| Same run, each weight class's summed COMMANDs against its weighted share | within 5% | within 0.59%, before the arbiter SQ pipeline and lifecycle changes of this release | `make test` (`fairness_link`, twin) |
+| Same run, each weight class's summed COMMANDs against its weighted share | within 5% | within 1.58% | `make test` (`fairness_link`, twin) |
 | Same, every 16,384-command window | within 5% | within 2.73% (function 2, window 0) | `make test-long` (`fairness_link`) |
-| Throughput of 59 functions beside five guests whose commands the back end holds | within 5% of a run without them | 0.00% | `make test` (`share_slow_guests`) |
+| Throughput of 59 functions beside five guests whose commands the back end holds | within 5% of a run without them | 0.10% | `make test` (`share_slow_guests`) |
 | Delete I/O SQ of every function with admin commands and all Asynchronous Event Requests held and the pool and window full | completes | all 64 in 264,208 cycles per phase, on the current design | `make test` (`admin_lane_full`) |
 | Admission window count with 8 functions of weights 1 to 8 and QSCALE 8 behind a window of 40 that the back end holds, after the fill, after each of 16 single frees and after bursts of 4, 12 and 24 frees | W to W + 7 | 47 at most (overrun 7), on the current design | `make test` (`window_overrun`) |
 | Others' dispatch after an FLR of the function that holds a window of 40, with its ABORT_ACK held for 12,000 cycles | window refilled within 1,500 cycles, and W to W + 7 after the sweep | refilled in 512 cycles, 40 after the FLR ended, on the current design | `make test` (`window_flr_return`) |
@@ -596,7 +596,8 @@ unreset datapath flops behind them should be.
 
 | Run | Cells | Area (square microns) | Macros | Synthesis | Simulation | Result |
 | --- | --- | --- | --- | --- | --- | --- |
-| `make gate-x` | 830,031 | 164,380 | 199 register files | 2,473 s (1,876 CPU-seconds, 2.2 GB) | 16 minutes with the compile, 3.4 GB | every control output known in all 2,000 cycles |
+| `make gate-x`, previous release | 830,031 | 164,380 | 199 register files | 2,473 s (1,876 CPU-seconds, 2.2 GB) | 16 minutes with the compile, 3.4 GB | every control output known in all 2,000 cycles |
+| `make gate-x` on the RTL before this release's receive, transmit, PRP and DMA changes | 863,069 | 169,515 | not counted | 3,320 s (2.2 GB) | 17.5 minutes with the compile, 9.6 GB | every control output known in all 2,000 cycles |
 
 ## Known issues
 
