@@ -596,8 +596,7 @@ unreset datapath flops behind them should be.
 
 | Run | Cells | Area (square microns) | Macros | Synthesis | Simulation | Result |
 | --- | --- | --- | --- | --- | --- | --- |
-| `make gate-x`, previous release | 830,031 | 164,380 | 199 register files | 2,473 s (1,876 CPU-seconds, 2.2 GB) | 16 minutes with the compile, 3.4 GB | every control output known in all 2,000 cycles |
-| `make gate-x` on the RTL before this release's receive, transmit, PRP and DMA changes | 863,069 | 169,515 | not counted | 3,320 s (2.2 GB) | 17.5 minutes with the compile, 9.6 GB | every control output known in all 2,000 cycles |
+| `make gate-x` on the previous release's RTL, before the receive, transmit, PRP and DMA changes of this one | 863,069 | 169,515 | not counted | 3,320 s (2.2 GB) | 17.5 minutes with the compile, 9.6 GB | every control output known in all 2,000 cycles |
 
 ## Known issues
 
