@@ -252,8 +252,11 @@ class tb_tests_vtx extends tb_tests_err;
   // from a swept offset after the data of an earlier page. The bad page is the first one, while
   // the first list read waits, or one whose entry lies near the point where the read of the next
   // list block is due, with a first list page of 2 to 6 qwords. AXI faults on the second data
-  // page are also run with the buffer latency swept from 8 to 300 cycles.
+  // page are also run with the buffer latency swept from 8 to 300 cycles. Without +full_sweep
+  // only the short first pages and the AXI latency sweep run, which is where the design before
+  // the walk waited for its read to leave was caught.
   task t_prp_read_after_fail();
+    bit full = $test$plusargs("full_sweep");
     int f = 5;
     int offsets[4] = '{0, 64, 128, 192};
     int bads[3] = '{8, 9, 10};
@@ -285,7 +288,7 @@ class tb_tests_vtx extends tb_tests_err;
       bit data_fault = (kind == FAIL_C2H_AXI || kind == FAIL_H2C_READ || kind == FAIL_H2C_AXI);
 
       // The first data page fails while the first list read waits on the port
-      if (data_fault)
+      if (full && data_fault)
         for (int i = 0; i < 3; i++)
           fail_run(f, kind, LEAD_QWORDS, 0, -1, 0, int'(rng.range(HOLD_MIN, HOLD_MAX)),
                    (kind == FAIL_H2C_READ) ? 2 + 30 * i : -1);
@@ -297,19 +300,21 @@ class tb_tests_vtx extends tb_tests_err;
                    (kind == FAIL_H2C_READ) ? 10 : -1);
 
       // Hold from the list read past the bad entry
-      for (int bad = 5; bad <= 10; bad++)
-        fail_run(f, kind, LEAD_QWORDS, LEAD_QWORDS + bad, -1, 0,
-                 int'(rng.range(HOLD_MIN, HOLD_MAX)),
-                 (kind == FAIL_H2C_READ) ? 2 + 20 * (bad - 5) : -1);
+      if (full)
+        for (int bad = 5; bad <= 10; bad++)
+          fail_run(f, kind, LEAD_QWORDS, LEAD_QWORDS + bad, -1, 0,
+                   int'(rng.range(HOLD_MIN, HOLD_MAX)),
+                   (kind == FAIL_H2C_READ) ? 2 + 20 * (bad - 5) : -1);
 
       // Hold from a swept offset after the data of one of the three pages before the bad one
-      for (int back = 1; back <= 3; back++)
-        foreach (offsets[j]) begin
-          int bad = (kind == FAIL_H2C_READ) ? read_bads[n%3] : bads[n%3];
-          fail_run(f, kind, LEAD_QWORDS, LEAD_QWORDS + bad, LEAD_QWORDS + bad - back, offsets[j],
-                   int'(rng.range(HOLD_MIN, HOLD_MAX)), -1);
-          n++;
-        end
+      if (full)
+        for (int back = 1; back <= 3; back++)
+          foreach (offsets[j]) begin
+            int bad = (kind == FAIL_H2C_READ) ? read_bads[n%3] : bads[n%3];
+            fail_run(f, kind, LEAD_QWORDS, LEAD_QWORDS + bad, LEAD_QWORDS + bad - back,
+                     offsets[j], int'(rng.range(HOLD_MIN, HOLD_MAX)), -1);
+            n++;
+          end
       summary("prp_read_after_fail", names[kind]);
     end
 
@@ -447,8 +452,10 @@ class tb_tests_vtx extends tb_tests_err;
   // deleting their SQ, by an FLR of their function and by clearing its bus master enable. The
   // hold starts when a list read of the second list page is offered, or at an offset after the
   // data of a page near the point where the read of the second block is due. Short first list
-  // pages of 2 to 4 qwords put the read of the second page early in the transfer.
+  // pages of 2 to 4 qwords put the read of the second page early in the transfer. Without
+  // +full_sweep the SQ deletions and FLRs run on the short first pages only.
   task t_prp_read_after_stop();
+    bit full = $test$plusargs("full_sweep");
     int f = 9;
     int firsts[2] = '{0, 1};
     int stops[2] = '{3, 50};
@@ -469,14 +476,16 @@ class tb_tests_vtx extends tb_tests_err;
 
     for (int kind = 0; kind < STOP_KINDS; kind++) begin
       for (int to_host = 0; to_host < 2; to_host++) begin
-        foreach (firsts[i])
-          foreach (stops[j])
-            stop_run(f, kind, to_host, LEAD_QWORDS, firsts[i], -1, 0, stops[j],
-                     int'(rng.range(HOLD_MIN, HOLD_MAX)));
-        stop_run(f, kind, to_host, LEAD_QWORDS, 0, LEAD_QWORDS + 7, 0, 20,
-                 int'(rng.range(HOLD_MIN, HOLD_MAX)));
-        stop_run(f, kind, to_host, LEAD_QWORDS, 0, LEAD_QWORDS + 8, 80, 20,
-                 int'(rng.range(HOLD_MIN, HOLD_MAX)));
+        if (full || kind == STOP_BME) begin
+          foreach (firsts[i])
+            foreach (stops[j])
+              stop_run(f, kind, to_host, LEAD_QWORDS, firsts[i], -1, 0, stops[j],
+                       int'(rng.range(HOLD_MIN, HOLD_MAX)));
+          stop_run(f, kind, to_host, LEAD_QWORDS, 0, LEAD_QWORDS + 7, 0, 20,
+                   int'(rng.range(HOLD_MIN, HOLD_MAX)));
+          stop_run(f, kind, to_host, LEAD_QWORDS, 0, LEAD_QWORDS + 8, 80, 20,
+                   int'(rng.range(HOLD_MIN, HOLD_MAX)));
+        end
 
         // Short first list pages, so the read of the second page is due early in the transfer
         for (int lead = 2; lead <= 4; lead++)
