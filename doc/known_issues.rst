@@ -280,7 +280,9 @@ Checks
   walk waited for its read to leave, the first test reached it in 9 of its 169 runs, all with an AXI
   read error from the second data page, and the second only when bus master enable was cleared
   during a read. Which run reaches it depends on the design's timing, so a later change of timing
-  can move those runs out of the window.
+  can move those runs out of the window. The CI lines run 70 and 48 of the runs (the short first
+  list pages and the AXI latency sweep, and every stop by bus master enable), and both fail on that
+  design. ``make test-long`` runs the full sweeps.
 * M33 is killed by the round-robin checker of the DMA bench, whose rule (contexts get their PRP
   chunks in turn) the specification does not state.
 * The tracker and fetch unit benches run the new RAM wrappers against the project's own macro
