@@ -910,7 +910,7 @@ module bnv_dma
     end
   end
 
-  // Transfers of a function with no other transfer open or queued go to the express ring
+  // Transfers of a function with no other transfer open or queued take either mover's express path
   always_comb begin
     for (int unsigned f = 0; f < NUM_FUNC; f++) begin
       fn_light[f] = (fn_ctx_q[f] == (CTX_W + 1)'(1)) && !fn_queued[f];
@@ -985,6 +985,7 @@ module bnv_dma
       .clk(clk),
       .rst_n(rst_n),
       .offer(offer & ctx_to_ctrl),
+      .ctx_express(ctx_express_q),
       .ctx_func(ctx_func),
       .ctx_buf(ctx_buf),
       .ctx_pos(ctx_pos),

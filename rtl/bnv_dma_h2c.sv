@@ -4,6 +4,8 @@
 // dword banks at the transfer's own 64-byte alignment, and each finished read becomes one AXI
 // burst with byte strobes. The fields of each read sit in RAM, one copy per reader, and only the
 // tag states are flops. Timed-out tags stay quarantined until their completion or a second timer.
+// Reads in the first 4 KiB of an express transfer are planned and written ahead of bulk reads, and
+// bulk reads leave them 4 KiB of the buffer and eight tags, so they issue at once.
 module bnv_dma_h2c
   import bnv_pkg::*;
 #(
@@ -16,6 +18,7 @@ module bnv_dma_h2c
 
     // Segments offered by the contexts
     input logic [NUM_CTX-1:0] offer,
+    input logic [NUM_CTX-1:0] ctx_express,
     input logic [NUM_CTX-1:0][FUNC_W-1:0] ctx_func,
     input logic [NUM_CTX-1:0][AXI_ADDR_W-1:0] ctx_buf,
     input logic [NUM_CTX-1:0][XFER_LEN_W-1:0] ctx_pos,
@@ -88,6 +91,13 @@ module bnv_dma_h2c
   localparam int unsigned NUM_GROUP = (NUM_RTAG + GROUP_N - 1) / GROUP_N;
   localparam int unsigned LINE_ADDR_W = AXI_ADDR_W - 6;
   localparam int unsigned HELD_W = $clog2(NUM_RTAG + 1);
+  localparam int unsigned EXPRESS_LINES = 64;
+  localparam int unsigned EXPRESS_TAGS = 8;
+  localparam int unsigned BULK_TAGS = NUM_RTAG - EXPRESS_TAGS;
+  localparam int unsigned EXPRESS_RUN = 4;
+  localparam int unsigned BULK_LINES_BESIDE = 64;
+  localparam int unsigned EXPRESS_HOLD = 2048;
+  localparam int unsigned HOLD_W = $clog2(EXPRESS_HOLD + 1);
 
   typedef enum logic [2:0] {
     TAG_READ  = 3'd0,
@@ -135,6 +145,7 @@ module bnv_dma_h2c
 
   // Tag states
   logic [NUM_RTAG-1:0] alloc_q;
+  logic [NUM_RTAG-1:0] express_q;
   logic [NUM_RTAG-1:0] queued_q;
   logic [NUM_RTAG-1:0] lines_free_q;
   logic [NUM_RTAG-1:0] got_q;
@@ -149,12 +160,17 @@ module bnv_dma_h2c
   logic [NUM_FUNC-1:0][HELD_W-1:0] held_q;
 
   // Planner
+  logic [NUM_CTX-1:0] ctx_fast_q;
   logic [CTX_W-1:0] plan_rr_q;
+  logic [2:0] express_run_q;
   logic plan_found;
+  logic plan_bulk_found;
+  logic plan_express;
   logic [CTX_W-1:0] plan_ctx;
   logic [FUNC_W-1:0] plan_func;
   logic [2:0] plan_mrrs;
   logic p1_valid_q;
+  logic p1_express_q;
   logic [CTX_W-1:0] p1_ctx_q;
   logic [FUNC_W-1:0] p1_func_q;
   logic [2:0] p1_mrrs_q;
@@ -166,6 +182,7 @@ module bnv_dma_h2c
   logic [12:0] p1_len;
   logic [6:0] p1_lines;
   logic p2_valid_q;
+  logic p2_express_q;
   logic [CTX_W-1:0] p2_ctx_q;
   logic [FUNC_W-1:0] p2_func_q;
   logic [12:0] p2_len_q;
@@ -173,12 +190,22 @@ module bnv_dma_h2c
   logic [6:0] p2_count_q;
   logic [5:0] p2_off_q;
   logic [LINE_ADDR_W-1:0] p2_axi_line_q;
-  logic [CLINE_W:0] cbuf_free;
+  logic [CLINE_W:0] cbuf_need;
+  logic [HOLD_W-1:0] express_hold_q;
+  logic beside_q;
+  logic p2_space;
   logic p2_take;
   logic tag_found;
+  logic tag_use_express;
   logic [RTAG_W-1:0] tag_free;
-  logic tag_next_found;
-  logic [RTAG_W-1:0] tag_next;
+  logic tag_bulk_found_q;
+  logic [RTAG_W-1:0] tag_bulk_q;
+  logic tag_express_found_q;
+  logic [RTAG_W-1:0] tag_express_q;
+  logic tag_bulk_next_found;
+  logic [RTAG_W-1:0] tag_bulk_next;
+  logic tag_express_next_found;
+  logic [RTAG_W-1:0] tag_express_next;
   logic [CLINE_W-1:0] alloc_ptr_q;
   logic [CLINE_W:0] used_q;
   logic mrd_valid_q;
@@ -275,6 +302,7 @@ module bnv_dma_h2c
   // Writer: pick, record read, next, current
   logic wr_pick_found;
   logic [RTAG_W-1:0] wr_pick;
+  logic wr_pick_fast;
   logic [RTAG_W-1:0] wr_rr_q;
   logic wr_pick_go;
   logic pend_q;
@@ -354,10 +382,29 @@ module bnv_dma_h2c
     end
   end
 
+  // Contexts whose next read starts in the first 4 KiB of an express transfer. The flag is a cycle
+  // late after a take, which at worst plans one read out of turn.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_fast_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NUM_CTX; c++) begin
+        ctx_fast_q[c] <= ctx_express[c] && (ctx_pos[c][XFER_LEN_W-1:12] == '0);
+      end
+    end
+  end
+
   // Planner stage 0: pick a context that neither later stage holds and copy its segment. The
   // segment moves only when this mover takes from it, so the copy stays good until stage 2.
+  // Express contexts go first, except that a waiting bulk context gets one pick after every
+  // EXPRESS_RUN express picks.
   always_comb begin
     logic [NUM_CTX-1:0] req;
+    logic [NUM_CTX-1:0] fast;
+    logic [NUM_CTX-1:0] bulk;
+    logic fast_found;
+    logic [CTX_W-1:0] fast_ctx;
+    logic [CTX_W-1:0] bulk_ctx;
     req = offer;
     if (p1_valid_q) begin
       req[p1_ctx_q] = 1'b0;
@@ -365,14 +412,21 @@ module bnv_dma_h2c
     if (p2_valid_q) begin
       req[p2_ctx_q] = 1'b0;
     end
-    plan_ctx  = rr_pick(req, plan_rr_q, plan_found);
+    fast = req & ctx_fast_q;
+    bulk = req & ~ctx_fast_q;
+    fast_ctx = rr_pick(fast, plan_rr_q, fast_found);
+    bulk_ctx = rr_pick(bulk, plan_rr_q, plan_bulk_found);
+    plan_express = fast_found && !(plan_bulk_found && (express_run_q == 3'(EXPRESS_RUN)));
+    plan_found = fast_found || plan_bulk_found;
+    plan_ctx = plan_express ? fast_ctx : bulk_ctx;
     plan_func = ctx_func[plan_ctx];
     plan_mrrs = fn_mrrs[plan_func[FUNC_IDX_W-1:0]];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      plan_rr_q  <= '0;
+      plan_rr_q <= '0;
+      express_run_q <= '0;
       p1_valid_q <= 1'b0;
       p2_valid_q <= 1'b0;
     end else begin
@@ -380,12 +434,14 @@ module bnv_dma_h2c
       p2_valid_q <= p1_valid_q;
       if (plan_found) begin
         plan_rr_q <= plan_ctx + 1'b1;
+        express_run_q <= (plan_express && plan_bulk_found) ? express_run_q + 1'b1 : '0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (plan_found) begin
+      p1_express_q <= plan_express;
       p1_ctx_q <= plan_ctx;
       p1_func_q <= plan_func;
       p1_mrrs_q <= (plan_mrrs > 3'd5) ? 3'd5 : plan_mrrs;
@@ -417,6 +473,7 @@ module bnv_dma_h2c
 
   always_ff @(posedge clk) begin
     if (p1_valid_q) begin
+      p2_express_q <= p1_express_q;
       p2_ctx_q <= p1_ctx_q;
       p2_func_q <= p1_func_q;
       p2_len_q <= p1_len;
@@ -429,32 +486,73 @@ module bnv_dma_h2c
 
   // Planner stage 2: take with a tag, buffer space, an empty read request register and room
   // for the byte report, all from flops. A quarantine stamp write owns the sweep copy's port.
-  assign cbuf_free = (CLINE_W + 1)'(CBUF_LINES) - used_q;
-  assign p2_take = p2_valid_q && offer[p2_ctx_q] && tag_found && order_push_ready &&
-      ((CLINE_W + 1)'(p2_lines_q) <= cbuf_free) && !mrd_valid_q && bytes_push_ready &&
-      !quar_write;
+  // Bulk reads leave EXPRESS_LINES of the buffer and the top EXPRESS_TAGS tags free.
+  // An express read takes one of those tags first and may fill the whole buffer.
+  assign cbuf_need = used_q + (CLINE_W + 1)'(p2_lines_q);
+  assign p2_space = cbuf_need <= (p2_express_q ? (CLINE_W + 1)'(CBUF_LINES) :
+      beside_q ? (CLINE_W + 1)'(BULK_LINES_BESIDE) : (CLINE_W + 1)'(CBUF_LINES - EXPRESS_LINES));
+
+  // The host may answer ready reads in any order, so every bulk read it holds can come ahead of
+  // an express read. For EXPRESS_HOLD cycles after each express read, bulk reads are kept to
+  // BULK_LINES_BESIDE of the buffer, so a queue-depth-1 function finds few of them at the host
+  // when its next transfer starts.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      express_hold_q <= '0;
+      beside_q <= 1'b0;
+    end else begin
+      if (p2_take && p2_express_q) begin
+        express_hold_q <= HOLD_W'(EXPRESS_HOLD);
+        beside_q <= 1'b1;
+      end else if (express_hold_q != '0) begin
+        express_hold_q <= express_hold_q - 1'b1;
+        beside_q <= (express_hold_q != HOLD_W'(1));
+      end
+    end
+  end
+
+  assign tag_use_express = p2_express_q && tag_express_found_q;
+  assign tag_found = tag_use_express || tag_bulk_found_q;
+  assign tag_free = tag_use_express ? tag_express_q : tag_bulk_q;
+  assign p2_take = p2_valid_q && offer[p2_ctx_q] && tag_found && order_push_ready && p2_space &&
+      !mrd_valid_q && bytes_push_ready && !quar_write;
 
   assign take_valid = p2_take;
   assign take_ctx = p2_ctx_q;
   assign take_len = p2_len_q;
 
-  // Free tag search, a cycle ahead. The tag taken now is left out, and a tag freed now is found
-  // a cycle later.
+  // Free tag search in each range, a cycle ahead. The tag taken now is left out, and a tag freed
+  // now is found a cycle later.
   always_comb begin
     logic [NUM_RTAG-1:0] free;
-    for (int unsigned t = 0; t < NUM_RTAG; t++) begin
-      free[t] = !alloc_q[t] && !(p2_take && (tag_free == RTAG_W'(t)));
+    for (int unsigned t = 0; t < BULK_TAGS; t++) begin
+      free[t] = !alloc_q[t] && !(p2_take && !tag_use_express && (tag_bulk_q == RTAG_W'(t)));
     end
-    tag_next = first_tag(free, tag_next_found);
+    for (int unsigned t = BULK_TAGS; t < NUM_RTAG; t++) begin
+      free[t] = 1'b0;
+    end
+    tag_bulk_next = first_tag(free, tag_bulk_next_found);
+    tag_express_next_found = 1'b0;
+    tag_express_next = RTAG_W'(BULK_TAGS);
+    for (int t = NUM_RTAG - 1; t >= int'(BULK_TAGS); t--) begin
+      if (!alloc_q[t] && !(p2_take && tag_use_express && (tag_express_q == RTAG_W'(t)))) begin
+        tag_express_next_found = 1'b1;
+        tag_express_next = RTAG_W'(t);
+      end
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag_found <= 1'b0;
-      tag_free  <= '0;
+      tag_bulk_found_q <= 1'b0;
+      tag_bulk_q <= '0;
+      tag_express_found_q <= 1'b0;
+      tag_express_q <= RTAG_W'(BULK_TAGS);
     end else begin
-      tag_found <= tag_next_found;
-      tag_free  <= tag_next;
+      tag_bulk_found_q <= tag_bulk_next_found;
+      tag_bulk_q <= tag_bulk_next;
+      tag_express_found_q <= tag_express_next_found;
+      tag_express_q <= tag_express_next;
     end
   end
 
@@ -733,20 +831,25 @@ module bnv_dma_h2c
     );
   end
 
-  // Writer pick, round robin over finished reads: at or after the pointer first, then from tag 0
+  // Writer pick: finished express reads first, then round robin over the others, at or after the
+  // pointer first and then from tag 0
   always_comb begin
     logic [NUM_RTAG-1:0] full;
     logic [NUM_RTAG-1:0] upper;
+    logic [NUM_RTAG-1:0] fast;
     logic upper_found;
     logic [RTAG_W-1:0] upper_pick;
     logic [RTAG_W-1:0] any_pick;
+    logic [RTAG_W-1:0] fast_pick;
     for (int unsigned t = 0; t < NUM_RTAG; t++) begin
       full[t]  = alloc_q[t] && (state_q[t] == TAG_FULL);
       upper[t] = full[t] && (RTAG_W'(t) >= wr_rr_q);
+      fast[t]  = full[t] && express_q[t];
     end
     upper_pick = first_tag(upper, upper_found);
     any_pick = first_tag(full, wr_pick_found);
-    wr_pick = upper_found ? upper_pick : any_pick;
+    fast_pick = first_tag(fast, wr_pick_fast);
+    wr_pick = wr_pick_fast ? fast_pick : upper_found ? upper_pick : any_pick;
   end
 
   // A picked read's record arrives a cycle later and goes to the current slot when that is free,
@@ -806,6 +909,8 @@ module bnv_dma_h2c
       pend_q <= wr_pick_go;
       if (wr_pick_go) begin
         pend_tag_q <= wr_pick;
+      end
+      if (wr_pick_go && !wr_pick_fast) begin
         wr_rr_q <= (wr_pick == RTAG_W'(NUM_RTAG - 1)) ? '0 : wr_pick + 1'b1;
       end
       if (pend_q && !cur_from_pend) begin
@@ -955,6 +1060,7 @@ module bnv_dma_h2c
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alloc_q <= '0;
+      express_q <= '0;
       queued_q <= '0;
       lines_free_q <= '0;
       got_q <= '0;
@@ -965,6 +1071,7 @@ module bnv_dma_h2c
       // Issue
       if (p2_take) begin
         alloc_q[tag_free] <= 1'b1;
+        express_q[tag_free] <= p2_express_q;
         queued_q[tag_free] <= 1'b1;
         lines_free_q[tag_free] <= 1'b0;
         got_q[tag_free] <= 1'b0;

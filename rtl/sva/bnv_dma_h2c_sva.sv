@@ -1,11 +1,12 @@
-// Bound checks for the host-to-controller mover's read tag table
+// Bound checks for the host-to-controller mover's read tag table and express reserve
 module bnv_dma_h2c_sva
   import bnv_pkg::*;
 #(
     parameter  int unsigned NUM_FUNC = bnv_pkg::FULL_NUM_FUNC,
     localparam int unsigned NUM_RTAG = bnv_pkg::DATA_TAG_NUM,
     localparam int unsigned RTAG_W   = $clog2(NUM_RTAG),
-    localparam int unsigned CTX_W    = bnv_pkg::XCTX_W
+    localparam int unsigned CTX_W    = bnv_pkg::XCTX_W,
+    localparam int unsigned CLINE_W  = 9
 ) (
     input logic clk,
     input logic rst_n,
@@ -14,7 +15,16 @@ module bnv_dma_h2c_sva
     input logic [FUNC_W-1:0] take_func,
     input logic [CTX_W-1:0] take_ctx,
     input logic [12:0] take_len,
+    input logic take_express,
+    input logic [6:0] take_lines,
+    input logic [CLINE_W:0] used,
+    input logic plan_valid,
+    input logic plan_space,
+    input logic plan_tag_found,
+    input logic beside,
     input logic [NUM_RTAG-1:0] alloc,
+    input logic [NUM_RTAG-1:0] express,
+    input logic [NUM_RTAG-1:0] queued,
     input logic [NUM_RTAG-1:0][2:0] state,
     input logic cpl_first,
     input logic [RTAG_W-1:0] cpl_tag,
@@ -37,6 +47,11 @@ module bnv_dma_h2c_sva
   localparam logic [2:0] TAG_READ = 3'd0;
   localparam logic [2:0] TAG_FULL = 3'd1;
   localparam logic [2:0] TAG_WRITE = 3'd2;
+  localparam int unsigned CBUF_LINES = 512;
+  localparam int unsigned EXPRESS_LINES = 64;
+  localparam int unsigned EXPRESS_TAGS = 8;
+  localparam int unsigned BULK_TAGS = NUM_RTAG - EXPRESS_TAGS;
+  localparam int unsigned BULK_LINES_BESIDE = 64;
 
   // Shadow of the fields each read was issued with, kept in flops
   logic [NUM_RTAG-1:0][FUNC_W-1:0] func_q;
@@ -61,6 +76,27 @@ module bnv_dma_h2c_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     sweep_valid && alloc[sweep_tag] |->
       (sweep_func == func_q[sweep_tag]) && (sweep_ctx == ctx_q[sweep_tag]));
+
+  // Bulk reads stay out of the express reserve
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take && !take_express |->
+      (take_tag < RTAG_W'(BULK_TAGS)) &&
+      ((used + (CLINE_W + 1)'(take_lines)) <= (CLINE_W + 1)'(CBUF_LINES - EXPRESS_LINES)));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take && !take_express && beside |->
+      ((used + (CLINE_W + 1)'(take_lines)) <= (CLINE_W + 1)'(BULK_LINES_BESIDE)));
+  assert property (@(posedge clk) disable iff (!rst_n) take && take_express |=> beside);
+  for (genvar t = BULK_TAGS; t < NUM_RTAG; t++) begin : g_reserved
+    assert property (@(posedge clk) disable iff (!rst_n) alloc[t] |-> express[t]);
+  end
+
+  // With no express read holding lines or tags, an express read of up to 4 KiB finds both
+  assert property (@(posedge clk) disable iff (!rst_n)
+    plan_valid && take_express && ((queued & express) == '0) &&
+      (take_lines <= 7'(EXPRESS_LINES)) |-> plan_space);
+  assert property (@(posedge clk) disable iff (!rst_n) plan_valid && take_express && $past(
+      rst_n && ((alloc & express) == '0) && !take
+  ) |-> plan_tag_found);
 
   // Functions with a read waiting for data or for its buffer write, from the tag states
   logic [NUM_FUNC-1:0] held_fn;
@@ -100,7 +136,16 @@ bind bnv_dma_h2c bnv_dma_h2c_sva #(
     .take_func(p2_func_q),
     .take_ctx(p2_ctx_q),
     .take_len(p2_len_q),
+    .take_express(p2_express_q),
+    .take_lines(p2_lines_q),
+    .used(used_q),
+    .plan_valid(p2_valid_q),
+    .plan_space(p2_space),
+    .plan_tag_found(tag_found),
+    .beside(beside_q),
     .alloc(alloc_q),
+    .express(express_q),
+    .queued(queued_q),
     .state(state_q),
     .cpl_first(cin_valid_q && c0_first),
     .cpl_tag(c0_tag),
