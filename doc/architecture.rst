@@ -307,6 +307,24 @@ lines) before it is sent, so completions are always accepted at line rate and RX
 read tag whose completion times out is quarantined until the completion shows up or a longer
 timer expires, so late data can never land in a new read.
 
+A function at queue depth 1 must not wait behind another function's host reads, which would
+otherwise fill the completion buffer and the tags and leave it about one issue turn in sixteen.
+``bnv_dma_h2c`` takes the express flag of each context from ``bnv_dma``, the same flag that picks
+the express ring of ``bnv_dma_c2h``, and treats the reads in the first 4 KiB of such a transfer as
+express reads. They are planned and written to the buffer ahead of bulk reads, and bulk reads leave
+4 KiB of the buffer and eight tags to them, so they are issued at once. That alone is not enough,
+because the host answers the reads it holds in any order. With 64-byte completions each line takes
+two RX beats, so 24 KiB of bulk reads that fall due together keep RX busy for about 800 cycles,
+and an express read among them can be answered last. We therefore hold bulk reads to 64 lines for
+a while after each express read, long enough to cover the gap between the commands of a
+queue-depth-1 function, so the host holds little ahead of its next transfer. This costs bulk
+throughput only beside such a function.
+
+We kept one ring with its space returned in issue order. An express read's data is written as soon
+as it is in, and only its lines wait for the bulk reads issued before it. Two rings would need a
+buffer address that wraps at a size other than a power of two in both the completion and the write
+path.
+
 Memories
 --------
 

@@ -675,6 +675,30 @@ when its tag and its space in the completion buffer are reserved, so completions
 accepted at line rate and posted writes from the host never wait behind reads. XFER_DONE is sent
 after the last AXI write response of the transfer.
 
+The completion buffer holds 512 lines of 64 bytes, and data reads use tags 96 to 255. A read is an
+express read when it starts in the first 4 KiB of a transfer whose function has no other transfer
+in a context or queued in the DMA engine, which is the rule of the express ring for
+controller-to-host transfers. Every other read is a bulk read. Contexts with an express read are
+planned first, and a context with a bulk read waiting gets one turn after every four express
+turns. Reads whose data has all arrived are written to the buffer express reads first.
+
+An express read takes one of the tags 248 to 255 while one is free, else any free tag, and it may
+use the whole buffer. Bulk reads never take tags 248 to 255, and a bulk read is issued only while
+the lines reserved in the buffer, its own included, stay within a limit. The limit is 448 lines,
+and 64 lines from the issue of an express read until 2,048 cycles after the last one. The lower
+limit keeps few bulk reads outstanding at the host beside a function at queue depth 1, because the
+host may answer the reads it holds in any order and each of them can then delay the express
+read's completions.
+
+Buffer space is returned in the order it was reserved, once the oldest read has been written or
+has failed, so the lines of an express read come back only after those of the bulk reads issued
+before it. Its data does not wait for them. Because bulk reads never hold more than 448 lines, an
+express read of up to 4 KiB finds its space whenever no earlier express read still holds lines.
+For example, when two functions keep the buffer full with 4 KiB writes and a third function at
+queue depth 1 starts a 4 KiB write at an MRRS of 512 bytes, its eight MRd take the reserved tags
+and 64 lines at once. No bulk read is then issued until the lines held, the express reads' lines
+included, leave room for it within 64.
+
 Read completion timeout
 ~~~~~~~~~~~~~~~~~~~~~~~
 
