@@ -167,6 +167,7 @@ module bnv_dma
   logic [NUM_CTX-1:0] ctx_to_ctrl;
   logic [NUM_FUNC-1:0] fn_light;
   logic [NUM_CTX-1:0] ctx_express_q;
+  logic [NUM_CTX-1:0] ctx_small;
 
   // Mover events
   logic c2h_take_valid;
@@ -387,6 +388,7 @@ module bnv_dma
       ctx_buf[c] = xfer_q[c].buf_addr;
       ctx_pos[c] = seg_pos_q[c];
       ctx_to_ctrl[c] = xfer_q[c].to_ctrl;
+      ctx_small[c] = (xfer_q[c].length <= XFER_LEN_W'(CHUNK_BYTES));
       offer[c] = busy_q[c] && !stop_q[c] && !err_q[c] && (seg_state_q[c] == SEG_RUN) &&
           (seg_rem_q[c] != '0);
       chunk_len[c] = ((xfer_q[c].length - req_pos_q[c]) > XFER_LEN_W'(CHUNK_BYTES)) ?
@@ -986,6 +988,7 @@ module bnv_dma
       .rst_n(rst_n),
       .offer(offer & ctx_to_ctrl),
       .ctx_express(ctx_express_q),
+      .ctx_small(ctx_small),
       .ctx_func(ctx_func),
       .ctx_buf(ctx_buf),
       .ctx_pos(ctx_pos),

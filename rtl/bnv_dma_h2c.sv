@@ -19,6 +19,7 @@ module bnv_dma_h2c
     // Segments offered by the contexts
     input logic [NUM_CTX-1:0] offer,
     input logic [NUM_CTX-1:0] ctx_express,
+    input logic [NUM_CTX-1:0] ctx_small,
     input logic [NUM_CTX-1:0][FUNC_W-1:0] ctx_func,
     input logic [NUM_CTX-1:0][AXI_ADDR_W-1:0] ctx_buf,
     input logic [NUM_CTX-1:0][XFER_LEN_W-1:0] ctx_pos,
@@ -95,9 +96,14 @@ module bnv_dma_h2c
   localparam int unsigned EXPRESS_TAGS = 8;
   localparam int unsigned BULK_TAGS = NUM_RTAG - EXPRESS_TAGS;
   localparam int unsigned EXPRESS_RUN = 4;
-  localparam int unsigned BULK_LINES_BESIDE = 64;
   localparam int unsigned EXPRESS_HOLD = 2048;
   localparam int unsigned HOLD_W = $clog2(EXPRESS_HOLD + 1);
+  localparam int unsigned BULK_RATE_SIXTEENTHS = 5;
+  localparam int unsigned BULK_BURST_LINES = 16;
+  localparam int unsigned CREDIT_W = 12;
+  localparam int unsigned EXPRESS_PAUSE = 192;
+  localparam int unsigned PAUSE_GAP = 512;
+  localparam int unsigned GAP_W = $clog2(PAUSE_GAP + 1);
 
   typedef enum logic [2:0] {
     TAG_READ  = 3'd0,
@@ -161,6 +167,10 @@ module bnv_dma_h2c
 
   // Planner
   logic [NUM_CTX-1:0] ctx_fast_q;
+  logic [NUM_CTX-1:0] ctx_small_q;
+  logic arm_q;
+  logic bulk_take_q;
+  logic [6:0] bulk_take_lines_q;
   logic [CTX_W-1:0] plan_rr_q;
   logic [2:0] express_run_q;
   logic plan_found;
@@ -193,7 +203,12 @@ module bnv_dma_h2c
   logic [CLINE_W:0] cbuf_need;
   logic [HOLD_W-1:0] express_hold_q;
   logic beside_q;
+  logic signed [CREDIT_W-1:0] bulk_credit_q;
+  logic [GAP_W-1:0] pause_gap_q;
+  logic paused_q;
+  logic bulk_go;
   logic p2_space;
+  logic p2_ready;
   logic p2_take;
   logic tag_found;
   logic tag_use_express;
@@ -386,11 +401,13 @@ module bnv_dma_h2c
   // late after a take, which at worst plans one read out of turn.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctx_fast_q <= '0;
+      ctx_fast_q  <= '0;
+      ctx_small_q <= '0;
     end else begin
       for (int unsigned c = 0; c < NUM_CTX; c++) begin
         ctx_fast_q[c] <= ctx_express[c] && (ctx_pos[c][XFER_LEN_W-1:12] == '0);
       end
+      ctx_small_q <= ctx_small;
     end
   end
 
@@ -489,24 +506,61 @@ module bnv_dma_h2c
   // Bulk reads leave EXPRESS_LINES of the buffer and the top EXPRESS_TAGS tags free.
   // An express read takes one of those tags first and may fill the whole buffer.
   assign cbuf_need = used_q + (CLINE_W + 1)'(p2_lines_q);
-  assign p2_space = cbuf_need <= (p2_express_q ? (CLINE_W + 1)'(CBUF_LINES) :
-      beside_q ? (CLINE_W + 1)'(BULK_LINES_BESIDE) : (CLINE_W + 1)'(CBUF_LINES - EXPRESS_LINES));
+  assign bulk_go = !paused_q && (!beside_q || (bulk_credit_q >= 0));
+  assign p2_space = p2_express_q ? (cbuf_need <= (CLINE_W + 1)'(CBUF_LINES)) :
+      (bulk_go && (cbuf_need <= (CLINE_W + 1)'(CBUF_LINES - EXPRESS_LINES)));
 
-  // The host may answer ready reads in any order, so every bulk read it holds can come ahead of
-  // an express read. For EXPRESS_HOLD cycles after each express read, bulk reads are kept to
-  // BULK_LINES_BESIDE of the buffer, so a queue-depth-1 function finds few of them at the host
-  // when its next transfer starts.
+  // The host may answer the reads it holds in any order, so every bulk read that falls due with
+  // an express read can delay it. For EXPRESS_HOLD cycles after an express read of a transfer of
+  // at most 4 KiB, bulk reads are paced to BULK_RATE_SIXTEENTHS/16 lines per cycle with bursts of
+  // BULK_BURST_LINES, below the rate at which the host answers, so no queue of them builds up at
+  // the host. Such a read also stops bulk reads for EXPRESS_PAUSE cycles, because those would
+  // fall due while its completions arrive. At most one pause starts in PAUSE_GAP cycles, so
+  // bulk reads keep most of the time beside any number of express transfers. A longer lone
+  // transfer does not arm either, or it would pace the rest of its own data. The take is
+  // registered first to keep these counters off the offer path, which is safe because takes are
+  // at least two cycles apart.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arm_q <= 1'b0;
+      bulk_take_q <= 1'b0;
+      bulk_take_lines_q <= '0;
+    end else begin
+      arm_q <= p2_take && p2_express_q && ctx_small_q[p2_ctx_q];
+      bulk_take_q <= p2_take && !p2_express_q && beside_q;
+      bulk_take_lines_q <= p2_lines_q;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       express_hold_q <= '0;
       beside_q <= 1'b0;
+      bulk_credit_q <= CREDIT_W'(BULK_BURST_LINES * 16);
+      pause_gap_q <= '0;
+      paused_q <= 1'b0;
     end else begin
-      if (p2_take && p2_express_q) begin
+      if (arm_q) begin
         express_hold_q <= HOLD_W'(EXPRESS_HOLD);
         beside_q <= 1'b1;
       end else if (express_hold_q != '0) begin
         express_hold_q <= express_hold_q - 1'b1;
         beside_q <= (express_hold_q != HOLD_W'(1));
+      end
+
+      if (bulk_take_q) begin
+        bulk_credit_q <= bulk_credit_q + CREDIT_W'(BULK_RATE_SIXTEENTHS) -
+            CREDIT_W'({bulk_take_lines_q, 4'd0});
+      end else if (bulk_credit_q < $signed(CREDIT_W'(BULK_BURST_LINES * 16))) begin
+        bulk_credit_q <= bulk_credit_q + CREDIT_W'(BULK_RATE_SIXTEENTHS);
+      end
+
+      if (arm_q && (pause_gap_q == '0)) begin
+        pause_gap_q <= GAP_W'(PAUSE_GAP);
+        paused_q <= 1'b1;
+      end else if (pause_gap_q != '0) begin
+        pause_gap_q <= pause_gap_q - 1'b1;
+        paused_q <= paused_q && (pause_gap_q != GAP_W'(PAUSE_GAP - EXPRESS_PAUSE + 1));
       end
     end
   end
@@ -514,19 +568,20 @@ module bnv_dma_h2c
   assign tag_use_express = p2_express_q && tag_express_found_q;
   assign tag_found = tag_use_express || tag_bulk_found_q;
   assign tag_free = tag_use_express ? tag_express_q : tag_bulk_q;
-  assign p2_take = p2_valid_q && offer[p2_ctx_q] && tag_found && order_push_ready && p2_space &&
-      !mrd_valid_q && bytes_push_ready && !quar_write;
+  assign p2_ready = p2_valid_q && tag_found && order_push_ready && p2_space && !mrd_valid_q &&
+      bytes_push_ready && !quar_write;
+  assign p2_take = p2_ready && offer[p2_ctx_q];
 
   assign take_valid = p2_take;
   assign take_ctx = p2_ctx_q;
   assign take_len = p2_len_q;
 
-  // Free tag search in each range, a cycle ahead. The tag taken now is left out, and a tag freed
-  // now is found a cycle later.
+  // Free tag search in each range, a cycle ahead. The tag that stage 2 may take now is left out,
+  // so the search stays off the offer path, and a tag freed now is found a cycle later.
   always_comb begin
     logic [NUM_RTAG-1:0] free;
     for (int unsigned t = 0; t < BULK_TAGS; t++) begin
-      free[t] = !alloc_q[t] && !(p2_take && !tag_use_express && (tag_bulk_q == RTAG_W'(t)));
+      free[t] = !alloc_q[t] && !(p2_ready && !tag_use_express && (tag_bulk_q == RTAG_W'(t)));
     end
     for (int unsigned t = BULK_TAGS; t < NUM_RTAG; t++) begin
       free[t] = 1'b0;
@@ -535,7 +590,7 @@ module bnv_dma_h2c
     tag_express_next_found = 1'b0;
     tag_express_next = RTAG_W'(BULK_TAGS);
     for (int t = NUM_RTAG - 1; t >= int'(BULK_TAGS); t--) begin
-      if (!alloc_q[t] && !(p2_take && tag_use_express && (tag_express_q == RTAG_W'(t)))) begin
+      if (!alloc_q[t] && !(p2_ready && tag_use_express && (tag_express_q == RTAG_W'(t)))) begin
         tag_express_next_found = 1'b1;
         tag_express_next = RTAG_W'(t);
       end
@@ -576,14 +631,17 @@ module bnv_dma_h2c
       self_cut_tag_q <= '0;
     end else begin
       self_cut_q <= p2_take && !p2_bme;
-      if (p2_take) begin
+      if (p2_ready) begin
         self_cut_tag_q <= tag_free;
       end
     end
   end
 
+  // The header register and the fields of the free tag are written whenever stage 2 is ready and
+  // only the valid bits wait for the offer, which keeps the offer path's fanout small. A tag
+  // written without a take is still free, and no reader looks at a free tag.
   always_ff @(posedge clk) begin
-    if (p2_take) begin
+    if (p2_ready) begin
       mrd_hdr_q <= '0;
       mrd_hdr_q.kind <= TX_MRD;
       mrd_hdr_q.func <= p2_func_q;
@@ -664,7 +722,7 @@ module bnv_dma_h2c
       .rd_en(cin_rd_en),
       .rd_addr(cin_rd_tag),
       .rd_data(c0_rec),
-      .wr_en(p2_take),
+      .wr_en(p2_ready),
       .wr_addr(tag_free),
       .wr_data({p2_func_q, p2_ctx_q, alloc_ptr_q, p2_off_q, p2_len_q})
   );
@@ -678,13 +736,13 @@ module bnv_dma_h2c
       .rd_en(wr_pick_go),
       .rd_addr(wr_pick),
       .rd_data(pend_rec),
-      .wr_en(p2_take),
+      .wr_en(p2_ready),
       .wr_addr(tag_free),
       .wr_data({p2_func_q, p2_ctx_q, p2_axi_line_q, alloc_ptr_q, p2_off_q, p2_len_q})
   );
 
   // The sweep copy also takes the stamp of a tag entering quarantine, and a take waits for it
-  assign time_wr_en   = p2_take || quar_write;
+  assign time_wr_en   = p2_ready || quar_write;
   assign time_wr_addr = quar_write ? err_tag_q : tag_free;
   assign time_wr_data = quar_write ? {err_func_q, err_ctx_q, now_q} : {p2_func_q, p2_ctx_q, now_q};
 
@@ -1069,13 +1127,15 @@ module bnv_dma_h2c
       end
     end else begin
       // Issue
-      if (p2_take) begin
-        alloc_q[tag_free] <= 1'b1;
+      if (p2_ready) begin
         express_q[tag_free] <= p2_express_q;
-        queued_q[tag_free] <= 1'b1;
         lines_free_q[tag_free] <= 1'b0;
         got_q[tag_free] <= 1'b0;
         state_q[tag_free] <= TAG_READ;
+      end
+      if (p2_take) begin
+        alloc_q[tag_free]  <= 1'b1;
+        queued_q[tag_free] <= 1'b1;
       end
 
       // Completions
@@ -1117,7 +1177,7 @@ module bnv_dma_h2c
       end
       for (int unsigned t = 0; t < NUM_RTAG; t++) begin
         if (alloc_q[t] && (state_q[t] == TAG_END) && !queued_q[t] &&
-            !(p2_take && (tag_free == RTAG_W'(t)))) begin
+            !(p2_ready && (tag_free == RTAG_W'(t)))) begin
           alloc_q[t] <= 1'b0;
         end
       end

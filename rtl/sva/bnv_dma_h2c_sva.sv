@@ -21,7 +21,10 @@ module bnv_dma_h2c_sva
     input logic plan_valid,
     input logic plan_space,
     input logic plan_tag_found,
+    input logic arm,
     input logic beside,
+    input logic paused,
+    input logic signed [11:0] bulk_credit,
     input logic [NUM_RTAG-1:0] alloc,
     input logic [NUM_RTAG-1:0] express,
     input logic [NUM_RTAG-1:0] queued,
@@ -51,7 +54,6 @@ module bnv_dma_h2c_sva
   localparam int unsigned EXPRESS_LINES = 64;
   localparam int unsigned EXPRESS_TAGS = 8;
   localparam int unsigned BULK_TAGS = NUM_RTAG - EXPRESS_TAGS;
-  localparam int unsigned BULK_LINES_BESIDE = 64;
 
   // Shadow of the fields each read was issued with, kept in flops
   logic [NUM_RTAG-1:0][FUNC_W-1:0] func_q;
@@ -82,10 +84,12 @@ module bnv_dma_h2c_sva
     take && !take_express |->
       (take_tag < RTAG_W'(BULK_TAGS)) &&
       ((used + (CLINE_W + 1)'(take_lines)) <= (CLINE_W + 1)'(CBUF_LINES - EXPRESS_LINES)));
+
+  // Beside express reads, bulk reads wait out the pause and are paced by their credit
+  assert property (@(posedge clk) disable iff (!rst_n) arm |=> beside);
+  assert property (@(posedge clk) disable iff (!rst_n) take && !take_express |-> !paused);
   assert property (@(posedge clk) disable iff (!rst_n)
-    take && !take_express && beside |->
-      ((used + (CLINE_W + 1)'(take_lines)) <= (CLINE_W + 1)'(BULK_LINES_BESIDE)));
-  assert property (@(posedge clk) disable iff (!rst_n) take && take_express |=> beside);
+    take && !take_express && beside |-> (bulk_credit >= 0));
   for (genvar t = BULK_TAGS; t < NUM_RTAG; t++) begin : g_reserved
     assert property (@(posedge clk) disable iff (!rst_n) alloc[t] |-> express[t]);
   end
@@ -142,7 +146,10 @@ bind bnv_dma_h2c bnv_dma_h2c_sva #(
     .plan_valid(p2_valid_q),
     .plan_space(p2_space),
     .plan_tag_found(tag_found),
+    .arm(arm_q),
     .beside(beside_q),
+    .paused(paused_q),
+    .bulk_credit(bulk_credit_q),
     .alloc(alloc_q),
     .express(express_q),
     .queued(queued_q),
