@@ -312,13 +312,20 @@ otherwise fill the completion buffer and the tags and leave it about one issue t
 ``bnv_dma_h2c`` takes the express flag of each context from ``bnv_dma``, the same flag that picks
 the express ring of ``bnv_dma_c2h``, and treats the reads in the first 4 KiB of such a transfer as
 express reads. They are planned and written to the buffer ahead of bulk reads, and bulk reads leave
-4 KiB of the buffer and eight tags to them, so they are issued at once. That alone is not enough,
-because the host answers the reads it holds in any order. With 64-byte completions each line takes
-two RX beats, so 24 KiB of bulk reads that fall due together keep RX busy for about 800 cycles,
-and an express read among them can be answered last. We therefore hold bulk reads to 64 lines for
-a while after each express read, long enough to cover the gap between the commands of a
-queue-depth-1 function, so the host holds little ahead of its next transfer. This costs bulk
-throughput only beside such a function.
+4 KiB of the buffer and eight tags to them, so they are issued at once.
+
+That alone is not enough, because the host answers the reads it holds in any order. With 64-byte
+completions each line takes two RX beats, so 24 KiB of bulk reads that fall due together keep RX
+busy for about 800 cycles, and an express read among them can be answered last. A hard cap on the
+bulk reads beside an express function would protect it too, but would hold the other functions
+far below the link rate. We pace them instead, below the rate at which the host answers, so no queue of them
+builds up at the host, and we stop them briefly when an express transfer starts, because the bulk
+reads issued in that window would fall due together with its completions. The pacing starts with
+each express read of a short transfer and lasts long enough to cover the gap between the commands
+of a queue-depth-1 function. A longer lone transfer does not start it, since the rest of its own
+data would then be paced. Stage 2 of the planner writes the read's header and tag fields whenever
+it is ready and lets only the valid bits wait for the context's offer, because the offer comes
+late from ``bnv_dma`` and the take fans out to every tag.
 
 We kept one ring with its space returned in issue order. An express read's data is written as soon
 as it is in, and only its lines wait for the bulk reads issued before it. Two rings would need a

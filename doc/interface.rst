@@ -684,11 +684,16 @@ turns. Reads whose data has all arrived are written to the buffer express reads 
 
 An express read takes one of the tags 248 to 255 while one is free, else any free tag, and it may
 use the whole buffer. Bulk reads never take tags 248 to 255, and a bulk read is issued only while
-the lines reserved in the buffer, its own included, stay within a limit. The limit is 448 lines,
-and 64 lines from the issue of an express read until 2,048 cycles after the last one. The lower
-limit keeps few bulk reads outstanding at the host beside a function at queue depth 1, because the
-host may answer the reads it holds in any order and each of them can then delay the express
-read's completions.
+the lines reserved in the buffer, its own included, stay within 448.
+
+The host may answer the reads it holds in any order, so every bulk read that falls due beside an
+express read can delay it. Express reads of a transfer of at most 4 KiB therefore hold bulk reads
+back. For 2,048 cycles after such an express read is issued, bulk reads are paced by a credit
+that grows by 5/16 of a line per cycle (20 bytes per cycle) up to 16 lines. A bulk read is issued
+only while the credit is not negative, and it takes its lines from the credit. Such an express
+read also stops bulk reads for 192 cycles, and at most one such stop begins in any 512 cycles. An
+express read of a longer transfer does neither, because the rest of that transfer is read as bulk
+reads.
 
 Buffer space is returned in the order it was reserved, once the oldest read has been written or
 has failed, so the lines of an express read come back only after those of the bulk reads issued
@@ -696,8 +701,8 @@ before it. Its data does not wait for them. Because bulk reads never hold more t
 express read of up to 4 KiB finds its space whenever no earlier express read still holds lines.
 For example, when two functions keep the buffer full with 4 KiB writes and a third function at
 queue depth 1 starts a 4 KiB write at an MRRS of 512 bytes, its eight MRd take the reserved tags
-and 64 lines at once. No bulk read is then issued until the lines held, the express reads' lines
-included, leave room for it within 64.
+and 64 lines at once. The next bulk read follows 192 cycles after the first of them, and bulk
+reads then go on at 20 bytes per cycle.
 
 Read completion timeout
 ~~~~~~~~~~~~~~~~~~~~~~~
