@@ -300,7 +300,7 @@ says otherwise. Every test that fails is in the known issues.
 | 4 KiB random reads, 64 functions at queue depth 64, 400-cycle host round trip | 3.0 M/s (133 cycles each) | 3.83 M/s (104.4 cycles each), 99.6% of the link payload rate | `make test` (`throughput_read_4k`) |
 | 4 KiB writes under the same load | none | 2.44 M/s (163.9 cycles each) | `make test` (`throughput_write_4k`) |
 | 128 KiB random reads under the same load, data rate over 65,536 cycles with the window of 512 commands in the back end | 90% of the link payload rate | 39.38 B/cycle, 100.0% of the link payload rate | `make test` (`throughput_read_128k`) |
-| 128 KiB writes, 64 functions at queue depth 4, same window | none | 24.41 B/cycle, 62.0% of the link payload rate | `make test` (`throughput_write_128k`) |
+| 128 KiB writes, 64 functions at queue depth 4, same window | none | 23.77 B/cycle, 60.4% of the link payload rate | `make test` (`throughput_write_128k`) |
 | Doorbell to back-end dispatch, idle, controller cycles | 80 | 34 | `make test` (`latency_idle`) |
 | Same, raw, with the host model's SQE read included | none | 435 to 467 | `make test` (`latency_idle`) |
 | Doorbell to back-end dispatch at queue depth 1 beside 63 functions running 4 KiB reads, link-bound with the window full (511.0 of 512 in flight), p99 of 437 commands, controller cycles | 400 | 39 (p50 37, worst 44) | `make test` (`latency_loaded`, twin) |
@@ -312,6 +312,7 @@ says otherwise. Every test that fails is in the known issues.
 | Same with a back end that takes every COMMAND at once and starts one every 160 cycles (511.4 of 512 in flight), controller cycles | 400 | 35 (p50 35, worst 35) over 260 commands, raw p99 437 | `make test` (`latency_loaded_backend_hold`, twin) |
 | Same over 1,000 commands (511.4 of 512 in flight), controller cycles | 400 | 34 (p50 34, worst 37), raw p99 436 | `make test-long` (`latency_loaded_backend_hold`) |
 | Queue-depth-1 function on cached translations beside a function whose 4 KiB reads always miss (64 in flight, translations answered after 2,000 cycles), p99 against a run without it, doorbell to back-end dispatch (controller cycles) and COMMAND to CQE | no move (the test allows 16 and 80 cycles) | 34 alone and 38 beside it, 170 alone and 210 beside it, no translation request of its own | `make test` (`ats_miss_flood`) |
+| Queue-depth-1 function's 4 KiB writes on cached translations beside four functions whose translations are answered after 2,000 cycles (two reading and two writing, 64 commands each in flight), COMMAND to CQE p99 against a run alone | no move (the test allows 80 cycles) | 660 alone and 681 beside them, reads 170 and 232 | `make test` (`xlat_ctx_hold`) |
 | FLR done after ABORT_ACK, 62 other VFs running 4 KiB reads at queue depth 64 | 20,000 cycles | 7,426 cycles | `make test` (`flr_containment_full`, twin) |
 | Other functions' completions together in a 60,000-cycle FLR window against one without | within 5% | within 0.17% | `make test` (`flr_containment_full`, twin) |
 | Each other function's completions in a 300,000-cycle FLR window against one without | within 5% | missed, 6.25% (function 63, 48 and 45 commands), with the 62 functions together at 2,873 and 2,872 (see the known issues) | `make test-long` (`flr_containment_full`) |
@@ -347,7 +348,7 @@ says otherwise. Every test that fails is in the known issues.
 | Queue-depth-1 doorbell to grant beside 7 saturated functions | none | 28 cycles (above the bench's own limit of 24, see the known issues) | `make test` (`arb:qd1_load`) |
 | DMA controller-to-host, beats per cycle at the TX port | none | 0.997, 0.991 with a PRP1 offset | `make test` (`dma:dma_rate_c2h`) |
 | DMA queue-depth-1 function's worst XFER to XFER_DONE, alone and beside a function that fills the bulk ring, write port ready 60% of cycles (cycles) | none (the bench allows 48 cycles of growth) | 161 to 170 alone and 190 to 197 beside it, and 180 to 182 and 229 to 231 with the other ports ready 85% of cycles (one seed past the allowance, see the known issues) | `make test` (`dma:dma_express`, `dma:dma_express_stall`) |
-| DMA host-to-controller, beats per cycle at the AXI port | none | 0.959 | `make test` (`dma:dma_rate_h2c`) |
+| DMA host-to-controller, beats per cycle at the AXI port | none | 0.955 | `make test` (`dma:dma_rate_h2c`) |
 | RTL lines and branches covered by the top-level list | 90% each | 98.4% and 97.1%, in the clean-clone `.ci/run` | `make coverage` |
 | Test plan cover points hit | all | 100 of 100, in the clean-clone `.ci/run` | `make coverage` |
 
@@ -363,14 +364,14 @@ The port delays count from the clock arrival at one of the block's own flops, wh
 ideal clocks and the corner's insertion delay once the clock tree is built, because a port is
 driven or sampled by a flop on the same tree. Every input is driven by a BUFx2 and buffered
 before the design repair, and every output carries 3.9 fF, so that a unit buffers the fanout of
-its own inputs. Only the rows of `bnv_pcie_tx`, `bnv_pcie_rx`, `bnv_prp`, `bnv_dma` and `bnv_dma_c2h` were timed that way. The other
+its own inputs. Only the rows of `bnv_pcie_tx`, `bnv_pcie_rx`, `bnv_prp`, `bnv_dma`, `bnv_dma_c2h` and `bnv_dma_h2c` were timed that way. The other
 rows come from the earlier form, with ideal input drivers, which on `bnv_pcie_tx` gave 58 ps more
 slack.
 
 | Unit | Worst slack | Cells | Area (square microns) | Flop bits | Macros | Largest part | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | `bnv_track` | +68 ps with the express SQE stream, from the entry RAM read row to the list pointer (+133 ps before it) | 127,043 | 68,490 | 15,702 | 190 register files | Entry RAM, 45,500 square microns of macros | `make synth-unit UNIT=bnv_track` |
-| `bnv_dma_h2c` | +243 ps (-199 ps before its read tag table moved into RAM) | 71,707 | 28,081 | 8,407 | 70 register files | Completion buffer and read tag copies in macros | `make synth-unit UNIT=bnv_dma_h2c` |
+| `bnv_dma_h2c` | +109 ps, from the `offer` input through the planner's express pick to `p1_buf_line_q` (+243 ps before the express reads, -199 ps before its read tag table moved into RAM) | 73,114 | 28,322 | 8,662 | 70 register files | Completion buffer and read tag copies in macros | `make synth-unit UNIT=bnv_dma_h2c` |
 | `bnv_regs` (with `bnv_regs_db`) | +751 ps | 91,627 | 17,081 | 15,130 | 18 | Register arrays and the per-function select, 68,181 cells | `make synth-unit UNIT=bnv_regs` |
 | `bnv_regs_db` | +567 ps | 8,140 | 5,905 | 843 | 18 | Two size-and-valid RAMs | `make synth-unit UNIT=bnv_regs_db` |
 | `bnv_qctx` | +727 ps | 29,896 | 13,349 | 2,757 | 36 | SQ and CQ RAMs | `make synth-unit UNIT=bnv_qctx` |
@@ -383,7 +384,7 @@ slack.
 | `bnv_cpl_msix` | +410 ps | 104,825 | 26,910 | 11,742 | 50 register files (409,600 bits) | Per-vector arrays and their decodes, 12,736 square microns, then the MSI-X table (32 macros) and the coalescing stamps (16 macros, 17 of 64 bits used) | `make synth-unit UNIT=bnv_cpl_msix` |
 | `bnv_cpl` (with `bnv_cpl_hold` and `bnv_cpl_msix`) | -3 ps (TNS -3 ps), from the `life_fn_gen` input to the `cpl_track_free_tag` output, on the RTL before the tag free gained its flop, and +173 ps on its worst register path (`ring_head_q`) | 185,484 | 51,204 | 24,307 | 99 register files | `bnv_cpl_msix`, 104,291 cells and 26,758 square microns (50 macros) | `make synth-unit UNIT=bnv_cpl` |
 | `bnv_cpl` (with `bnv_cpl_hold`, `bnv_cpl_msix` left out) | +345 ps, from the `atc_cpl_rsp` input to the `cpl_life_fatal_valid` output | 80,357 | 24,264 | 12,574 | 49 register files | The 49 macros of the CQ context, CQE ring, tail and phase, and held-tag links, 13,485 square microns | The flow's synthesis with `bnv_cpl_msix` as a black box and the unit timing script, not a make target, because the whole unit did not finish in time |
-| `bnv_dma` (with `bnv_dma_c2h`, `bnv_dma_h2c`, `bnv_dma_queue` and `bnv_dma_park`) | +47 ps (TNS 0) with driven inputs and loaded outputs, from a context's busy flag (`busy_q`) through the host-to-controller mover's take to the context's byte position. Before the park store it gave +201 ps on the same path from `stop_q` | 385,782 | 113,275 | 39,291 | 242 register files | XFER queue (140 macros), the host-to-controller mover (70 macros), the park store (10 macros) and the 16 transfer contexts | `make synth-unit UNIT=bnv_dma` |
+| `bnv_dma` (with `bnv_dma_c2h`, `bnv_dma_h2c`, `bnv_dma_queue` and `bnv_dma_park`) | +151 ps (TNS 0) with driven inputs and loaded outputs, from the host-to-controller mover's planned read length (`p2_lines_q`) through its buffer space check and take to the context's byte position. Before the mover wrote its header and tag fields ahead of the offer it gave -32 ps, and +47 ps before the express reads, on the path from a context's busy flag (`busy_q`) through the take | 388,916 | 113,610 | 39,537 | 242 register files | XFER queue (140 macros), the host-to-controller mover (70 macros), the park store (10 macros) and the 16 transfer contexts | `make synth-unit UNIT=bnv_dma` |
 | `bnv_dma_c2h` | +103 ps with driven inputs and loaded outputs, from the `offer` input through the planner's pick to `p1_mps_q` (-112 ps from `ctx_pos` before each context's ring was registered, and -65 ps at `axi_araddr` before each ring's read burst was worked out ahead of the ring pick) | 59,263 | 13,206 | 6,302 | 22 register files | The two staging rings in two banks of 8 macros, a transmit queue of 3 macros for each ring, and the planner and stream logic | `make synth-unit UNIT=bnv_dma_c2h` |
 | `bnv_pcie_tx` | +476 ps with driven and buffered inputs, from `dma_tx_wr_valid` to `cpl_tx_ready` (+449 ps before the PRP read report) | 12,239 | 1,471 | 1,280 | 0 | The six-way select of 512-bit client beats into the hold register and the header and beat registers | `make synth-unit UNIT=bnv_pcie_tx` |
 | `bnv_arb_sq` | +416 ps, from the pointer RAM through stage B to `c_ptr_q` (-272 ps before the fetch done was registered and its counts moved into RAM) | 26,306 (was 116,691) | 14,764 (was 23,576) | 2,904 | 42 register files | Pointer, CQ and configuration RAMs and three count RAMs of 16 lanes, with the 1,088 SQ valid bits left in flops | `make synth-unit UNIT=bnv_arb_sq` |
