@@ -307,6 +307,31 @@ lines) before it is sent, so completions are always accepted at line rate and RX
 read tag whose completion times out is quarantined until the completion shows up or a longer
 timer expires, so late data can never land in a new read.
 
+A function at queue depth 1 must not wait behind another function's host reads, which would
+otherwise fill the completion buffer and the tags and leave it about one issue turn in sixteen.
+``bnv_dma_h2c`` takes the express flag of each context from ``bnv_dma``, the same flag that picks
+the express ring of ``bnv_dma_c2h``, and treats the reads in the first 4 KiB of such a transfer as
+express reads. They are planned and written to the buffer ahead of bulk reads, and bulk reads leave
+4 KiB of the buffer and eight tags to them, so they are issued at once.
+
+That alone is not enough, because the host answers the reads it holds in any order. With 64-byte
+completions each line takes two RX beats, so 24 KiB of bulk reads that fall due together keep RX
+busy for about 800 cycles, and an express read among them can be answered last. A hard cap on the
+bulk reads beside an express function would protect it too, but would hold the other functions
+far below the link rate. We pace them instead, below the rate at which the host answers, so no queue of them
+builds up at the host, and we stop them briefly when an express transfer starts, because the bulk
+reads issued in that window would fall due together with its completions. The pacing starts with
+each express read of a short transfer and lasts long enough to cover the gap between the commands
+of a queue-depth-1 function. A longer lone transfer does not start it, since the rest of its own
+data would then be paced. Stage 2 of the planner writes the read's header and tag fields whenever
+it is ready and lets only the valid bits wait for the context's offer, because the offer comes
+late from ``bnv_dma`` and the take fans out to every tag.
+
+We kept one ring with its space returned in issue order. An express read's data is written as soon
+as it is in, and only its lines wait for the bulk reads issued before it. Two rings would need a
+buffer address that wraps at a size other than a power of two in both the completion and the write
+path.
+
 Memories
 --------
 
