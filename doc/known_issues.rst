@@ -57,21 +57,18 @@ Failing tests
   cycles, so a 300,000-cycle window holds 45 to 48 of function 63's CQEs depending only on where it
   starts, and every loaded function varies by 2 or 3. The per-function 5% check is therefore finer
   than such a window can resolve. The check has not been changed.
-* ``top:top:xlat_ctx_hold:seed_four_tenants`` expects ``f4 4 KiB write at queue depth 1, COMMAND to
-  CQE p99``: beside four functions at queue depth 64 whose translations are held for 2,000 cycles,
-  the queue-depth-1 function waits at most 15 cycles for a transfer context, and its 4 KiB reads
-  stay within the allowance of 80 cycles (p99 233 against 170 alone). Its 4 KiB writes do not
-  (p99 1,517 against 660 alone). Their host reads share the host-to-controller mover's read issue,
-  which goes round robin over the 16 contexts, its completion buffer and its read tags with the
-  other functions' reads. The same load with every translation answered at once gives 1,762 for
-  writes and 326 for reads, so the cause is the shared mover and not the translations.
-* ``top:top:xlat_ctx_hold_mid:seed_four_tenants`` expects ``f4 4 KiB write at queue depth 1, COMMAND
-  to CQE p99``: the same with the loading functions' 16 KiB transfers part-way through when their
-  translations are held. Writes reach a p99 of 1,361 against 652 alone, reads 246 against 170.
-* ``top:top:xlat_ctx_hold_reset:seed_four_tenants`` expects ``f4 4 KiB write at queue depth 1,
-  COMMAND to CQE p99``: the same as ``xlat_ctx_hold`` with an FLR of function 2 while its transfers
-  wait for translations. Writes reach a p99 of 1,223 against 653 alone, reads 231 against 170, and
-  the FLR ends within its bound of 20,000 cycles after ABORT_ACK.
+* ``top:top:qd1_beside_flood:seed_five_tenants`` expects ``f4 4 KiB write at queue depth 1, COMMAND
+  to CQE p99``: beside two functions reading and two writing 4 KiB at queue depth 64, with no ATS and
+  the link at its Gen5 x4 rate, the queue-depth-1 function's 4 KiB writes reach a COMMAND-to-CQE p99
+  of 1,526 against 649 alone, and its reads 619 against 176 (allowance 80). Its XFERs wait p99 441
+  cycles for a transfer context, because functions 0 to 3 hold all 16 at the reset ``XCTX_LIMIT``
+  of 4 and the DMA queue gives function 4 a context only at its turn. The host then returns its
+  completions p99 1,157 cycles after its last MRd, against 506 alone, while the bulk writes run at
+  21.6 B/cycle. The load reached 95.4% and 54.9% of the link payload rate.
+* ``top:top:qd1_beside_flood_big:seed_five_tenants`` expects ``f4 4 KiB write at queue depth 1,
+  COMMAND to CQE p99``: with 128 KiB load commands, function 4 waits p99 10,306 cycles from XFER to
+  its first MRd, almost all of it for a transfer context, and its writes reach a p99 of 11,140
+  against 651 alone.
 * ``top:top:latency_loaded_backend:seed_gentle_rain`` expects ``p99 1019 controller cycles, target
   400``: with the back end taking one COMMAND every 160 cycles beside 63 loaded functions, the
   queue-depth-1 function's doorbell-to-dispatch latency is above the 400-cycle p99 target: p99 1,019
@@ -311,6 +308,12 @@ Weaknesses
   ``QUARANTINE_TIMEOUT``, the tag can be freed and given to a new read while the old one still waits
   to be sent. At the reset values that needs a stall of more than 100,000 cycles plus the
   quarantine time. No test stalls TX that long.
+* For 2,048 cycles after an express host read of a transfer of at most 4 KiB, bulk
+  host-to-controller reads are paced to 20 B/cycle, and they stop for 192 cycles at most once in
+  512. Other functions' writes therefore run at about half the link beside a function that writes
+  at queue depth 1, which keeps that function's write latency within 80 cycles of alone. Buffer
+  space still returns in issue order, so a lost bulk completion also stops express reads once their
+  4 KiB reserve is used.
 * The host-to-controller mover returns completion-buffer space in issue order, so a read whose
   completion is lost keeps the space of every later read, of every function, until READ_TIMEOUT
   (100,000 cycles at the reset value). Once it times out and is quarantined it holds nothing.
