@@ -65,7 +65,7 @@ Failing tests
   of 4 and the DMA queue gives function 4 a context only at its turn. The host then returns its
   completions p99 1,157 cycles after its last MRd, against 506 alone, while the bulk writes run at
   21.6 B/cycle. The load reached 95.4% and 54.9% of the link payload rate.
-* ``top:top:qd1_beside_flood_big:seed_five_tenants`` expects ``f4 4 KiB write at queue depth 1,
+* ``long:top:qd1_beside_flood_big:seed_five_tenants`` expects ``f4 4 KiB write at queue depth 1,
   COMMAND to CQE p99``: with 128 KiB load commands, function 4 waits p99 10,306 cycles from XFER to
   its first MRd, almost all of it for a transfer context, and its writes reach a p99 of 11,140
   against 651 alone.
