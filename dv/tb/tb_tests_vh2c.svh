@@ -7,6 +7,13 @@ class qd1_figures;
   longint read_xfer[$];
   longint write_xfer[$];
   longint dispatch[$];
+  // Where a transfer's time goes at the ports: for a read the start and spread of its data
+  // MWr, for a write the start and spread of its data MRd and the wait for their last completion
+  longint mwr_start[$];
+  longint mwr_spread[$];
+  longint mrd_start[$];
+  longint mrd_spread[$];
+  longint cpl_wait[$];
 endclass
 
 class tb_tests_vh2c extends tb_tests_atc;
@@ -22,6 +29,10 @@ class tb_tests_vh2c extends tb_tests_atc;
   longint unsigned probe_base;
   // Function 4 doorbells at which each loaded function had a transfer open in the back end
   int open_at[int];
+  // Function 4's MWr, data MRd and data completions at the ports, by the cycle of their sop beat
+  longint probe_mwr[$];
+  longint probe_mrd[$];
+  longint probe_cpl[$];
 
   function new(tb_env env);
     super.new(env);
@@ -55,6 +66,26 @@ class tb_tests_vh2c extends tb_tests_atc;
     return open;
   endfunction
 
+  task port_watch();
+    bit [TLP_W-1:0] tx;
+    bit [TLP_W-1:0] rx;
+    forever begin
+      @(posedge vif.clk);
+      tx = vif.pcie_tx_data;
+      rx = vif.pcie_rx_data;
+      if (vif.pcie_tx_valid && vif.pcie_tx_ready && vif.pcie_tx_sop &&
+          env.pcie.rid_of.exists(PROBE_FN) && tx[63:48] == env.pcie.rid_of[PROBE_FN]) begin
+        if (tx[31:24] == TLP_MWR32 || tx[31:24] == TLP_MWR64)
+          probe_mwr.push_back(longint'(cyc));
+        if ((tx[31:24] == TLP_MRD32 || tx[31:24] == TLP_MRD64) && tx[47:40] >= DATA_TAG_BASE)
+          probe_mrd.push_back(longint'(cyc));
+      end
+      if (vif.pcie_rx_valid && vif.pcie_rx_ready && vif.pcie_rx_sop &&
+          int'(vif.pcie_rx_func) == PROBE_FN && rx[31:24] == TLP_CPLD && rx[79:72] >= DATA_TAG_BASE)
+        probe_cpl.push_back(longint'(cyc));
+    end
+  endtask
+
   // Function 4 alternates reads and writes, one command at a time
   task probe_phase(string what, qd1_figures figures);
     open_at.delete();
@@ -64,6 +95,9 @@ class tb_tests_vh2c extends tb_tests_atc;
       host_cmd c = probe_cmd(to_host);
       cycles(int'(rng.range(50, 150)));
       for (int f = LOAD_FIRST; f <= LOAD_LAST; f++) if (open_transfers(f) > 0) open_at[f]++;
+      probe_mwr.delete();
+      probe_mrd.delete();
+      probe_cpl.delete();
       host.submit(c);
       host.wait_done(c, PROBE_LIMIT);
       tb_check(c.status == ST_SUCCESS, $sformatf(
@@ -77,11 +111,21 @@ class tb_tests_vh2c extends tb_tests_atc;
       figures.dispatch.push_back(c.dispatch_cycle - c.db_cycle -
                                  (c.fetch_cpl_cycle - c.fetch_mrd_cycle));
       if (to_host) begin
+        longint data[$] = probe_mwr.find(t) with (t >= c.xfer_cycle && t < c.cqe_sop_cycle);
+        tb_check(data.size() > 0, $sformatf("%s: no data MWr seen for f%0d cid %0d", what,
+                                            PROBE_FN, c.cid));
         figures.reads.push_back(c.cqe_sop_cycle - c.dispatch_cycle);
         figures.read_xfer.push_back(c.xfer_done_cycle - c.xfer_cycle);
+        figures.mwr_start.push_back(data[0] - c.xfer_cycle);
+        figures.mwr_spread.push_back(data[$] - data[0]);
       end else begin
+        tb_check(probe_mrd.size() > 0 && probe_cpl.size() > 0, $sformatf(
+                 "%s: no data MRd or completion seen for f%0d cid %0d", what, PROBE_FN, c.cid));
         figures.writes.push_back(c.cqe_sop_cycle - c.dispatch_cycle);
         figures.write_xfer.push_back(c.xfer_done_cycle - c.xfer_cycle);
+        figures.mrd_start.push_back(probe_mrd[0] - c.xfer_cycle);
+        figures.mrd_spread.push_back(probe_mrd[$] - probe_mrd[0]);
+        figures.cpl_wait.push_back(probe_cpl[$] - probe_mrd[$]);
       end
     end
   endtask
@@ -101,6 +145,17 @@ class tb_tests_vh2c extends tb_tests_atc;
             percentile(figures.dispatch, 0.99),
             figures.reads.size(),
             figures.writes.size()
+            ));
+    tb_info($sformatf(
+            "%s %s: f%0d reads XFER to first MWr p99 %0.0f, first to last MWr p99 %0.0f, writes XFER to first MRd p99 %0.0f, first to last MRd p99 %0.0f, last MRd to last completion p99 %0.0f",
+            test,
+            what,
+            PROBE_FN,
+            percentile(figures.mwr_start, 0.99),
+            percentile(figures.mwr_spread, 0.99),
+            percentile(figures.mrd_start, 0.99),
+            percentile(figures.mrd_spread, 0.99),
+            percentile(figures.cpl_wait, 0.99)
             ));
   endfunction
 
@@ -127,6 +182,9 @@ class tb_tests_vh2c extends tb_tests_atc;
     host.fill_reads = !big;
     for (int f = LOAD_FIRST; f <= LOAD_LAST; f++) setup_fn(f, 1, 128, 128);
     setup_fn(PROBE_FN, 1);
+    fork
+      port_watch();
+    join_none
     probe_base = host.fns[PROBE_FN].next_page + 64'h10_0000;
 
     // Warm function 4's queues and data pages
