@@ -105,6 +105,7 @@ module bnv_dma
   localparam int unsigned ID_W = $clog2(NUM_ID);
   localparam int unsigned WAIT_W = 7;
   localparam int unsigned PARK_WAIT = 64;
+  localparam int unsigned RESERVE_CTX = 2;
 
   typedef enum logic [2:0] {
     SEG_NONE  = 3'd0,
@@ -140,6 +141,8 @@ module bnv_dma
   logic [NUM_FUNC-1:0][CTX_W:0] fn_ctx_q;
   logic [NUM_FUNC-1:0] fn_can_start;
   logic [NUM_FUNC-1:0] fn_queued;
+  logic [NUM_FUNC-1:0] fn_single;
+  logic [NUM_FUNC-1:0] fn_express;
   logic [NUM_FUNC-1:0] h2c_fn_busy;
 
   // Queue and allocation
@@ -158,6 +161,7 @@ module bnv_dma
   logic done_from_dead;
   logic [CTX_W-1:0] free_ctx;
   logic [CTX_W:0] free_count;
+  logic bulk_room;
 
   // Per-context views for the movers
   logic [NUM_CTX-1:0] offer;
@@ -311,7 +315,8 @@ module bnv_dma
       .pop_xfer(pop_xfer),
       .pop_aborted(pop_aborted),
       .pop_flush(pop_flush),
-      .fn_queued(fn_queued)
+      .fn_queued(fn_queued),
+      .fn_single(fn_single)
   );
 
   // Every queued XFER of a function in reset is of an old generation
@@ -350,6 +355,9 @@ module bnv_dma
   // Context allocation, counting the pop that is being placed this cycle. The room with and
   // without that pop is worked out from flops, and the popped function only selects between the
   // two, because pop_xfer comes late from the queue RAM and fans out widely.
+  // The last RESERVE_CTX free contexts are kept for express XFERs, those of a function with no
+  // transfer in a context or parked and nothing else queued. While a resume waits, an express XFER
+  // may still start when only the reserve is free, because the resume then cannot go.
   always_comb begin
     logic free_one;
     logic free_two;
@@ -366,18 +374,26 @@ module bnv_dma
     free_one = (free_count != '0);
     free_two = (free_count > (CTX_W + 1)'(1));
     ctx_room = pop_valid ? free_two : free_one;
+    bulk_room = pop_valid ? (free_count > (CTX_W + 1)'(RESERVE_CTX + 1)) :
+        (free_count > (CTX_W + 1)'(RESERVE_CTX));
     for (int unsigned f = 0; f < NUM_FUNC; f++) begin
       logic [CTX_W:0] limit;
       logic room_now;
       logic room_after_pop;
       logic pop_here;
+      logic start_now;
+      logic start_after_pop;
       limit = (fw_fn_cfg[f].xctx_limit == '0) ? (CTX_W + 1)'(1) : fw_fn_cfg[f].xctx_limit;
       room_now = (fn_ctx_q[f] < limit);
       room_after_pop = ((fn_ctx_q[f] + 1'b1) < limit);
       pop_here = pop_valid && (pop_xfer.func == FUNC_W'(f));
-      fn_can_start[f] = (pop_here ? room_after_pop : room_now) && ctx_room && !fn_wait[f] &&
-          !resume_hold;
-      fn_ready[f] = fn_queued[f] && room_now && !fn_wait[f] && !fn_flush[f];
+      fn_express[f] = (fn_ctx_q[f] == '0) && fn_single[f];
+      start_now = fn_express[f] ? (ctx_room && (!resume_hold || !bulk_room)) :
+          (room_now && bulk_room && !resume_hold);
+      start_after_pop = room_after_pop && bulk_room && !resume_hold;
+      fn_can_start[f] = (pop_here ? start_after_pop : start_now) && !fn_wait[f];
+      fn_ready[f] = fn_queued[f] && room_now && !fn_wait[f] && !fn_flush[f] &&
+          !(fn_express[f] && (free_count != '0));
     end
   end
 
@@ -403,8 +419,8 @@ module bnv_dma
   end
 
   // Parking. A context that has waited PARK_WAIT cycles for its translation and has nothing else in
-  // flight is parked when no context is free and another function has a transfer ready, or a parked
-  // transfer waits to resume. The choice is registered and checked again before the write.
+  // flight is parked when only the reserve is free and another function has a transfer ready, or a
+  // parked transfer waits to resume. The choice is registered and checked again before the write.
   always_comb begin
     for (int unsigned f = 0; f < NUM_FUNC; f++) begin
       fn_reset[f] = (life_fn_state[f] == FN_RESET);
@@ -440,7 +456,8 @@ module bnv_dma
       park_sel_q <= 1'b0;
       park_ctx_q <= '0;
     end else begin
-      park_sel_q <= !park_sel_q && park_pick_found && (free_count == '0) && park_room;
+      park_sel_q <= !park_sel_q && park_pick_found &&
+          (free_count <= (CTX_W + 1)'(RESERVE_CTX)) && park_room;
       if (park_pick_found) begin
         park_ctx_q <= park_pick_ctx;
       end
@@ -480,7 +497,7 @@ module bnv_dma
       .fn_reset(fn_reset),
       .fn_fail(fn_fail),
       .life_fn_gen(life_fn_gen),
-      .ctx_room(ctx_room),
+      .ctx_room(bulk_room),
       .resume_hold(resume_hold),
       .resume_valid(resume_valid),
       .resume_data(resume_data),

@@ -38,7 +38,8 @@ module bnv_dma_queue
     output xfer_req_t pop_xfer,
     output logic pop_aborted,
     output logic pop_flush,
-    output logic [NUM_FUNC-1:0] fn_queued
+    output logic [NUM_FUNC-1:0] fn_queued,
+    output logic [NUM_FUNC-1:0] fn_single
 );
 
   logic run_q;
@@ -370,6 +371,7 @@ module bnv_dma_queue
   always_comb begin
     for (int unsigned f = 0; f < NUM_FUNC; f++) begin
       fn_queued[f] = (count_q[f] != '0);
+      fn_single[f] = (count_q[f] == CNT_W'(1'b1));
     end
   end
 

@@ -2,8 +2,12 @@
 module bnv_dma_sva
   import bnv_pkg::*;
 #(
-    parameter  int unsigned NUM_TAG = bnv_pkg::FULL_NUM_TAG,
-    localparam int unsigned NUM_CTX = bnv_pkg::NUM_XCTX
+    parameter int unsigned NUM_FUNC = bnv_pkg::FULL_NUM_FUNC,
+    parameter int unsigned NUM_TAG = bnv_pkg::FULL_NUM_TAG,
+    parameter int unsigned RESERVE_CTX = 2,
+    localparam int unsigned NUM_CTX = bnv_pkg::NUM_XCTX,
+    localparam int unsigned FUNC_IDX_W = (NUM_FUNC > 1) ? $clog2(NUM_FUNC) : 1,
+    localparam int unsigned CNT_W = $clog2(NUM_TAG) + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -70,7 +74,16 @@ module bnv_dma_sva
     input logic resume_valid,
     input logic resume_ctx_busy,
     input logic park_go,
-    input logic park_ctx_idle
+    input logic park_ctx_idle,
+    input logic pop_valid,
+    input logic [FUNC_W-1:0] pop_func,
+    input logic [XCTX_W:0] free_count,
+    input logic [XCTX_W-1:0] free_ctx_index,
+    input logic free_ctx_busy,
+    input logic resume_hold,
+    input logic [NUM_FUNC-1:0][XCTX_W:0] fn_ctx,
+    input logic [NUM_FUNC-1:0][CNT_W-1:0] fn_count,
+    input logic [NUM_FUNC-1:0] fn_can_start
 );
 
   localparam int unsigned TAG_IDX_W = $clog2(NUM_TAG);
@@ -178,10 +191,66 @@ module bnv_dma_sva
   // Only a context waiting for its translation with nothing else in flight is parked
   assert property (@(posedge clk) disable iff (!rst_n) park_go |-> park_ctx_idle);
 
+  // Express reserve. A function with nothing in a context or parked and one XFER queued is express,
+  // judged in the cycle that picks the XFER, and each context remembers whether it was filled so.
+  logic [NUM_FUNC-1:0] express;
+  logic [NUM_FUNC-1:0] express_q;
+  logic [NUM_CTX-1:0] held_q;
+  logic [XCTX_W:0] held_count;
+  logic pop_express;
+
+  always_comb begin
+    for (int unsigned f = 0; f < NUM_FUNC; f++) begin
+      express[f] = (fn_ctx[f] == '0) && (fn_count[f] == CNT_W'(1));
+    end
+    if (pop_valid) begin
+      express[pop_func[FUNC_IDX_W-1:0]] = 1'b0;
+    end
+    held_count = '0;
+    for (int unsigned c = 0; c < NUM_CTX; c++) begin
+      held_count = held_count + (XCTX_W + 1)'(held_q[c] && busy[c]);
+    end
+  end
+
+  assign pop_express = express_q[pop_func[FUNC_IDX_W-1:0]];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      express_q <= '0;
+      held_q <= '0;
+    end else begin
+      express_q <= express;
+      held_q <= held_q & busy;
+      for (int unsigned c = 0; c < NUM_CTX; c++) begin
+        if (!busy[c] && (pop_live || resume_valid) && (free_ctx_index == XCTX_W'(c))) begin
+          held_q[c] <= pop_live && pop_express;
+        end
+      end
+    end
+  end
+
+  // Every placement finds a free context, and only an express XFER takes one of the reserve
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pop_live |-> (free_count != '0) && !free_ctx_busy);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pop_live && !pop_express |-> free_count > (XCTX_W + 1)'(RESERVE_CTX));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    resume_valid |-> free_count > (XCTX_W + 1)'(RESERVE_CTX));
+
+  // The reserve is either free or held by express transfers, so an express XFER never waits for
+  // another function's transfer to end
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (free_count + held_count) >= (XCTX_W + 1)'(RESERVE_CTX));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !pop_valid && !resume_hold && (held_count < (XCTX_W + 1)'(RESERVE_CTX)) |->
+      ((express & ~fn_can_start) == '0));
+
 endmodule
 
 bind bnv_dma bnv_dma_sva #(
-    .NUM_TAG(NUM_TAG)
+    .NUM_FUNC(NUM_FUNC),
+    .NUM_TAG(NUM_TAG),
+    .RESERVE_CTX(RESERVE_CTX)
 ) u_bnv_dma_sva (
     .clk(clk),
     .rst_n(rst_n),
@@ -251,5 +320,14 @@ bind bnv_dma bnv_dma_sva #(
     .park_ctx_idle(busy_q[park_ctx_q] && !stop_q[park_ctx_q] && !err_q[park_ctx_q] &&
                    (seg_state_q[park_ctx_q] == SEG_XWAIT) && !chunk_open_q[park_ctx_q] &&
                    (outst_q[park_ctx_q] == '0) &&
-                   !(wr_hdr_pend_q && (wr_hdr_ctx_q == park_ctx_q)))
+                   !(wr_hdr_pend_q && (wr_hdr_ctx_q == park_ctx_q))),
+    .pop_valid(pop_valid),
+    .pop_func(pop_xfer.func),
+    .free_count(free_count),
+    .free_ctx_index(free_ctx),
+    .free_ctx_busy(busy_q[free_ctx]),
+    .resume_hold(resume_hold),
+    .fn_ctx(fn_ctx_q),
+    .fn_count(u_queue.count_q),
+    .fn_can_start(fn_can_start)
 );
