@@ -289,6 +289,24 @@ from the cursor. A chunk request that left the DMA engine just before the stop c
 such a walk. Its block that was chosen but not sent when the bit dropped is then given back to the
 ring instead of failing the walk, and the walk reads it again to close the chunk.
 
+We keep the last two free transfer contexts for express XFERs, so that a function at queue depth 1
+never waits for another function's transfer to end. The allocation counts the free contexts from
+the busy flags, less the pop that is being placed. A function with no context, nothing parked and
+exactly one XFER queued (``fn_single`` from the queue) may start whenever a context is free, and
+any other function only while more than two are free and it is below its ``XCTX_LIMIT``. The
+deficit round robin is left as it was. A function held back by the reserve is simply not eligible,
+so the turn passes to the express function, or the round ends and gives it its quantum. The same
+condition, seen one pop later as ``fn_light``, sends the transfer's first segments to the express
+ring of the controller-to-host mover. For example, with functions 0 to 3 at queue depth 64 holding
+14 contexts, a 4 KiB XFER of function 4 finds two contexts free and is popped a few cycles after
+it arrives, and its MWr then pass the bulk ring's.
+
+A resume from the park store needs the same room as an ordinary pop. The queue stops picking while
+a resume waits, so that no pop takes the context that the resume counts on, but an express XFER is
+still picked when only the reserve is free, because the resume cannot go then and the two never
+meet on one context. Parking starts once no more than the reserve is free, and an express XFER
+counts as a function waiting for a context only when none is free.
+
 The DMA engine's translation requests take ids from a pool of 64 in ``bnv_dma_park``, not the
 number of their context, so an answer finds its transfer whether the transfer holds a context
 or has been parked. The park store is a RAM addressed by the id that the parked transfer waits

@@ -565,6 +565,17 @@ A round ends when no function that can take a context has deficit left. Every fu
 queued XFERs then adds its quantum, up to two quanta, and keeps a debt, while a function with
 none loses a positive deficit. Inside a function, XFERs start in the order they arrived.
 
+Two of the contexts are kept for express XFERs. An XFER is express when its function has no
+transfer in a context or in the park store and no other XFER queued, which is the case for a
+function at queue depth 1. Every other XFER, and every parked transfer that resumes, takes a
+context only while more than two are free, and an express XFER may take any free context. The
+express XFER still waits for its function's turn and deficit, but while only the reserve is free
+no other function can take a context, so its turn comes, or the round ends, within a few cycles.
+A function therefore holds at most 14 contexts, whatever its ``XCTX_LIMIT``. For example, when
+functions 0 to 3 each keep 64 XFERs queued with ``XCTX_LIMIT`` at 4, they hold 14 contexts between
+them, and a 4 KiB XFER of function 4 at queue depth 1 takes one of the two free contexts a few
+cycles after it arrives instead of waiting for one of their transfers to end.
+
 This order matters for the shares. The arbiter's per-function cap holds each function to about
 its weighted share of the admission window, so over time a function is granted no faster than its
 transfers start. For example, with 64 backlogged functions of weights 1 to 8 and 4 KiB reads,
@@ -572,18 +583,21 @@ a weight-8 function must start 8 transfers per round while it may hold only 4 co
 
 A transfer that waits long for the translation of a data page gives up its context. This
 happens once the translation has been outstanding for 64 cycles, while the transfer has no PRP
-chunk open and nothing in either data mover, and only when no context is free and either another
-function has an XFER ready to start or a parked transfer is ready to resume. The transfer's state
+chunk open and nothing in either data mover, and only when at most the two reserved contexts are
+free and either another function waits for a context or a parked transfer is ready to resume. An
+express XFER counts as waiting only when no context is free. The transfer's state
 then goes to a park store, which holds up to 48 transfers. A parked transfer still counts against
 its function's ``XCTX_LIMIT``, and while a function has a parked transfer whose translation is
 outstanding, the turn skips it and it keeps its deficit, as at its context limit. Once the
 translation is answered, the transfer takes the next free context ahead of every queued XFER and
-goes on where it stopped, and its next chunk is walked from the tag's cursor. A parked transfer
+goes on where it stopped, and its next chunk is walked from the tag's cursor. While it waits for a
+context outside the reserve, express XFERs still take the reserved ones. A parked transfer
 that was stopped, or whose translation was refused, is answered with XFER_DONE straight from the
 park store without a context, and a good translation it holds is released once. For example,
-when functions 0 to 3 each hold 4 contexts with transfers whose data pages miss, function 5's
-XFER takes a context as soon as one of those transfers has waited 64 cycles, instead of after a
-whole ATS round trip, and functions 0 to 3 start no further transfer until their answers arrive.
+when functions 0 to 3 hold the 14 unreserved contexts with transfers whose data pages miss,
+function 5's next XFER at queue depth 64 takes a context as soon as one of those transfers has
+waited 64 cycles, instead of after a whole ATS round trip, and functions 0 to 3 start no further
+transfer until their answers arrive.
 
 PRP walk
 ~~~~~~~~

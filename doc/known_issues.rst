@@ -379,8 +379,8 @@ Weaknesses
   that is stopped while it waits for its translation in a context is not parked, and it holds the
   context until the answer arrives. The DMA bench's ``dma_xlate_hold`` covers three missing
   functions and a fourth function's transfers, and no test fills the park store. Answered parked
-  transfers resume ahead of every queued XFER, so a queue-depth-1 function's XFER also waits
-  behind every parked transfer that is ready to resume.
+  transfers resume ahead of every queued XFER while more than the two reserved contexts are free,
+  so a queue-depth-1 function's XFER can wait a few cycles behind them.
 * Hardware admin commands wait while function resets or enables use the queue context store, so a
   stream of resets of other functions delays a Create or Delete by one queue clear per reset. The
   length of such a delay has not been measured.
