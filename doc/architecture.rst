@@ -290,16 +290,19 @@ such a walk. Its block that was chosen but not sent when the bit dropped is then
 ring instead of failing the walk, and the walk reads it again to close the chunk.
 
 We keep the last two free transfer contexts for express XFERs, so that a function at queue depth 1
-never waits for another function's transfer to end. The allocation counts the free contexts from
-the busy flags, less the pop that is being placed. A function with no context, nothing parked and
-exactly one XFER queued (``fn_single`` from the queue) may start whenever a context is free, and
-any other function only while more than two are free and it is below its ``XCTX_LIMIT``. The
-deficit round robin is left as it was. A function held back by the reserve is simply not eligible,
-so the turn passes to the express function, or the round ends and gives it its quantum. The same
-condition, seen one pop later as ``fn_light``, sends the transfer's first segments to the express
-ring of the controller-to-host mover. For example, with functions 0 to 3 at queue depth 64 holding
-14 contexts, a 4 KiB XFER of function 4 finds two contexts free and is popped a few cycles after
-it arrives, and its MWr then pass the bulk ring's.
+never waits for another function's transfer to end. The allocation counts the free contexts from the
+busy flags, less the pop that is being placed. A function with no context, nothing parked and
+exactly one XFER queued (``fn_single`` from the queue) may start whenever a context is free, and any
+other function only while more than two are free and it is below its ``XCTX_LIMIT``. The queue picks
+an express XFER the way it picks a flush, from a candidate registered a cycle ahead and checked
+again, and it neither moves the turn nor charges the deficit for it. Inside the turns, an express
+function without deficit would end the round while the functions held back by the reserve still had
+deficit, and the turn would jump to the express function's place, which starves the functions just
+before it under a steady load. The same condition, seen one pop later as ``fn_light``, sends the
+transfer's first segments to the express ring of the controller-to-host mover. For example, with
+functions 0 to 3 at queue depth 64 holding 14 contexts, a 4 KiB XFER of function 4 finds two
+contexts free and is popped a few cycles after it reaches the queue, and its MWr then pass the bulk
+ring's.
 
 A resume from the park store needs the same room as an ordinary pop. The queue stops picking while
 a resume waits, so that no pop takes the context that the resume counts on, but an express XFER is

@@ -565,16 +565,18 @@ A round ends when no function that can take a context has deficit left. Every fu
 queued XFERs then adds its quantum, up to two quanta, and keeps a debt, while a function with
 none loses a positive deficit. Inside a function, XFERs start in the order they arrived.
 
-Two of the contexts are kept for express XFERs. An XFER is express when its function has no
-transfer in a context or in the park store and no other XFER queued, which is the case for a
-function at queue depth 1. Every other XFER, and every parked transfer that resumes, takes a
-context only while more than two are free, and an express XFER may take any free context. The
-express XFER still waits for its function's turn and deficit, but while only the reserve is free
-no other function can take a context, so its turn comes, or the round ends, within a few cycles.
-A function therefore holds at most 14 contexts, whatever its ``XCTX_LIMIT``. For example, when
-functions 0 to 3 each keep 64 XFERs queued with ``XCTX_LIMIT`` at 4, they hold 14 contexts between
-them, and a 4 KiB XFER of function 4 at queue depth 1 takes one of the two free contexts a few
-cycles after it arrives instead of waiting for one of their transfers to end.
+Two of the contexts are kept for express XFERs. An XFER is express when its function has no transfer
+in a context or in the park store and no other XFER queued, which is the case for a function at
+queue depth 1. Every other XFER, and every parked transfer that resumes, takes a context only while
+more than two are free, so a function holds at most 14 contexts whatever its ``XCTX_LIMIT``. An
+express XFER takes any free context. It starts outside the turns, after the flush of a function in
+reset and ahead of the turn holder, lowest function number first, and it is charged to no deficit,
+so the turn and every deficit stay as they were. This gives no function more than one transfer
+outside the turns, because an express transfer is its function's only one. An express XFER that its
+own function's turn reaches first starts and is charged as usual. For example, when functions 0 to 3
+each keep 64 XFERs queued with ``XCTX_LIMIT`` at 4, they hold 14 contexts between them, and a 4 KiB
+XFER of function 4 at queue depth 1 takes one of the two free contexts a few cycles after it arrives
+instead of waiting for one of their transfers to end.
 
 This order matters for the shares. The arbiter's per-function cap holds each function to about
 its weighted share of the admission window, so over time a function is granted no faster than its

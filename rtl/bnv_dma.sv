@@ -140,6 +140,7 @@ module bnv_dma
   // Per-function counters
   logic [NUM_FUNC-1:0][CTX_W:0] fn_ctx_q;
   logic [NUM_FUNC-1:0] fn_can_start;
+  logic [NUM_FUNC-1:0] fn_can_express;
   logic [NUM_FUNC-1:0] fn_queued;
   logic [NUM_FUNC-1:0] fn_single;
   logic [NUM_FUNC-1:0] fn_express;
@@ -308,6 +309,7 @@ module bnv_dma
       .done_valid(dma_track_done_valid && dma_track_done_ready),
       .done_tag(dma_track_done.tag),
       .fn_can_start(fn_can_start),
+      .fn_can_express(fn_can_express),
       .fn_flush(fn_flush),
       .pop_room(!dead_valid_q),
       .fw_fn_cfg(fw_fn_cfg),
@@ -356,8 +358,9 @@ module bnv_dma
   // without that pop is worked out from flops, and the popped function only selects between the
   // two, because pop_xfer comes late from the queue RAM and fans out widely.
   // The last RESERVE_CTX free contexts are kept for express XFERs, those of a function with no
-  // transfer in a context or parked and nothing else queued. While a resume waits, an express XFER
-  // may still start when only the reserve is free, because the resume then cannot go.
+  // transfer in a context or parked and nothing else queued, which the queue starts outside the
+  // turns. While a resume waits, an express XFER may still start when only the reserve is free,
+  // because the resume then cannot go.
   always_comb begin
     logic free_one;
     logic free_two;
@@ -383,15 +386,17 @@ module bnv_dma
       logic pop_here;
       logic start_now;
       logic start_after_pop;
+      logic express_now;
       limit = (fw_fn_cfg[f].xctx_limit == '0) ? (CTX_W + 1)'(1) : fw_fn_cfg[f].xctx_limit;
       room_now = (fn_ctx_q[f] < limit);
       room_after_pop = ((fn_ctx_q[f] + 1'b1) < limit);
       pop_here = pop_valid && (pop_xfer.func == FUNC_W'(f));
       fn_express[f] = (fn_ctx_q[f] == '0) && fn_single[f];
-      start_now = fn_express[f] ? (ctx_room && (!resume_hold || !bulk_room)) :
-          (room_now && bulk_room && !resume_hold);
+      start_now = room_now && bulk_room && !resume_hold;
       start_after_pop = room_after_pop && bulk_room && !resume_hold;
+      express_now = fn_express[f] && ctx_room && (!resume_hold || !bulk_room);
       fn_can_start[f] = (pop_here ? start_after_pop : start_now) && !fn_wait[f];
+      fn_can_express[f] = !pop_here && express_now;
       fn_ready[f] = fn_queued[f] && room_now && !fn_wait[f] && !fn_flush[f] &&
           !(fn_express[f] && (free_count != '0));
     end

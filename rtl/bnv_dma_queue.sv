@@ -6,7 +6,9 @@
 // round ends when no function that can start has deficit left, and each function with queued XFERs
 // then gets weight x 4 KiB.
 // A function in reset is flushed ahead of the turns, one XFER every other cycle, because its
-// XFERs are all dead and must not wait for contexts that other functions hold.
+// XFERs are all dead and must not wait for contexts that other functions hold. An express XFER
+// also starts outside the turns and is not charged, so that it moves neither the turn nor any
+// function's deficit.
 module bnv_dma_queue
   import bnv_pkg::*;
 #(
@@ -27,8 +29,10 @@ module bnv_dma_queue
     input logic done_valid,
     input logic [TAG_W-1:0] done_tag,
 
-    // Functions that may take a context now, functions to flush and room for a dead pop
+    // Functions that may take a context now, by turn or as express, functions to flush and room
+    // for a dead pop
     input logic [NUM_FUNC-1:0] fn_can_start,
+    input logic [NUM_FUNC-1:0] fn_can_express,
     input logic [NUM_FUNC-1:0] fn_flush,
     input logic pop_room,
     input fn_cfg_t [NUM_FUNC-1:0] fw_fn_cfg,
@@ -103,11 +107,17 @@ module bnv_dma_queue
   logic flush_valid_q;
   logic [FUNC_IDX_W-1:0] flush_q;
   logic flush_go;
+  logic [NUM_FUNC-1:0] express_want;
+  logic express_found;
+  logic express_valid_q;
+  logic [FUNC_IDX_W-1:0] express_q;
+  logic express_go;
   logic turn_hold;
   logic [TAG_IDX_W-1:0] pop_head;
   logic pop_s0;
   logic pop_s1_q;
   logic pop_s1_flush_q;
+  logic pop_s1_express_q;
   logic [FUNC_IDX_W-1:0] pop_s1_func_q;
   logic pop_s1_succ_q;
   logic [TAG_IDX_W-1:0] pop_s1_tag_q;
@@ -219,13 +229,15 @@ module bnv_dma_queue
   // XCTX_LIMIT to the limit per round. A pop is charged one cycle later, when its length comes out
   // of the RAM, so no pick is made while a pop is in stage 1; a context is held for hundreds of
   // cycles, so one pop every two cycles is plenty. The next function and the flush candidate are
-  // searched a cycle ahead, registered and checked again when used. Turns stand still while a
-  // flush pops or a dead pop would find no room.
+  // searched a cycle ahead, registered and checked again when used, and so is the express
+  // candidate. Turns stand still while a flush or an express XFER pops or a dead pop would find no
+  // room.
   always_comb begin
     for (int unsigned f = 0; f < NUM_FUNC; f++) begin
-      eligible[f]   = (count_q[f] != '0) && fn_can_start[f] && !fn_flush[f];
-      owed[f]       = eligible[f] && (deficit_q[f] > 0);
-      flush_want[f] = (count_q[f] != '0) && fn_flush[f];
+      eligible[f]     = (count_q[f] != '0) && fn_can_start[f] && !fn_flush[f];
+      owed[f]         = eligible[f] && (deficit_q[f] > 0);
+      flush_want[f]   = (count_q[f] != '0) && fn_flush[f];
+      express_want[f] = (count_q[f] != '0) && fn_can_express[f] && !fn_flush[f];
     end
     for (int unsigned f = 0; f < NUM_FUNC; f++) begin
       after[f] = owed[f] && (FUNC_IDX_W'(f) >= turn_q);
@@ -234,11 +246,21 @@ module bnv_dma_queue
     next_func = (after != '0) ? first_func(after) : first_func(owed);
     flush_found = (flush_want != '0);
     flush_go = !pop_s1_q && pop_room && flush_valid_q && flush_want[flush_q];
-    turn_hold = pop_s1_q || refill_q || !pop_room || flush_go;
+    express_found = (express_want != '0);
+    express_go = !pop_s1_q && pop_room && !flush_go && express_valid_q && express_want[express_q];
+    turn_hold = pop_s1_q || refill_q || !pop_room || flush_go || express_go;
     hold_owed = eligible[turn_q] && (deficit_q[turn_q] > 0);
     pick_found = !turn_hold && (hold_owed || (next_valid_q && owed[next_q]));
-    pick_func = flush_go ? flush_q : (hold_owed ? turn_q : next_q);
-    pop_head = flush_go ? head_q[flush_q] : (hold_owed ? head_q[turn_q] : head_q[next_q]);
+    if (flush_go) begin
+      pick_func = flush_q;
+      pop_head  = head_q[flush_q];
+    end else if (express_go) begin
+      pick_func = express_q;
+      pop_head  = head_q[express_q];
+    end else begin
+      pick_func = hold_owed ? turn_q : next_q;
+      pop_head  = hold_owed ? head_q[turn_q] : head_q[next_q];
+    end
     refill = !turn_hold && (eligible != '0) && (owed == '0);
   end
 
@@ -259,7 +281,7 @@ module bnv_dma_queue
     end
   end
 
-  assign pop_s0 = pick_found || flush_go;
+  assign pop_s0 = pick_found || flush_go || express_go;
   assign pop_lines = xfer_rd_data.length + XFER_LEN_W'(63);
   assign charge = DEF_W'(pop_lines[XFER_LEN_W-1:6]);
 
@@ -272,14 +294,18 @@ module bnv_dma_queue
       next_q <= '0;
       pop_s1_q <= 1'b0;
       pop_s1_flush_q <= 1'b0;
+      pop_s1_express_q <= 1'b0;
       pop_s1_func_q <= '0;
       pop_s1_succ_q <= 1'b0;
       pop_s1_tag_q <= '0;
       flush_valid_q <= 1'b0;
       flush_q <= '0;
+      express_valid_q <= 1'b0;
+      express_q <= '0;
     end else begin
       pop_s1_q <= pop_s0;
       pop_s1_flush_q <= flush_go;
+      pop_s1_express_q <= express_go;
       refill_q <= refill;
       next_valid_q <= next_found;
       if (next_found) begin
@@ -289,6 +315,10 @@ module bnv_dma_queue
       if (flush_found) begin
         flush_q <= first_func(flush_want);
       end
+      express_valid_q <= express_found;
+      if (express_found) begin
+        express_q <= first_func(express_want);
+      end
       if (pick_found) begin
         turn_q <= pick_func;
       end
@@ -297,8 +327,8 @@ module bnv_dma_queue
         pop_s1_succ_q <= (count_q[pick_func] > CNT_W'(1'b1));
         pop_s1_tag_q  <= pop_head;
       end
-      // An XFER that moves no data is not charged
-      if (pop_s1_q && !pop_s1_flush_q && !pop_aborted) begin
+      // An XFER that moves no data is not charged, nor is an express one
+      if (pop_s1_q && !pop_s1_flush_q && !pop_s1_express_q && !pop_aborted) begin
         deficit_q[pop_s1_func_q] <= deficit_q[pop_s1_func_q] - charge;
       end
       if (refill_q) begin

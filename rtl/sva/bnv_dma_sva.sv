@@ -83,7 +83,7 @@ module bnv_dma_sva
     input logic resume_hold,
     input logic [NUM_FUNC-1:0][XCTX_W:0] fn_ctx,
     input logic [NUM_FUNC-1:0][CNT_W-1:0] fn_count,
-    input logic [NUM_FUNC-1:0] fn_can_start
+    input logic [NUM_FUNC-1:0] fn_can_express
 );
 
   localparam int unsigned TAG_IDX_W = $clog2(NUM_TAG);
@@ -243,7 +243,7 @@ module bnv_dma_sva
     (free_count + held_count) >= (XCTX_W + 1)'(RESERVE_CTX));
   assert property (@(posedge clk) disable iff (!rst_n)
     !pop_valid && !resume_hold && (held_count < (XCTX_W + 1)'(RESERVE_CTX)) |->
-      ((express & ~fn_can_start) == '0));
+      ((express & ~fn_can_express) == '0));
 
 endmodule
 
@@ -329,5 +329,5 @@ bind bnv_dma bnv_dma_sva #(
     .resume_hold(resume_hold),
     .fn_ctx(fn_ctx_q),
     .fn_count(u_queue.count_q),
-    .fn_can_start(fn_can_start)
+    .fn_can_express(fn_can_express)
 );

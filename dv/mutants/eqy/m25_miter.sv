@@ -317,7 +317,7 @@ module m25_miter
   always_comb begin
     same_cut = (gold.pop_valid == gate.pop_valid) && (gold.pop_xfer == gate.pop_xfer) &&
         (gold.pop_aborted == gate.pop_aborted) && (gold.pop_flush == gate.pop_flush) &&
-        (gold.fn_queued == gate.fn_queued) &&
+        (gold.fn_queued == gate.fn_queued) && (gold.fn_single == gate.fn_single) &&
         (gold_track_dma_xfer_ready == gate_track_dma_xfer_ready);
     same_cut = same_cut && (gold.c2h_take_valid == gate.c2h_take_valid) &&
         (gold.c2h_take_ctx == gate.c2h_take_ctx) && (gold.c2h_take_len == gate.c2h_take_len) &&
@@ -374,7 +374,7 @@ module m25_miter
       (gold.ctx_pos == gate.ctx_pos) && (gold.seg_addr_q == gate.seg_addr_q) &&
       (gold.seg_rem_q == gate.seg_rem_q) && (gold.seg_at_q == gate.seg_at_q) &&
       (gold.seg_epoch_q == gate.seg_epoch_q) && (gold.ctx_express_q == gate.ctx_express_q) &&
-      (gold.fn_can_start == gate.fn_can_start) &&
+      (gold.fn_can_start == gate.fn_can_start) && (gold.fn_can_express == gate.fn_can_express) &&
       (gold.fn_flush == gate.fn_flush) &&
       (gold.h2c_bytes_ready == gate.h2c_bytes_ready) &&
       (gold_dma_track_done_valid == gate_dma_track_done_valid) &&
