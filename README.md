@@ -346,7 +346,7 @@ says otherwise. Every test that fails is in the known issues.
 | Arbiter grant rate under full load | 1 every 2 cycles | 0.50 per cycle | `make test` (`arb:grant_rate`) |
 | Queue-depth-1 doorbell to grant beside 7 saturated functions | none | 28 cycles (above the bench's own limit of 24, see the known issues) | `make test` (`arb:qd1_load`) |
 | DMA controller-to-host, beats per cycle at the TX port | none | 0.997, 0.991 with a PRP1 offset | `make test` (`dma:dma_rate_c2h`) |
-| DMA queue-depth-1 function's worst XFER to XFER_DONE, alone and beside a function that fills the bulk ring, write port ready 60% of cycles (cycles) | none (the bench allows 48 cycles of growth) | 161 to 170 alone and 190 to 197 beside it, and 180 to 182 and 229 to 231 with the other ports ready 85% of cycles (one seed past the allowance, see the known issues) | `make test` (`dma:dma_express`, `dma:dma_express_stall`) |
+| DMA queue-depth-1 function's worst XFER to XFER_DONE, alone and beside a function that fills the bulk ring, write port ready 60% of cycles (cycles) | none (the bench allows 48 cycles of growth) | 159 to 164 alone and 197 to 203 beside it, and 174 to 177 and 212 to 238 with the other ports ready 85% of cycles (one seed past the allowance, see the known issues) | `make test` (`dma:dma_express`, `dma:dma_express_stall`) |
 | DMA host-to-controller, beats per cycle at the AXI port | none | 0.959 | `make test` (`dma:dma_rate_h2c`) |
 | RTL lines and branches covered by the top-level list | 90% each | 98.4% and 97.1%, in the clean-clone `.ci/run` | `make coverage` |
 | Test plan cover points hit | all | 100 of 100, in the clean-clone `.ci/run` | `make coverage` |
