@@ -242,20 +242,21 @@ Checks
 * The control outputs are checked for X only by ``make gate-x``, outside CI, because the
   top-level tests run in Verilator, which simulates two states. On this release the reduced-size
   netlist leaves reset with every control output known in each of 2,000 cycles (README, gate-level
-  reset check). Its inputs stay idle, so an X that traffic could carry from an unreset flop or an
+  checks). Its inputs stay idle, so an X that traffic could carry from an unreset flop or an
   unwritten RAM word to a control output is not checked.
-* The synthesized netlist has not passed a top-level test, which a release needs. ``make
-  gate-test`` builds the top-level testbench in Verilator against the reduced-size netlist of
-  ``make gate-x`` (863,069 cells on this release), with the macro models and the flow's ASAP7 cell
-  models, and runs ``end_to_end``. The bound checkers are left out, because they name RTL signals.
-  The same build on the RTL at those sizes (``syn/gate_test.sh`` with ``rtl``) passes
-  ``end_to_end`` in 10,319 cycles. Verilator takes the cell models as they are, UDP flops
-  included, and the testbench binds to the netlist's ports with only the three size parameters
-  unmatched. The build itself outgrows the machine. Held to 9 GB, Verilator stopped with
-  ``std::bad_alloc`` after 52 seconds. Scaled from a 9,273-cell netlist of ``bnv_pcie_tx`` mapped
-  to the same library (about 36 KB, 1.7 CPU-milliseconds of Verilator and 5 CPU-milliseconds of
-  C++ compile per cell), the whole netlist needs about 30 GB and 100 CPU-minutes before the test
-  starts.
+* ``make gate-test`` fails, so the synthesized netlist has not passed a top-level test, which a
+  release needs. The reduced-size netlist of ``make gate-x`` (931,090 cells on this release) now
+  builds in Verilator unit by unit (README, gate-level checks), and ``end_to_end`` on it stops at
+  cycle 556 with ``bnv_model: ERROR: function 0: CQE SQID 0 CID 0x0216 status 0x0001, expected
+  0x0000``, an admin command that completes with Invalid Command Opcode. The RTL at the same sizes
+  passes in 10,319 cycles, and so does the RTL built the same way, as one library with its 13
+  units as hier_blocks, so the block wrappers alone do not explain the failure. Whether it comes
+  from the netlist itself or from the cell models under Verilator's two states has not been
+  found. The model that ran was built in steps while the script changed. It kept the netlist's
+  escaped module names, so every unit also held the blocks below it, and the script as it stands,
+  which makes the names plain, has not been run from start to end. The build took about 86
+  CPU-minutes of Verilator and 2 CPU-hours of compile, with a peak of 9.5 GB in the pass that
+  reads the whole netlist, and the netlist simulates at about 13 cycles per CPU-second.
 * The full-CQ rule and the phase check run as concurrent assertions only through
   ``bnv_top_ring_fv_sva`` (room in the CQ counted from accepted head doorbells). The host model of
   the testbench checks the phase it finds at every slot.

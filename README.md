@@ -65,7 +65,7 @@ every Verilator build compiles with two.
 | `make synth-unit UNIT=<module>` | The same flow on one module at its default parameters, timed at the slow corner (outside CI) |
 | `make pnr` | OpenROAD flow layout of the reduced-size configuration (outside CI) |
 | `make gate-x` | Synthesis of the reduced-size configuration, and its netlist simulated from X through reset in Icarus Verilog, failing on a control output that is not 0 or 1 (outside CI) |
-| `make gate-test` | The top-level test `end_to_end` on the netlist of `make gate-x` in Verilator, with the ASAP7 cell models and without the bound checkers (outside CI, and it does not yet build on a 24 GB machine) |
+| `make gate-test` | The top-level test `end_to_end` on the netlist of `make gate-x` in Verilator, with the ASAP7 cell models and without the bound checkers, built unit by unit (outside CI, and it fails on this release) |
 | `make pnr-unit UNIT=<module>` | OpenROAD flow layout of one module at its default parameters, on a die sized by `UNIT_UTIL` (percent, 8 by default) so that its perimeter holds every pin (outside CI) |
 | `make pnr-report UNIT=<module>` | Stage reached, cells, area, utilization, macros, router DRC count, and worst setup and hold slack with TNS at both corners of a unit layout, "not reached" for a stage the run has not reached (outside CI) |
 
@@ -572,7 +572,7 @@ The unit runs do not check these shares, because they give every input the same 
 whole-chip run times the chains as linked, and its route list names the units that each worst
 path passes through.
 
-### Gate-level reset check
+### Gate-level checks
 
 `make gate-x` checks that the synthesized logic leaves reset with every control output known,
 which the top-level tests cannot show because Verilator simulates two states. It synthesizes
@@ -594,9 +594,27 @@ The first X of each port is printed with its cycle after the release, and any X 
 Data outputs such as `pcie_tx_data` and `axi_wdata` are still X after reset in this run, as the
 unreset datapath flops behind them should be.
 
+`make gate-test` runs the top-level test `end_to_end` (seed_gentle_rain, with the plusargs of the
+top-level list) in Verilator on the netlist that `make gate-x` synthesizes. Its six commands of
+function 0 go one at a time from doorbell to MSI-X, through PRP1 alone, PRP1 and PRP2, and a PRP
+list, each once in each direction, and the scoreboards check them against the reference model as
+in every top-level test. The testbench is the top-level one with the macro models and the flow's
+ASAP7 cell models, UDP flops included, and without the bound checkers, which name RTL signals.
+Because Verilator simulates two states, this run checks function and not X. `syn/gate_test.sh
+BUILD_DIR rtl` makes the same build on the RTL at the same sizes.
+
+The whole netlist in one Verilator run would need about 30 GB, so the script builds it unit by
+unit. It writes every module of the netlist to a file of its own, under a plain name, and makes
+every unit of `bnv_top` and every module with at least 10,000 cells of its own a `hier_block` (36
+on this release), which Verilator verilates and compiles alone. Verilator does not accept a
+`hier_block` in a run with delays, and the testbench has them, so `bnv_top` is first built as a
+library (`--lib-create`) that the testbench build links. Only the first pass of that build reads
+the whole netlist, and each block run reads its own modules only.
+
 | Run | Cells | Area (square microns) | Macros | Synthesis | Simulation | Result |
 | --- | --- | --- | --- | --- | --- | --- |
 | `make gate-x` | 830,031 | 164,380 | 199 register files | 2,473 s (1,876 CPU-seconds, 2.2 GB) | 16 minutes with the compile, 3.4 GB | every control output known in all 2,000 cycles |
+| `make gate-test` | 931,090 | 180,086 | 212 register files | 2,807 s (2,651 CPU-seconds, 2.4 GB) | about 86 CPU-minutes of Verilator and 2 CPU-hours of C++ compile, 9.5 GB, then 13 cycles per CPU-second | `end_to_end` fails at cycle 556 (see the known issues) |
 
 ## Known issues
 
