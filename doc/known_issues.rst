@@ -60,15 +60,17 @@ Failing tests
 * ``top:top:qd1_beside_flood:seed_five_tenants`` expects ``f4 4 KiB write at queue depth 1, COMMAND
   to CQE p99``: beside two functions reading and two writing 4 KiB at queue depth 64, with no ATS and
   the link at its Gen5 x4 rate, the queue-depth-1 function's 4 KiB writes reach a COMMAND-to-CQE p99
-  of 1,526 against 649 alone, and its reads 619 against 176 (allowance 80). Its XFERs wait p99 441
-  cycles for a transfer context, because functions 0 to 3 hold all 16 at the reset ``XCTX_LIMIT``
-  of 4 and the DMA queue gives function 4 a context only at its turn. The host then returns its
-  completions p99 1,157 cycles after its last MRd, against 506 alone, while the bulk writes run at
-  21.6 B/cycle. The load reached 95.4% and 54.9% of the link payload rate.
+  of 1,021 against 648 alone (allowance 80), though their p50 stays at 655 against 636. Its reads
+  pass (220 against 175). The function takes a reserved transfer context at once, and its first MRd
+  leaves 36 cycles after the XFER against 24 alone. The tail is the wait from its last MRd to its
+  last completion, p99 849 against 506, while about 26 KB of the other functions' reads are
+  outstanding at the host model, which answers due reads in random order. Beside it the load moved
+  18.70 B/cycle from the host, 47.5% of the link payload rate, so the test's own floor of 50% would
+  fail next, because bulk host reads are paced beside express ones (see the weaknesses).
 * ``long:top:qd1_beside_flood_big:seed_five_tenants`` expects ``f4 4 KiB write at queue depth 1,
-  COMMAND to CQE p99``: with 128 KiB load commands, function 4 waits p99 10,306 cycles from XFER to
-  its first MRd, almost all of it for a transfer context, and its writes reach a p99 of 11,140
-  against 651 alone.
+  COMMAND to CQE p99``: the same test beside 128 KiB load commands. Before the express context
+  reserve and express host reads, function 4 waited p99 10,306 cycles from XFER to its first MRd
+  for a transfer context, and its writes reached a p99 of 11,140 against 651 alone.
 * ``top:top:latency_loaded_backend:seed_gentle_rain`` expects ``p99 1019 controller cycles, target
   400``: with the back end taking one COMMAND every 160 cycles beside 63 loaded functions, the
   queue-depth-1 function's doorbell-to-dispatch latency is above the 400-cycle p99 target: p99 1,019
