@@ -312,7 +312,7 @@ says otherwise. Every test that fails is in the known issues.
 | Same with a back end that takes every COMMAND at once and starts one every 160 cycles (511.4 of 512 in flight), controller cycles | 400 | 35 (p50 34, worst 37) over 260 commands, raw p99 437 | `make test` (`latency_loaded_backend_hold`, twin) |
 | Same over 1,000 commands (511.4 of 512 in flight), controller cycles | 400 | 34 (p50 34, worst 37), raw p99 436 | `make test-long` (`latency_loaded_backend_hold`) |
 | Queue-depth-1 function on cached translations beside a function whose 4 KiB reads always miss (64 in flight, translations answered after 2,000 cycles), p99 against a run without it, doorbell to back-end dispatch (controller cycles) and COMMAND to CQE | no move (the test allows 16 and 80 cycles) | 34 alone and 38 beside it, 170 alone and 210 beside it, no translation request of its own | `make test` (`ats_miss_flood`) |
-| Queue-depth-1 function's 4 KiB writes on cached translations beside four functions whose translations are answered after 2,000 cycles (two reading and two writing, 64 commands each in flight), COMMAND to CQE p99 against a run alone | no move (the test allows 80 cycles) | 660 alone and 681 beside them, reads 170 and 232 | `make test` (`xlat_ctx_hold`) |
+| Queue-depth-1 function's 4 KiB writes on cached translations beside four functions whose translations are answered after 2,000 cycles (two reading and two writing, 64 commands each in flight), COMMAND to CQE p99 against a run alone | no move (the test allows 80 cycles) | 655 alone and 675 beside them, reads 169 and 226 | `make test` (`xlat_ctx_hold`) |
 | FLR done after ABORT_ACK, 62 other VFs running 4 KiB reads at queue depth 64 | 20,000 cycles | 7,409 cycles | `make test` (`flr_containment_full`, twin) |
 | Other functions' completions together in a 60,000-cycle FLR window against one without | within 5% | within 0.17% | `make test` (`flr_containment_full`, twin) |
 | Each other function's completions in a 300,000-cycle FLR window against one without | within 5% | missed, 6.25% (function 63, 48 and 45 commands), with the 62 functions together at 2,873 and 2,872 (see the known issues) | `make test-long` (`flr_containment_full`) |
