@@ -291,6 +291,13 @@ Checks
 Weaknesses
 ----------
 
+* An express XFER (its function has nothing in a transfer context, nothing parked and only this
+  XFER queued) takes one of two reserved contexts outside the DMA queue's turns and is not charged
+  to the function's deficit. A function whose XFERs reach the DMA engine one at a time is therefore
+  served outside the deficit round robin of transfer starts. Its commands are still held to its
+  share by the arbiter's cap, and no test measures how far such a function can exceed its byte
+  share. Every other XFER, and every resume from the park store, starts only while more than two
+  contexts are free, so one function holds at most 14 contexts whatever its ``XCTX_LIMIT``.
 * A queue-depth-1 function's MWr go through an express staging ring of their own, so they no
   longer wait behind another function's planned MWr, but its buffer reads still wait for the bulk
   reads already issued (at most 32 lines and one burst), and a bulk MWr leaves whenever the express
