@@ -71,6 +71,12 @@ Failing tests
   COMMAND to CQE p99``: the same test beside 128 KiB load commands. Before the express context
   reserve and express host reads, function 4 waited p99 10,306 cycles from XFER to its first MRd
   for a transfer context, and its writes reached a p99 of 11,140 against 651 alone.
+* ``top:top:reset_walk_flr_xfer:seed_gentle_rain`` expects ``function 8: CSTS read 0x1, expected
+  0x0``: an FLR that comes 3 cycles after the CC.EN = 1 write of function 8 was accepted leaves
+  CSTS.RDY set once the FLR is done, where every register of the function must be back at its reset
+  value. The test waits a random 0 to 24 cycles before the FLR, and it passed while that wait was
+  4 cycles. The DMA engine's timing on this release moved the random draw. The cause, in the
+  register target, the lifecycle unit or their handshake, has not been found.
 * ``top:top:latency_loaded_backend:seed_gentle_rain`` expects ``p99 1019 controller cycles, target
   400``: with the back end taking one COMMAND every 160 cycles beside 63 loaded functions, the
   queue-depth-1 function's doorbell-to-dispatch latency is above the 400-cycle p99 target: p99 1,019
