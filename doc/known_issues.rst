@@ -47,16 +47,6 @@ Failing tests
   reads its PRP list block again before its data (335 list reads for 629 XFERs), as the
   specification allows. No wait is longer than the specification allows. seed_amber_hill passes
   within its own watchdog. The watchdog has not been changed.
-* ``long:top:flr_containment_full:seed_gentle_rain`` expects ``f63 throughput moved 6.25% during the
-  FLR``: at full length the FLR is done 4,978 cycles after its ABORT_ACK (target 20,000), and function
-  63 completed 48 commands before and 45 during the 300,000-cycle window. The FLR does not cause
-  this. A run of the same seed with the FLR left out gives every function the same counts, and all
-  6,769 CQEs up to the end of the window land in the same cycles. The FLR only returns the VF's 64
-  window places, so 64 more COMMANDs reach the back end earlier, and the link-bound data path absorbs
-  them. Each function's CQEs repeat a pattern of five in 32,896 cycles with gaps of 3,237 to 9,921
-  cycles, so a 300,000-cycle window holds 45 to 48 of function 63's CQEs depending only on where it
-  starts, and every loaded function varies by 2 or 3. The per-function 5% check is therefore finer
-  than such a window can resolve. The check has not been changed.
 * ``top:top:qd1_beside_flood:seed_five_tenants`` expects ``f4 4 KiB write at queue depth 1, COMMAND
   to CQE p99``: beside two functions reading and two writing 4 KiB at queue depth 64, with no ATS and
   the link at its Gen5 x4 rate, the queue-depth-1 function's 4 KiB writes reach a COMMAND-to-CQE p99
@@ -67,10 +57,13 @@ Failing tests
   outstanding at the host model, which answers due reads in random order. Beside it the load moved
   18.70 B/cycle from the host, 47.5% of the link payload rate, so the test's own floor of 50% would
   fail next, because bulk host reads are paced beside express ones (see the weaknesses).
-* ``long:top:qd1_beside_flood_big:seed_five_tenants`` expects ``f4 4 KiB write at queue depth 1,
-  COMMAND to CQE p99``: the same test beside 128 KiB load commands. Before the express context
-  reserve and express host reads, function 4 waited p99 10,306 cycles from XFER to its first MRd
-  for a transfer context, and its writes reached a p99 of 11,140 against 651 alone.
+* ``long:top:qd1_beside_flood_big:seed_five_tenants`` expects ``below half the link payload
+  rate``: beside 128 KiB load commands the queue-depth-1 function stays within its allowance
+  (writes p99 663 against 651 alone, reads 220 against 175), but the load moved only 17.84 B/cycle
+  from the host, below the test's floor of half the link payload rate (19.69 B/cycle), because bulk
+  host reads are paced beside express ones (see the weaknesses). Before the express context reserve
+  and express host reads, function 4 waited p99 10,306 cycles for a transfer context and its writes
+  reached a p99 of 11,140.
 * ``top:top:reset_walk_flr_xfer:seed_gentle_rain`` expects ``function 8: CSTS read 0x1, expected
   0x0``: an FLR that comes 3 cycles after the CC.EN = 1 write of function 8 was accepted leaves
   CSTS.RDY set once the FLR is done, where every register of the function must be back at its reset
@@ -139,9 +132,12 @@ Failing tests
 * FLR containment is met with 8 loaded functions, and with all 62 other VFs running the 4 KiB
   read load in the CI twin. The CI twin of ``flr_containment_full`` checks the 20,000-cycle bound and the loaded
   functions' summed throughput only, because a 60,000-cycle window holds about 10 commands per
-  function, and the per-function 5% check runs in ``make test-long`` (missed on this release, see
-  ``long:top:flr_containment_full``; within 4.44% on the previous
-  design, FLR done 4,993 cycles after ABORT_ACK).
+  function, and the per-function 5% check runs in ``make test-long``. It passes on this release
+  (worst function within 4.35%, FLR done 4,977 cycles after ABORT_ACK), but one command is about 2%
+  of a function's count in that 300,000-cycle window, and where the window starts alone moves a
+  function by 2 or 3 commands. On the previous release the same check gave 6.25% for function 63,
+  and a run with the FLR left out gave the same counts, so the check is finer than the window can
+  resolve.
 * 400 MHz on ASAP7 is not met for the whole chip, and ``bnv_arb`` and ``bnv_atc`` are still
   outside it. ``make synth-link`` over the other eleven units gives 1,237,894 cells and 358,707
   square microns with 736 register-file macros, and a worst slack of -3,334 ps at the slow corner

@@ -187,7 +187,9 @@ line) and checks a rule that still fails if the mechanism breaks: the pairwise s
 interface specification, the 20,000-cycle FLR bound with the loaded functions' summed throughput
 within 5%, and the 400-cycle p99. `make test-long` reuses the top-level binary when it is newer
 than every source, keeps its logs and results in `build/top/long`, and leaves the coverage data of
-the CI list alone. It also runs 24 more seeds of `random_err`.
+the CI list alone. It also runs 24 more seeds of `random_err`, the full sweeps of
+`prp_read_after_fail` and `prp_read_after_stop` (`+full_sweep`), and `qd1_beside_flood_big`, the
+queue-depth-1 test of the CI list beside 128 KiB load commands.
 
 A failing test does not fail the run when `doc/known_issues.rst` has a bullet that begins with
 its mode, bench, test and seed and the text it fails with, and that text is in the test's log.
@@ -305,18 +307,18 @@ says otherwise. Every test that fails is in the known issues.
 | Same, raw, with the host model's SQE read included | none | 437 to 475 | `make test` (`latency_idle`) |
 | Doorbell to back-end dispatch at queue depth 1 beside 63 functions running 4 KiB reads, link-bound with the window full (511.0 of 512 in flight), p99 of 437 commands, controller cycles | 400 | 39 (p50 37, worst 44) | `make test` (`latency_loaded`, twin) |
 | Same, raw | none | p99 441, p50 439 | `make test` (`latency_loaded`, twin) |
-| Same over 1,000 commands (511.0 of 512 in flight, 99.5% of the link payload rate), controller cycles | 400 | 38 (p50 37, worst 43), raw p99 442, on the current design | `make test-long` (`latency_loaded`) |
+| Same over 1,000 commands (511.0 of 512 in flight, 99.5% of the link payload rate), controller cycles | 400 | 43 (p50 37, worst 43), raw p99 445 | `make test-long` (`latency_loaded`) |
 | Same at queue depth 1 with the back end taking one COMMAND every 160 cycles | 400 | missed, p99 1,019 over 5 commands in the twin and 1,019 over 57 commands at full length (see the known issues) | `make test` and `make test-long` (`latency_loaded_backend`) |
 | Doorbell to back-end dispatch at queue depth 1 beside the same link-bound load and 16 guests that each keep one admin command outstanding, p99 of 434 commands, controller cycles | 400 | 50 (p50 39, worst 53), raw p99 453 | `make test` (`latency_loaded_admin`, twin) |
-| Same over 1,000 commands, controller cycles | 400 | 49 (p50 41, worst 53), raw p99 451, on the current design | `make test-long` (`latency_loaded_admin`) |
+| Same over 1,000 commands, controller cycles | 400 | 50 (p50 39, worst 56), raw p99 452 | `make test-long` (`latency_loaded_admin`) |
 | Same with a back end that takes every COMMAND at once and starts one every 160 cycles (511.4 of 512 in flight), controller cycles | 400 | 35 (p50 34, worst 37) over 260 commands, raw p99 437 | `make test` (`latency_loaded_backend_hold`, twin) |
-| Same over 1,000 commands (511.4 of 512 in flight), controller cycles | 400 | 34 (p50 34, worst 37), raw p99 436 | `make test-long` (`latency_loaded_backend_hold`) |
+| Same over 1,000 commands (511.4 of 512 in flight), controller cycles | 400 | 34 (p50 34, worst 34), raw p99 436 | `make test-long` (`latency_loaded_backend_hold`) |
 | Queue-depth-1 function on cached translations beside a function whose 4 KiB reads always miss (64 in flight, translations answered after 2,000 cycles), p99 against a run without it, doorbell to back-end dispatch (controller cycles) and COMMAND to CQE | no move (the test allows 16 and 80 cycles) | 34 alone and 38 beside it, 170 alone and 210 beside it, no translation request of its own | `make test` (`ats_miss_flood`) |
 | Queue-depth-1 function's 4 KiB writes on cached translations beside four functions whose translations are answered after 2,000 cycles (two reading and two writing, 64 commands each in flight), COMMAND to CQE p99 against a run alone | no move (the test allows 80 cycles) | 655 alone and 675 beside them, reads 169 and 226 | `make test` (`xlat_ctx_hold`) |
 | FLR done after ABORT_ACK, 62 other VFs running 4 KiB reads at queue depth 64 | 20,000 cycles | 7,409 cycles | `make test` (`flr_containment_full`, twin) |
 | Other functions' completions together in a 60,000-cycle FLR window against one without | within 5% | within 0.17% | `make test` (`flr_containment_full`, twin) |
-| Each other function's completions in a 300,000-cycle FLR window against one without | within 5% | missed, 6.25% (function 63, 48 and 45 commands), with the 62 functions together at 2,873 and 2,872 (see the known issues) | `make test-long` (`flr_containment_full`) |
-| FLR done after ABORT_ACK in the same run | 20,000 cycles | 4,978 cycles, on the current design | `make test-long` (`flr_containment_full`) |
+| Each other function's completions in a 300,000-cycle FLR window against one without | within 5% | within 4.35% (function 1, 46 and 48 commands), with the 62 functions together at 2,872 and 2,873 | `make test-long` (`flr_containment_full`) |
+| FLR done after ABORT_ACK in the same run | 20,000 cycles | 4,977 cycles | `make test-long` (`flr_containment_full`) |
 | FLR done after ABORT_ACK, 8 functions running 4 KiB reads | 20,000 cycles | 5,892 cycles | `make test` (`flr_containment`) |
 | Other functions' completions in a 100,000-cycle FLR window against one without | within 5% | within 2.46% | `make test` (`flr_containment`) |
 | FLR done after ABORT_ACK with read completions still arriving | 20,000 cycles | 6,609 cycles | `make test` (`flr_reads`) |
