@@ -8,6 +8,7 @@ module bnv_dma_fv_sva
     input logic dma_prp_req_valid,
     input logic dma_prp_req_ready,
     input logic [XCTX_W-1:0] dma_prp_req_ctx,
+    input logic [XCTX_W-1:0] prp_rr_q,
     input logic [NUM_XCTX-1:0] busy_q,
     input logic [NUM_XCTX-1:0] chunk_open_q,
     input logic prp_dma_seg_valid,
@@ -50,6 +51,12 @@ module bnv_dma_fv_sva
     end
   end
 
+  // The engine's own start of search is the one above: a cycle without a take leaves it alone
+  a_prp_start :
+  assert property (@(posedge clk) disable iff (!rst_n) prp_rr_q == start_q)
+  else $error("PRP search starts at context %0d, but the last take leaves it at %0d", prp_rr_q,
+              start_q);
+
   // The port shows the previous cycle's pick, as long as that context still wants a chunk
   a_prp_request_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -81,6 +88,7 @@ bind bnv_dma bnv_dma_fv_sva u_bnv_dma_fv_sva (
     .dma_prp_req_valid(dma_prp_req_valid),
     .dma_prp_req_ready(dma_prp_req_ready),
     .dma_prp_req_ctx(dma_prp_req.ctx),
+    .prp_rr_q(prp_rr_q),
     .busy_q(busy_q),
     .chunk_open_q(chunk_open_q),
     .prp_dma_seg_valid(prp_dma_seg_valid),

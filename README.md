@@ -288,7 +288,8 @@ The table holds 30 rows and none is waived. M20 is killed by the arbiter bench's
 M18 is proved equivalent by a combinational check, and M25 and M27 by miters. M25's miter cuts out the data movers, the XFER queue and the park store, with stub flops that give both copies
 the same outputs and assertions that the inputs each copy feeds them are equal. M33 changes only
 the order in which DMA contexts get their PRP chunks, which the specification leaves free, so it
-is killed by the round-robin checker of the DMA bench (`bnv_dma_fv_sva`), not by a rule of the
+is killed by the round-robin checker of the DMA bench (`bnv_dma_fv_sva`), whose assertion that the
+engine's start of search moves only on a taken request fails, not by a rule of the
 specification.
 
 ## Measured results
