@@ -1153,6 +1153,11 @@ reads zero. A write of CC.EN = 1 that arrives before the reset has finished take
 finishes. An FLR or VF disable that arrives during another reset of the function joins it and
 finishes as an FLR, and it drops a held CC.EN = 1.
 
+A CC.EN = 1 write taken on RX before an FLR or VF disable starts is cancelled by it, however
+few cycles lie between the two. This includes a write taken just before ``fn_flr_req`` that
+reaches the lifecycle logic only after the reset has begun. The function ends the reset
+disabled with CSTS reading zero, and its EV_RESET_DONE has only the FLR or VF disable bit set.
+
 Every function reset (FLR, VF disable, CC.EN cleared and abrupt shutdown) finishes within 20,000
 cycles of the ABORT_ACK that answers its ABORT. Most of that time is the tracker's sweep, which
 frees the aborted commands. The sweep visits the 4,096 tags in order and passes a tag to the

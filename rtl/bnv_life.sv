@@ -458,8 +458,13 @@ module bnv_life
       // CC.EN set
       if (cc_hit && cc_en_rise && (reset_req == '0)) begin
         if (ctx_d.state == FN_RESET) begin
-          ctx_d.en_held = 1'b1;
-          ctx_d.en_held_ok = cc_check_ok;
+          // The register target checks for an FLR one cycle before the write reaches us, so a
+          // write it took just ahead of an FLR can land here after the FLR began. The FLR
+          // clears CC, so such an enable is dropped rather than held.
+          if (!ctx_d.cause[CAUSE_FLR] && !ctx_d.cause[CAUSE_VF_DISABLE]) begin
+            ctx_d.en_held = 1'b1;
+            ctx_d.en_held_ok = cc_check_ok;
+          end
         end else if ((ctx_d.state == FN_OFF) && (ctx_d.step == STEP_IDLE) &&
                      (start_reset == '0)) begin
           ctx_d.csts = '0;

@@ -957,6 +957,63 @@ module tb_life;
     check(flr_flag_cycles[3] > 0, "VF disable must hide the registers");
   endtask
 
+  // CC.EN = 1 and an FLR of the same function close together, in either order. The register
+  // target can take the write just before the FLR and pass it on just after, so the FLR must
+  // leave the function disabled whichever of the two reaches the unit first.
+  task automatic test_flr_en_race();
+    for (int delay = -3; delay <= 3; delay++) begin
+      int unsigned done_before;
+      int last_clear;
+      int index;
+      done_before = flr_done_count[1];
+      aqa_cur[1] = 32'h000f_001f;
+      set_busy(1, 1'b1);
+      fork
+        begin
+          repeat ((delay > 0) ? delay : 0) @(negedge clk);
+          cc_write(1, 32'h0046_0001);
+        end
+        begin
+          repeat ((delay < 0) ? -delay : 0) @(negedge clk);
+          flr_pulse(4'b0010);
+        end
+      join
+      repeat (30) @(negedge clk);
+      set_busy(1, 1'b0);
+      finish_reset(1);
+      repeat (300) @(negedge clk);
+
+      check(flr_done_count[1] == done_before + 1, $sformatf(
+            "CC.EN = 1 %0d cycles after the FLR: FLR done pulsed %0d times",
+            delay,
+            flr_done_count[1] - done_before
+            ));
+      check(life_fn_state[1] == FN_OFF && life_fn_csts[1] == '0, $sformatf(
+            "CC.EN = 1 %0d cycles after the FLR: state %s, CSTS %04b after the FLR, expected off",
+            delay,
+            life_fn_state[1].name(),
+            life_fn_csts[1]
+            ));
+      last_clear = -1;
+      foreach (qctx_seen[i]) begin
+        if (qctx_seen[i].func == 1 && qctx_seen[i].clear) last_clear = i;
+      end
+      check(last_clear >= 0, "FLR sent no queue clear");
+      foreach (qctx_seen[i]) begin
+        check(i <= last_clear || qctx_seen[i].func != 1, $sformatf(
+              "CC.EN = 1 %0d cycles after the FLR: admin pair set up after the FLR", delay));
+      end
+      `WAIT_FOR(find_event(1, EV_RESET_DONE) >= 0, 2000, "no reset done event")
+      index = find_event(1, EV_RESET_DONE);
+      check(event_seen[index].info == 32'(1 << CAUSE_FLR), $sformatf(
+            "CC.EN = 1 %0d cycles after the FLR: reset done info %0h", delay,
+            event_seen[index].info));
+      event_seen.delete(index);
+      check(find_event(1, EV_FATAL) < 0, "fatal event from the enable");
+      cc_cur[1] = '0;
+    end
+  endtask
+
   // Block reset in the middle of a function reset, then a clean start
   task automatic test_reset_mid();
     reset_dut();
@@ -1062,6 +1119,7 @@ module tb_life;
       "merge": test_merge();
       "flr_flag": test_flr_flag();
       "bme_enable": test_bme_enable();
+      "flr_en_race": test_flr_en_race();
       "all": begin
         test_enable();
         reset_dut();
@@ -1079,6 +1137,7 @@ module tb_life;
         test_merge();
         reset_dut();
         test_flr_flag();
+        test_flr_en_race();
       end
       default: fail("unknown test");
     endcase
