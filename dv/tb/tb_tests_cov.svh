@@ -19,6 +19,7 @@ class tb_tests_cov extends tb_tests_reset;
       "reset_walk_vf_xfer": t_reset_walk(1, 1);
       "cc_clear_xfer": t_cc_clear_xfer();
       "reset_walk_rst": t_reset_walk_rst();
+      "flr_enable_sweep": t_flr_enable_sweep();
       "fatal_walk": t_fatal_walk();
       "bme_enabling": t_bme_enabling();
       "ats_inval_idle": t_ats_inval_idle();
@@ -56,6 +57,66 @@ class tb_tests_cov extends tb_tests_reset;
     foreach (env.fw.events[i]) if (env.fw.events[i].func == f && env.fw.events[i].code == code) n++;
     return n;
   endfunction
+
+  // Functions 1 to 31 each get an FLR a different number of cycles after the last beat of their
+  // CC.EN = 1 write was taken on RX, so that one of them meets the write on its way from the
+  // register target to the lifecycle unit. The count starts at the last beat because RX gaps
+  // move the first one.
+  int sweep_left;
+
+  task t_flr_enable_sweep();
+    env.fw_setup();
+    sweep_left = 31;
+    for (int offset = 0; offset <= 30; offset++) begin
+      automatic int f = offset + 1;
+      automatic int delay = offset;
+      fork
+        flr_after_enable(f, delay);
+      join_none
+    end
+    while (sweep_left > 0) cycles(16);
+
+    // A held enable waits for the queue store behind the other resets, so look again later
+    cycles(4000);
+    for (int f = 1; f <= 31; f++) begin
+      check_cleared(f, $sformatf("an FLR %0d cycles after CC.EN = 1", f - 1));
+      tb_check(event_count(f, EV_FATAL) == 0 && event_count(f, EV_RESET_DONE) == 0, $sformatf(
+               "f%0d raised another event after its FLR", f));
+      host.forget_fn(f);
+    end
+    env.drain(200000, "flr_enable_sweep");
+  endtask
+
+  task flr_after_enable(int f, int offset);
+    int funcs[$];
+    int done_before = done_count(f);
+    longint unsigned start;
+    longint after;
+    bit [31:0] info;
+    string what = $sformatf("an FLR %0d cycles after CC.EN = 1", offset);
+    tlp_t cc_write = enable_start(f);
+    funcs.push_back(f);
+    wait_taken(cc_write, "CC.EN write");
+    start = cyc;
+    while (cc_write.last_cycle < 0) begin
+      cycles(1);
+      if (cyc - start > 20000) tb_fail($sformatf("f%0d CC.EN write never ended on RX", f));
+    end
+    cycles(offset);
+    after = longint'(cyc) - cc_write.last_cycle;
+    tb_info($sformatf("f%0d: FLR %0d cycles after the last beat of CC.EN = 1", f, after));
+    fn_reset_now(0, funcs);
+    start = cyc;
+    while (done_count(
+        f
+    ) <= done_before) begin
+      cycles(1);
+      if (cyc - start > 100000) tb_fail($sformatf("f%0d: %s not done in 100000 cycles", f, what));
+    end
+    wait_event(f, EV_RESET_DONE, 4000, info);
+    tb_check(info == 32'h2, $sformatf("f%0d EV_RESET_DONE info 0x%0h after %s", f, info, what));
+    sweep_left--;
+  endtask
 
   // Latest acknowledged function ABORT of f sent at or after since
   function longint abort_ack(int f, longint since);
