@@ -377,7 +377,7 @@ slack.
 | `bnv_qctx` | +727 ps | 29,896 | 13,349 | 2,757 | 36 | SQ and CQ RAMs | `make synth-unit UNIT=bnv_qctx` |
 | `bnv_pcie_rx` | +1,301 ps with driven and buffered inputs, from `pcie_rx_func` to the beat's bus master flag (+1,344 ps before poisoned completions were passed on) | 5,037 | 848 | 1,351 | 0 | Beat registers | `make synth-unit UNIT=bnv_pcie_rx` |
 | `bnv_prp` (with `bnv_prp_fetch`) | +47 ps with driven and buffered inputs, from the `dma_prp_ctx_live` input through the list fetcher's block pick to `calc_cap_qw_q` (+90 ps with ideal input drivers before a walk waited for its list read to leave the transmit unit) | 160,466 | 50,201 | 15,976 | 112 register files (917,504 bits) | Per-tag cursor RAM, 96 macros and 27,200 square microns, and the list fetcher's per-context state and list tags, 94,128 cells | `make synth-unit UNIT=bnv_prp` |
-| `bnv_life` | +754 ps, from the `qctx_life_done_valid` input to the sequencer state (+791 ps before the drains waited for the arbiter's stop latency) | 31,140 | 4,759 | 3,681 | 3 register files (24,576 bits) | Per-function sequencer state and its next-state logic | `make synth-unit UNIT=bnv_life` |
+| `bnv_life` | +784 ps, from the `qctx_life_done_valid` input to the sequencer state (+791 ps before the drains waited for the arbiter's stop latency) | 31,124 | 4,752 | 3,681 | 3 register files (24,576 bits) | Per-function sequencer state and its next-state logic | `make synth-unit UNIT=bnv_life` |
 | `bnv_fw_regs` | +585 ps | 109,909 | 14,383 | 16,958 | 1 register file (8,192 bits) | Per-function configuration flops, which every unit reads in parallel, and their APB read select | `make synth-unit UNIT=bnv_fw_regs` |
 | `bnv_dma_queue` | +525 ps, from `track_dma_abort_tag` to `pop_aborted` (+553 ps before its new order of transfer starts) | 72,347 (was 67,680) | 47,433 (was 47,013) | 7,813 | 140 register files (1,146,880 bits, was 192) | XFER RAM in four macro columns, 128 macros | `make synth-unit UNIT=bnv_dma_queue` |
 | `bnv_fetch` (with `bnv_fetch_rel`) | +432 ps with the express SQE stream (+495 ps before it) | 73,793 (65,959 before the stream) | 22,961 (21,834 before the stream) | 10,300 (8,946 before the stream) | 48 register files (393,216 bits, was 59) | Slot table logic, 49,229 cells and 6,500 square microns, and the reassembly buffer, 32 macros and 9,160 square microns | `make synth-unit UNIT=bnv_fetch` |
