@@ -64,12 +64,6 @@ Failing tests
   host reads are paced beside express ones (see the weaknesses). Before the express context reserve
   and express host reads, function 4 waited p99 10,306 cycles for a transfer context and its writes
   reached a p99 of 11,140.
-* ``top:top:reset_walk_flr_xfer:seed_gentle_rain`` expects ``function 8: CSTS read 0x1, expected
-  0x0``: an FLR that comes 3 cycles after the CC.EN = 1 write of function 8 was accepted leaves
-  CSTS.RDY set once the FLR is done, where every register of the function must be back at its reset
-  value. The test waits a random 0 to 24 cycles before the FLR, and it passed while that wait was
-  4 cycles. The DMA engine's timing on this release moved the random draw. The cause, in the
-  register target, the lifecycle unit or their handshake, has not been found.
 * ``top:top:latency_loaded_backend:seed_gentle_rain`` expects ``p99 1019 controller cycles, target
   400``: with the back end taking one COMMAND every 160 cycles beside 63 loaded functions, the
   queue-depth-1 function's doorbell-to-dispatch latency is above the 400-cycle p99 target: p99 1,019
@@ -285,6 +279,10 @@ Checks
   can move those runs out of the window. The CI lines run 70 and 48 of the runs (the short first
   list pages and the AXI latency sweep, and every stop by bus master enable), and both fail on that
   design. ``make test-long`` runs the full sweeps.
+* ``flr_enable_sweep`` (an FLR 1 to 31 cycles after a CC.EN = 1 write) passes on the lifecycle
+  unit from before its fix for an FLR that lands just after CC.EN = 1, so it does not detect that
+  fault at the top level. The lifecycle bench's ``flr_en_race`` fails on that unit and passes, and
+  ``reset_walk_flr_xfer`` seed_gentle_rain, which failed on it with CSTS.RDY left set, passes.
 * M33 is killed by the round-robin checker of the DMA bench, whose rule (contexts get their PRP
   chunks in turn) the specification does not state.
 * The tracker and fetch unit benches run the new RAM wrappers against the project's own macro
