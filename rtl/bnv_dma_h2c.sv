@@ -1,9 +1,11 @@
 // Host-to-controller mover: MRd to the host, completion buffer, AXI writes to the data buffer.
-// A read is issued only with a free data tag and its lines of the 32 KiB completion buffer
-// reserved, so completions are always taken at line rate. Completion beats are rotated into 16
-// dword banks at the transfer's own 64-byte alignment, and each finished read becomes one AXI
-// burst with byte strobes. The fields of each read sit in RAM, one copy per reader, and only the
-// tag states are flops. Timed-out tags stay quarantined until their completion or a second timer.
+// A read is issued only with a free data tag and enough 512-byte blocks of the 32 KiB completion
+// buffer, so completions are always taken at line rate. Blocks come from a free list and go back
+// one by one as soon as their own read is written out or fails, whatever other reads are doing.
+// Completion beats are rotated into 16 dword banks at the transfer's own 64-byte alignment, and
+// each finished read becomes one AXI burst with byte strobes. The fields of each read sit in RAM,
+// one copy per reader, and only the tag states are flops. Timed-out tags stay quarantined until
+// their completion or a second timer.
 // Reads in the first 4 KiB of an express transfer are planned and written ahead of bulk reads, and
 // bulk reads leave them 4 KiB of the buffer and eight tags, so they issue at once.
 module bnv_dma_h2c
@@ -84,15 +86,20 @@ module bnv_dma_h2c
 
   localparam int unsigned NUM_RTAG = DATA_TAG_NUM;
   localparam int unsigned RTAG_W = $clog2(NUM_RTAG);
-  localparam int unsigned CBUF_LINES = 512;
   localparam int unsigned CLINE_W = 9;
+  localparam int unsigned BLOCK_LINES = 8;
+  localparam int unsigned NUM_BLOCK = 64;
+  localparam int unsigned BLOCK_W = $clog2(NUM_BLOCK);
+  localparam int unsigned READ_BLOCKS = 8;
+  localparam int unsigned BCOUNT_W = $clog2(READ_BLOCKS + 1);
+  localparam int unsigned FREE_W = $clog2(NUM_BLOCK + 1);
   localparam int unsigned STAMP_W = 25;
   localparam int unsigned FUNC_IDX_W = (NUM_FUNC > 1) ? $clog2(NUM_FUNC) : 1;
   localparam int unsigned GROUP_N = 16;
   localparam int unsigned NUM_GROUP = (NUM_RTAG + GROUP_N - 1) / GROUP_N;
   localparam int unsigned LINE_ADDR_W = AXI_ADDR_W - 6;
   localparam int unsigned HELD_W = $clog2(NUM_RTAG + 1);
-  localparam int unsigned EXPRESS_LINES = 64;
+  localparam int unsigned EXPRESS_BLOCKS = 8;
   localparam int unsigned EXPRESS_TAGS = 8;
   localparam int unsigned BULK_TAGS = NUM_RTAG - EXPRESS_TAGS;
   localparam int unsigned EXPRESS_RUN = 4;
@@ -113,11 +120,15 @@ module bnv_dma_h2c
     TAG_END   = 3'd4
   } tag_state_e;
 
-  // Read fields, one RAM copy per reader: completions, the AXI writer and the timeout sweep
+  // Buffer blocks of a read, in line order
+  typedef logic [READ_BLOCKS-1:0][BLOCK_W-1:0] blocks_t;
+
+  // Read fields, one RAM copy per reader: completions, the AXI writer, the timeout sweep and
+  // the block return
   typedef struct packed {
     logic [FUNC_W-1:0] func;
     logic [CTX_W-1:0] ctx;
-    logic [CLINE_W-1:0] base;
+    blocks_t blocks;
     logic [5:0] off;
     logic [12:0] len;
   } cpl_rec_t;
@@ -126,7 +137,7 @@ module bnv_dma_h2c
     logic [FUNC_W-1:0] func;
     logic [CTX_W-1:0] ctx;
     logic [LINE_ADDR_W-1:0] axi_line;
-    logic [CLINE_W-1:0] base;
+    blocks_t blocks;
     logic [5:0] off;
     logic [12:0] len;
   } wr_rec_t;
@@ -138,9 +149,9 @@ module bnv_dma_h2c
   } time_rec_t;
 
   typedef struct packed {
-    logic [RTAG_W-1:0] tag;
-    logic [6:0] lines;
-  } order_t;
+    logic [BCOUNT_W-1:0] count;
+    blocks_t blocks;
+  } give_rec_t;
 
   typedef struct packed {
     logic [FUNC_W-1:0] func;
@@ -152,7 +163,7 @@ module bnv_dma_h2c
   // Tag states
   logic [NUM_RTAG-1:0] alloc_q;
   logic [NUM_RTAG-1:0] express_q;
-  logic [NUM_RTAG-1:0] queued_q;
+  logic [NUM_RTAG-1:0] hold_q;
   logic [NUM_RTAG-1:0] lines_free_q;
   logic [NUM_RTAG-1:0] got_q;
   tag_state_e [NUM_RTAG-1:0] state_q;
@@ -197,10 +208,10 @@ module bnv_dma_h2c
   logic [FUNC_W-1:0] p2_func_q;
   logic [12:0] p2_len_q;
   logic [6:0] p2_lines_q;
+  logic [BCOUNT_W-1:0] p2_blocks_q;
   logic [6:0] p2_count_q;
   logic [5:0] p2_off_q;
   logic [LINE_ADDR_W-1:0] p2_axi_line_q;
-  logic [CLINE_W:0] cbuf_need;
   logic [HOLD_W-1:0] express_hold_q;
   logic beside_q;
   logic signed [CREDIT_W-1:0] bulk_credit_q;
@@ -221,8 +232,7 @@ module bnv_dma_h2c
   logic [RTAG_W-1:0] tag_bulk_next;
   logic tag_express_next_found;
   logic [RTAG_W-1:0] tag_express_next;
-  logic [CLINE_W-1:0] alloc_ptr_q;
-  logic [CLINE_W:0] used_q;
+  blocks_t free_next;
   logic mrd_valid_q;
   tx_hdr_t mrd_hdr_q;
   logic bytes_push_ready;
@@ -230,14 +240,24 @@ module bnv_dma_h2c
   // Queue occupancies are not needed, push_ready is enough
   /* verilator lint_off UNUSEDSIGNAL */
   wire [1:0] bytes_fifo_count;
-  wire [$clog2(NUM_RTAG+1)-1:0] order_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Allocation order of completion buffer space
-  order_t order_head;
-  logic order_valid;
-  logic order_pop;
-  logic order_push_ready;
+  // Free block list
+  logic [NUM_BLOCK-1:0][BLOCK_W-1:0] free_block_q;
+  logic [BLOCK_W-1:0] free_head_q;
+  logic [FREE_W-1:0] free_count_q;
+
+  // Block return: pick a read, fetch its block list, push one block per cycle
+  logic give_found;
+  logic [RTAG_W-1:0] give_pick;
+  logic give_go;
+  logic give_pend_q;
+  give_rec_t give_rec;
+  logic [BCOUNT_W-1:0] give_left_q;
+  logic [2:0] give_index_q;
+  blocks_t give_blocks_q;
+  logic give_push;
+  logic [BLOCK_W-1:0] give_block;
 
   // Completion pipeline
   logic cin_rd_en;
@@ -258,7 +278,7 @@ module bnv_dma_h2c
   logic c0_tlp_final;
   logic c0_open;
   logic [12:0] c0_len;
-  logic [CLINE_W-1:0] c0_base;
+  blocks_t c0_blocks;
   logic [12:0] c0_recv;
   logic [12:0] c0_recv_next;
   logic [12:0] c0_dst;
@@ -273,10 +293,14 @@ module bnv_dma_h2c
   logic [12:0] cur_dst_q;
   logic [12:0] cur_recv_q;
   logic [12:0] cur_len_q;
-  logic [CLINE_W-1:0] cur_base_q;
+  blocks_t cur_blocks_q;
   logic c1_write_q;
   logic [RTAG_W-1:0] c1_tag_q;
-  logic [CLINE_W-1:0] c1_base_q;
+  blocks_t c1_blocks_q;
+  logic [5:0] c1_line;
+  logic [5:0] c1_line_next;
+  logic [CLINE_W-1:0] c1_row;
+  logic [CLINE_W-1:0] c1_row_next;
   // Beats start on dword boundaries
   /* verilator lint_off UNUSEDSIGNAL */
   logic [12:0] c1_dst_q;
@@ -495,20 +519,20 @@ module bnv_dma_h2c
       p2_func_q <= p1_func_q;
       p2_len_q <= p1_len;
       p2_lines_q <= p1_lines;
+      p2_blocks_q <= BCOUNT_W'((p1_lines + 7'(BLOCK_LINES - 1)) >> 3);
       p2_count_q <= 7'((p1_len + 13'd63) >> 6);
       p2_off_q <= p1_pos_q[5:0];
       p2_axi_line_q <= p1_buf_line_q + LINE_ADDR_W'(p1_pos_q[XFER_LEN_W-1:6]);
     end
   end
 
-  // Planner stage 2: take with a tag, buffer space, an empty read request register and room
+  // Planner stage 2: take with a tag, buffer blocks, an empty read request register and room
   // for the byte report, all from flops. A quarantine stamp write owns the sweep copy's port.
-  // Bulk reads leave EXPRESS_LINES of the buffer and the top EXPRESS_TAGS tags free.
-  // An express read takes one of those tags first and may fill the whole buffer.
-  assign cbuf_need = used_q + (CLINE_W + 1)'(p2_lines_q);
+  // Bulk reads leave EXPRESS_BLOCKS of the buffer and the top EXPRESS_TAGS tags free.
+  // An express read takes one of those tags first and may use every free block.
   assign bulk_go = !paused_q && (!beside_q || (bulk_credit_q >= 0));
-  assign p2_space = p2_express_q ? (cbuf_need <= (CLINE_W + 1)'(CBUF_LINES)) :
-      (bulk_go && (cbuf_need <= (CLINE_W + 1)'(CBUF_LINES - EXPRESS_LINES)));
+  assign p2_space = p2_express_q ? (free_count_q >= FREE_W'(p2_blocks_q)) :
+      (bulk_go && (free_count_q >= FREE_W'(p2_blocks_q) + FREE_W'(EXPRESS_BLOCKS)));
 
   // The host may answer the reads it holds in any order, so every bulk read that falls due with
   // an express read can delay it. For EXPRESS_HOLD cycles after an express read of a transfer of
@@ -568,8 +592,8 @@ module bnv_dma_h2c
   assign tag_use_express = p2_express_q && tag_express_found_q;
   assign tag_found = tag_use_express || tag_bulk_found_q;
   assign tag_free = tag_use_express ? tag_express_q : tag_bulk_q;
-  assign p2_ready = p2_valid_q && tag_found && order_push_ready && p2_space && !mrd_valid_q &&
-      bytes_push_ready && !quar_write;
+  assign p2_ready = p2_valid_q && tag_found && p2_space && !mrd_valid_q && bytes_push_ready &&
+      !quar_write;
   assign p2_take = p2_ready && offer[p2_ctx_q];
 
   assign take_valid = p2_take;
@@ -679,39 +703,76 @@ module bnv_dma_h2c
   assign bytes_func  = bytes_head.func;
   assign bytes_count = 13'(bytes_head.count);
 
-  bnv_fifo_ram #(
-      .DEPTH(NUM_RTAG),
-      .WIDTH($bits(order_t))
-  ) u_order (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push_valid(p2_take),
-      .push_ready(order_push_ready),
-      .push_data({tag_free, p2_lines_q}),
-      .pop_valid(order_valid),
-      .pop_ready(order_pop),
-      .pop_data(order_head),
-      .count(order_count)
-  );
-
-  // Space returns in allocation order, as soon as the oldest read no longer needs its lines
-  assign order_pop = order_valid && lines_free_q[order_head.tag];
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alloc_ptr_q <= '0;
-      used_q <= '0;
       now_q <= '0;
     end else begin
       now_q <= now_q + 1'b1;
-      if (p2_take) begin
-        alloc_ptr_q <= alloc_ptr_q + CLINE_W'(p2_lines_q);
-      end
-      used_q <= used_q + (p2_take ? (CLINE_W + 1)'(p2_lines_q) : '0) -
-          (order_pop ? (CLINE_W + 1)'(order_head.lines) : '0);
     end
   end
 
+  // Free list in flops, as a ring from free_head_q. A take pops all of its blocks at once from the
+  // head and the return pushes one block per cycle at the tail.
+  always_comb begin
+    for (int unsigned k = 0; k < READ_BLOCKS; k++) begin
+      free_next[k] = free_block_q[free_head_q+BLOCK_W'(k)];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned b = 0; b < NUM_BLOCK; b++) begin
+        free_block_q[b] <= BLOCK_W'(b);
+      end
+      free_head_q  <= '0;
+      free_count_q <= FREE_W'(NUM_BLOCK);
+    end else begin
+      if (give_push) begin
+        free_block_q[free_head_q+BLOCK_W'(free_count_q)] <= give_block;
+      end
+      if (p2_take) begin
+        free_head_q <= free_head_q + BLOCK_W'(p2_blocks_q);
+      end
+      free_count_q <= free_count_q + FREE_W'(give_push) - (p2_take ? FREE_W'(p2_blocks_q) : '0);
+    end
+  end
+
+  // Block return. A read whose lines are free is picked once the return will be idle next cycle,
+  // and its hold clears at the pick, so the tag may be reused while its blocks are still pushed.
+  always_comb begin
+    logic [NUM_RTAG-1:0] give_req;
+    give_req  = hold_q & lines_free_q;
+    give_pick = first_tag(give_req, give_found);
+  end
+
+  assign give_go = give_found && !give_pend_q && (give_left_q <= BCOUNT_W'(1));
+  assign give_push = (give_left_q != '0);
+  assign give_block = give_blocks_q[give_index_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      give_pend_q  <= 1'b0;
+      give_left_q  <= '0;
+      give_index_q <= '0;
+    end else begin
+      give_pend_q <= give_go;
+      if (give_pend_q) begin
+        give_left_q  <= give_rec.count;
+        give_index_q <= '0;
+      end else if (give_push) begin
+        give_left_q  <= give_left_q - 1'b1;
+        give_index_q <= give_index_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (give_pend_q) begin
+      give_blocks_q <= give_rec.blocks;
+    end
+  end
+
+  // Tag table copies, written at issue
   // Tag table copies, written at issue
   bnv_dma_tag_ram #(
       .DEPTH(NUM_RTAG),
@@ -724,7 +785,7 @@ module bnv_dma_h2c
       .rd_data(c0_rec),
       .wr_en(p2_ready),
       .wr_addr(tag_free),
-      .wr_data({p2_func_q, p2_ctx_q, alloc_ptr_q, p2_off_q, p2_len_q})
+      .wr_data({p2_func_q, p2_ctx_q, free_next, p2_off_q, p2_len_q})
   );
 
   bnv_dma_tag_ram #(
@@ -738,7 +799,21 @@ module bnv_dma_h2c
       .rd_data(pend_rec),
       .wr_en(p2_ready),
       .wr_addr(tag_free),
-      .wr_data({p2_func_q, p2_ctx_q, p2_axi_line_q, alloc_ptr_q, p2_off_q, p2_len_q})
+      .wr_data({p2_func_q, p2_ctx_q, p2_axi_line_q, free_next, p2_off_q, p2_len_q})
+  );
+
+  bnv_dma_tag_ram #(
+      .DEPTH(NUM_RTAG),
+      .WIDTH($bits(give_rec_t))
+  ) u_give_rec (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_en(give_go),
+      .rd_addr(give_pick),
+      .rd_data(give_rec),
+      .wr_en(p2_ready),
+      .wr_addr(tag_free),
+      .wr_data({p2_blocks_q, free_next})
   );
 
   // The sweep copy also takes the stamp of a tag entering quarantine, and a take waits for it
@@ -808,7 +883,7 @@ module bnv_dma_h2c
     c0_byte_count = (cin_beat_q.byte_count == '0) ? 13'd4096 : 13'(cin_beat_q.byte_count);
     c0_len_dw = (cin_beat_q.len_dw == '0) ? 11'd1024 : 11'(cin_beat_q.len_dw);
     c0_len = c0_first ? c0_rec.len : cur_len_q;
-    c0_base = c0_first ? c0_rec.base : cur_base_q;
+    c0_blocks = c0_first ? c0_rec.blocks : cur_blocks_q;
     c0_recv = c0_first ? (got_q[c0_tag] ? recv_rd_data : '0) : cur_recv_q;
     c0_dw = c0_first ? c0_len_dw : cur_dw_q;
     c0_beat_dw = (c0_dw >= 11'd16) ? 5'd16 : 5'(c0_dw);
@@ -847,41 +922,46 @@ module bnv_dma_h2c
 
   always_ff @(posedge clk) begin
     if (cin_valid_q) begin
-      cur_dw_q   <= c0_dw - 11'(c0_beat_dw);
-      cur_dst_q  <= c0_dst + 13'({c0_beat_dw, 2'b00});
+      cur_dw_q <= c0_dw - 11'(c0_beat_dw);
+      cur_dst_q <= c0_dst + 13'({c0_beat_dw, 2'b00});
       cur_recv_q <= c0_recv_next;
-      cur_len_q  <= c0_len;
-      cur_base_q <= c0_base;
+      cur_len_q <= c0_len;
+      cur_blocks_q <= c0_blocks;
     end
     // Loaded with every beat, so the checks of stage 0 do not drive the wide data register
     if (cin_valid_q) begin
-      c1_base_q <= c0_base;
+      c1_blocks_q <= c0_blocks;
       c1_dst_q <= c0_dst;
       c1_beat_dw_q <= c0_beat_dw;
       c1_data_q <= cin_beat_q.data;
     end
   end
 
-  // Completion stage 1: dword d of the beat lands in bank (dst + d) mod 16
+  // Completion stage 1: dword d of the beat lands in bank (dst + d) mod 16, in the beat's line or
+  // the next. A read ends within its 4 KiB, so the next line never wraps into block 0 when written.
+  assign c1_line = c1_dst_q[11:6];
+  assign c1_line_next = c1_line + 1'b1;
+  assign c1_row = {c1_blocks_q[c1_line[5:3]], c1_line[2:0]};
+  assign c1_row_next = {c1_blocks_q[c1_line_next[5:3]], c1_line_next[2:0]};
+
   always_comb begin
     for (int unsigned b = 0; b < 16; b++) begin
       logic [3:0] lane;
       lane = 4'(b) - c1_dst_q[5:2];
       bank_wr_en[b] = c1_write_q && (5'(lane) < c1_beat_dw_q);
-      bank_wr_row[b] = c1_base_q + CLINE_W'(c1_dst_q[12:6]) +
-          ((4'(b) < c1_dst_q[5:2]) ? CLINE_W'(1) : '0);
+      bank_wr_row[b] = (4'(b) < c1_dst_q[5:2]) ? c1_row_next : c1_row;
       bank_wr_data[b] = c1_data_q[{lane, 5'd0}+:32];
     end
   end
 
   for (genvar b = 0; b < 16; b++) begin : g_bank
     bnv_ram_1r1w #(
-        .DEPTH(CBUF_LINES),
+        .DEPTH(NUM_BLOCK * BLOCK_LINES),
         .WIDTH(32)
     ) u_cbuf (
         .clk(clk),
         .rd_en(w0_fire),
-        .rd_addr(wr_rec_q.base + CLINE_W'(wr_beat_q)),
+        .rd_addr({wr_rec_q.blocks[wr_beat_q[5:3]], wr_beat_q[2:0]}),
         .rd_data(bank_rd_data[b]),
         .wr_en(bank_wr_en[b]),
         .wr_addr(bank_wr_row[b]),
@@ -1119,7 +1199,7 @@ module bnv_dma_h2c
     if (!rst_n) begin
       alloc_q <= '0;
       express_q <= '0;
-      queued_q <= '0;
+      hold_q <= '0;
       lines_free_q <= '0;
       got_q <= '0;
       for (int unsigned t = 0; t < NUM_RTAG; t++) begin
@@ -1134,8 +1214,8 @@ module bnv_dma_h2c
         state_q[tag_free] <= TAG_READ;
       end
       if (p2_take) begin
-        alloc_q[tag_free]  <= 1'b1;
-        queued_q[tag_free] <= 1'b1;
+        alloc_q[tag_free] <= 1'b1;
+        hold_q[tag_free]  <= 1'b1;
       end
 
       // Completions
@@ -1171,12 +1251,12 @@ module bnv_dma_h2c
         state_q[wr_pick] <= TAG_WRITE;
       end
 
-      // Space and tag return
-      if (order_pop) begin
-        queued_q[order_head.tag] <= 1'b0;
+      // Block and tag return
+      if (give_go) begin
+        hold_q[give_pick] <= 1'b0;
       end
       for (int unsigned t = 0; t < NUM_RTAG; t++) begin
-        if (alloc_q[t] && (state_q[t] == TAG_END) && !queued_q[t] &&
+        if (alloc_q[t] && (state_q[t] == TAG_END) && !hold_q[t] &&
             !(p2_ready && (tag_free == RTAG_W'(t)))) begin
           alloc_q[t] <= 1'b0;
         end

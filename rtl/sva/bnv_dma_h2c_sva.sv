@@ -1,12 +1,11 @@
-// Bound checks for the host-to-controller mover's read tag table and express reserve
+// Bound checks for the host-to-controller mover's read tag table, free list and express reserve
 module bnv_dma_h2c_sva
   import bnv_pkg::*;
 #(
     parameter  int unsigned NUM_FUNC = bnv_pkg::FULL_NUM_FUNC,
     localparam int unsigned NUM_RTAG = bnv_pkg::DATA_TAG_NUM,
     localparam int unsigned RTAG_W   = $clog2(NUM_RTAG),
-    localparam int unsigned CTX_W    = bnv_pkg::XCTX_W,
-    localparam int unsigned CLINE_W  = 9
+    localparam int unsigned CTX_W    = bnv_pkg::XCTX_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,7 +16,10 @@ module bnv_dma_h2c_sva
     input logic [12:0] take_len,
     input logic take_express,
     input logic [6:0] take_lines,
-    input logic [CLINE_W:0] used,
+    input logic [3:0] take_blocks,
+    input logic [6:0] free_blocks,
+    input logic give_busy,
+    input logic give_push,
     input logic plan_valid,
     input logic plan_space,
     input logic plan_tag_found,
@@ -27,7 +29,7 @@ module bnv_dma_h2c_sva
     input logic signed [11:0] bulk_credit,
     input logic [NUM_RTAG-1:0] alloc,
     input logic [NUM_RTAG-1:0] express,
-    input logic [NUM_RTAG-1:0] queued,
+    input logic [NUM_RTAG-1:0] hold,
     input logic [NUM_RTAG-1:0][2:0] state,
     input logic cpl_first,
     input logic [RTAG_W-1:0] cpl_tag,
@@ -50,8 +52,8 @@ module bnv_dma_h2c_sva
   localparam logic [2:0] TAG_READ = 3'd0;
   localparam logic [2:0] TAG_FULL = 3'd1;
   localparam logic [2:0] TAG_WRITE = 3'd2;
-  localparam int unsigned CBUF_LINES = 512;
-  localparam int unsigned EXPRESS_LINES = 64;
+  localparam int unsigned NUM_BLOCK = 64;
+  localparam int unsigned EXPRESS_BLOCKS = 8;
   localparam int unsigned EXPRESS_TAGS = 8;
   localparam int unsigned BULK_TAGS = NUM_RTAG - EXPRESS_TAGS;
 
@@ -83,7 +85,14 @@ module bnv_dma_h2c_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     take && !take_express |->
       (take_tag < RTAG_W'(BULK_TAGS)) &&
-      ((used + (CLINE_W + 1)'(take_lines)) <= (CLINE_W + 1)'(CBUF_LINES - EXPRESS_LINES)));
+      ((7'(take_blocks) + 7'(EXPRESS_BLOCKS)) <= free_blocks));
+
+  // A read gets the blocks that cover its lines, and no more blocks than exist come back
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take |-> (take_lines <= 7'd64) && (7'(take_blocks) == ((take_lines + 7'd7) >> 3)) &&
+      (7'(take_blocks) <= free_blocks));
+  assert property (@(posedge clk) disable iff (!rst_n) free_blocks <= 7'(NUM_BLOCK));
+  assert property (@(posedge clk) disable iff (!rst_n) give_push |-> (free_blocks < 7'(NUM_BLOCK)));
 
   // Beside express reads, bulk reads wait out the pause and are paced by their credit
   assert property (@(posedge clk) disable iff (!rst_n) arm |=> beside);
@@ -94,10 +103,9 @@ module bnv_dma_h2c_sva
     assert property (@(posedge clk) disable iff (!rst_n) alloc[t] |-> express[t]);
   end
 
-  // With no express read holding lines or tags, an express read of up to 4 KiB finds both
+  // With no express read holding blocks or tags, an express read of up to 4 KiB finds both
   assert property (@(posedge clk) disable iff (!rst_n)
-    plan_valid && take_express && ((queued & express) == '0) &&
-      (take_lines <= 7'(EXPRESS_LINES)) |-> plan_space);
+    plan_valid && take_express && ((hold & express) == '0) && !give_busy |-> plan_space);
   assert property (@(posedge clk) disable iff (!rst_n) plan_valid && take_express && $past(
       rst_n && ((alloc & express) == '0) && !take
   ) |-> plan_tag_found);
@@ -142,7 +150,10 @@ bind bnv_dma_h2c bnv_dma_h2c_sva #(
     .take_len(p2_len_q),
     .take_express(p2_express_q),
     .take_lines(p2_lines_q),
-    .used(used_q),
+    .take_blocks(p2_blocks_q),
+    .free_blocks(free_count_q),
+    .give_busy(give_pend_q || (give_left_q != '0)),
+    .give_push(give_push),
     .plan_valid(p2_valid_q),
     .plan_space(p2_space),
     .plan_tag_found(tag_found),
@@ -152,7 +163,7 @@ bind bnv_dma_h2c bnv_dma_h2c_sva #(
     .bulk_credit(bulk_credit_q),
     .alloc(alloc_q),
     .express(express_q),
-    .queued(queued_q),
+    .hold(hold_q),
     .state(state_q),
     .cpl_first(cin_valid_q && c0_first),
     .cpl_tag(c0_tag),

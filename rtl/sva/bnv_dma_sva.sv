@@ -57,8 +57,8 @@ module bnv_dma_sva
     input logic [NUM_CTX-1:0] r_open,
     input logic [1:0][7:0] c2h_used,
     input logic h2c_take,
-    input logic [6:0] h2c_take_lines,
-    input logic [9:0] h2c_used,
+    input logic [3:0] h2c_take_blocks,
+    input logic [6:0] h2c_free_blocks,
     input logic h2c_tag_taken,
     input logic c2h_tlp_start,
     input logic c2h_tlp_all_in,
@@ -87,7 +87,6 @@ module bnv_dma_sva
 );
 
   localparam int unsigned TAG_IDX_W = $clog2(NUM_TAG);
-  localparam int unsigned CBUF_LINES = 512;
 
   // Valid/ready sources hold their payload until taken
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -145,10 +144,9 @@ module bnv_dma_sva
   assert property (@(posedge clk) disable iff (!rst_n) c2h_tlp_start |-> c2h_tlp_all_in);
   assert property (@(posedge clk) disable iff (!rst_n) c2h_tlp_offered |-> !c2h_tlp_dropped);
 
-  // No read without a free tag and its completion space reserved
+  // No read without a free tag and its completion blocks
   assert property (@(posedge clk) disable iff (!rst_n)
-    h2c_take |-> !h2c_tag_taken && ((10'(h2c_take_lines) + h2c_used) <= 10'(CBUF_LINES)));
-  assert property (@(posedge clk) disable iff (!rst_n) h2c_used <= 10'(CBUF_LINES));
+    h2c_take |-> !h2c_tag_taken && (7'(h2c_take_blocks) <= h2c_free_blocks));
 
   // Every XFER is answered exactly once: a done needs an open XFER of that tag
   logic [NUM_TAG-1:0] open_q;
@@ -300,8 +298,8 @@ bind bnv_dma bnv_dma_sva #(
     .r_open(u_c2h.rq_pop_valid),
     .c2h_used(u_c2h.used_q),
     .h2c_take(u_h2c.p2_take),
-    .h2c_take_lines(u_h2c.p2_lines_q),
-    .h2c_used(u_h2c.used_q),
+    .h2c_take_blocks(u_h2c.p2_blocks_q),
+    .h2c_free_blocks(u_h2c.free_count_q),
     .h2c_tag_taken(u_h2c.alloc_q[u_h2c.tag_free]),
     .c2h_tlp_start(u_c2h.t0_fire && (u_c2h.beat_q == '0)),
     .c2h_tlp_all_in(u_c2h.t0_all_in),
