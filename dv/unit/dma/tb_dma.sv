@@ -574,6 +574,11 @@ module tb_dma;
       data_reads_seen++;
       if (r.bytes == 4096) reads_4k++;
       bytes_moved[h.func] += r.bytes;
+      // Function 0's first data read never gets its completion
+      if (lost_test && h.func == 0 && lost_cycle < 0) begin
+        lost_cycle = cycle_count;
+        return;
+      end
     end
     foreach (reads[i])
       if (reads[i].tag == r.tag) fail($sformatf("tag %0d reused while open", r.tag));
@@ -969,6 +974,56 @@ module tb_dma;
         express_f1_done++;
         express_f1_open = 0;
         express_f1_next = cycle_count + 20 + rnd(81);
+      end
+    end
+  end
+
+  // Lost completion: function 1 moves 8 KiB at a time in both directions, first alone and then
+  // while the only completion of one read of function 0 is lost and waits for READ_TIMEOUT. Each
+  // of function 1's transfers started during that wait must end within LOST_MARGIN cycles of its
+  // worst alone.
+  localparam int LOST_ALONE = 8;
+  localparam int LOST_F1 = 40;
+  localparam int LOST_MIN_BESIDE = 8;
+  localparam int LOST_MARGIN = 100;
+  localparam int LOST_TIMEOUT = 4000;
+  bit lost_test = 0;
+  bit lost_f1_open = 0;
+  int lost_f1_next = 0;
+  int lost_f1_start = 0;
+  int lost_f1_done = 0;
+  int lost_cycle = -1;
+  int lost_fail_cycle = -1;
+  int lost_beside = 0;
+  int lost_alone_worst = 0;
+  int lost_beside_worst = 0;
+
+  function automatic bit lost_release(int i);
+    if (!lost_test) return 1;
+    if (cmds[i].func == 0) return lost_f1_done >= LOST_ALONE;
+    return !lost_f1_open && cycle_count >= lost_f1_next;
+  endfunction
+
+  always @(posedge clk) begin
+    if (lost_test && rst_n) begin
+      if (track_dma_xfer_valid && track_dma_xfer_ready && track_dma_xfer.func == 1)
+        lost_f1_start = cycle_count;
+      if (dma_track_done_valid && dma_track_done_ready) begin
+        if (int'(dma_track_done.tag) == LOST_F1) lost_fail_cycle = cycle_count;
+        else if (lost_f1_open) begin
+          int took;
+          took = cycle_count - lost_f1_start;
+          if (lost_f1_done < LOST_ALONE) begin
+            if (took > lost_alone_worst) lost_alone_worst = took;
+          end else if (lost_cycle >= 0 && lost_f1_start >= lost_cycle &&
+                       (lost_fail_cycle < 0 || lost_f1_start < lost_fail_cycle)) begin
+            lost_beside++;
+            if (took > lost_beside_worst) lost_beside_worst = took;
+          end
+          lost_f1_done++;
+          lost_f1_open = 0;
+          lost_f1_next = cycle_count + 20 + rnd(81);
+        end
       end
     end
   end
@@ -1573,6 +1628,7 @@ module tb_dma;
         if (!cmds[i].open && cmds[i].xfer_lens.size() > 0 && coin(
                 30
             ) && (i == 0 || cycle_count >= hold_others) && express_release(i) && hold_release(i) &&
+                lost_release(i) &&
                 (cmds[i].race_hold < 0 || (race_open < 0 && race_release < 0 &&
                                            xfer_q.size() == 0 && abort_pending_tag < 0))) begin
           xfer_req_t x;
@@ -1629,6 +1685,7 @@ module tb_dma;
           cmds[i].next_off += l;
           cmds[i].open = 1;
           if (express_test && cmds[i].func == 1) express_f1_open = 1;
+          if (lost_test && cmds[i].func == 1) lost_f1_open = 1;
           if (hold_test && cmds[i].func == 3) begin
             hold_f3_open  = 1;
             hold_f3_start = cycle_count;
@@ -1973,6 +2030,15 @@ module tb_dma;
       cmds[0].err_at = 0;
       cmds[0].err_status = ST_DATA_XFER_ERROR;
       add_random(10, 2);
+    end else if (test_name == "dma_lost_cpl") begin
+      lost_test = 1;
+      ready_pct = 100;
+      cpl_delay_pct = 0;
+      fw_glb_cfg.read_timeout = 24'(LOST_TIMEOUT);
+      for (int i = 0; i < LOST_F1; i++) add_cmd(1, i % 2 == 0, 8192, 4 * rnd(1024), 'h40, 1);
+      add_cmd(0, 1, 4096, 0, 0, 1);
+      cmds[LOST_F1].err_at = 0;
+      cmds[LOST_F1].err_status = ST_DATA_XFER_ERROR;
     end else if (test_name == "dma_quarantine") begin
       // The only read of the only command times out and its completion comes long after
       delay_first_data_read = 8000;
@@ -2255,6 +2321,22 @@ module tb_dma;
         fail("function 0 was not busy while function 1 ran beside it");
       if (express_beside_worst > express_alone_worst + EXPRESS_MARGIN)
         fail("function 1 waited behind function 0's MWr");
+    end
+    if (lost_test) begin
+      $display("LOST: read lost at cycle %0d, its transfer failed %0d cycles later", lost_cycle,
+               lost_fail_cycle - lost_cycle);
+      $display("LOST: function 1 XFER to XFER_DONE worst %0d cycles alone, %0d over %0d transfers during the wait (margin %0d)",
+               lost_alone_worst, lost_beside_worst, lost_beside, LOST_MARGIN);
+      if (lost_cycle < 0 || lost_fail_cycle < 0)
+        fail("no read was lost, or its transfer never ended");
+      if (!cmds[LOST_F1].failed) fail("the transfer with the lost completion passed");
+      if (lost_f1_done != LOST_F1)
+        fail($sformatf("function 1 finished %0d transfers", lost_f1_done));
+      if (lost_beside < LOST_MIN_BESIDE)
+        fail($sformatf("only %0d transfers of function 1 started during the wait", lost_beside));
+      if (lost_beside_worst > lost_alone_worst + LOST_MARGIN)
+        fail("function 1 waited behind the lost completion of function 0");
+      foreach (cmds[i]) if (i != LOST_F1 && cmds[i].failed) fail($sformatf("command %0d failed", i));
     end
     if (test_name == "dma_abort" && !cmds[0].failed && !cmds[1].failed)
       fail("no transfer was aborted");
