@@ -323,8 +323,8 @@ status of its first stop as soon as its translation is answered, without waiting
 
 ``bnv_dma`` is the largest unit. Controller-to-host data is read from the AXI buffer and
 realigned to the host address. Host-to-controller data is read from the host with MRd split at
-the function's MRRS, and each read reserves its tag and its completion-buffer space (in 64-byte
-lines) before it is sent, so completions are always accepted at line rate and RX never stops. A
+the function's MRRS, and each read reserves its tag and its completion-buffer space (in 512-byte
+blocks) before it is sent, so completions are always accepted at line rate and RX never stops. A
 read tag whose completion times out is quarantined until the completion shows up or a longer
 timer expires, so late data can never land in a new read.
 
@@ -348,10 +348,16 @@ data would then be paced. Stage 2 of the planner writes the read's header and ta
 it is ready and lets only the valid bits wait for the context's offer, because the offer comes
 late from ``bnv_dma`` and the take fans out to every tag.
 
-We kept one ring with its space returned in issue order. An express read's data is written as soon
-as it is in, and only its lines wait for the bulk reads issued before it. Two rings would need a
-buffer address that wraps at a size other than a power of two in both the completion and the write
-path.
+The buffer is split into 64 blocks of 512 bytes, and the free ones sit in a list in flops. At
+issue a read pops the blocks that cover its lines from the head of the list in one go, and its
+block list is written with its other fields into the tag RAMs. Completion beats and the AXI writer
+turn a line of the read into a buffer row through that list, and the rotation into dword banks
+works as for a plain ring. When the read has been written out or has failed, a small walker picks
+it by its tag flags, reads its block list from its own RAM copy and pushes the blocks back one per
+cycle. Each read thus frees its space on its own, and a lost completion keeps only its own blocks
+until ``READ_TIMEOUT``, where a ring returned in issue order would hold the space of every later
+read. We took 512 bytes because it is the usual MRRS. Smaller reads, and reads that are not
+line-aligned in the buffer, leave part of a block unused.
 
 Memories
 --------

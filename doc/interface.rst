@@ -691,7 +691,9 @@ when its tag and its space in the completion buffer are reserved, so completions
 accepted at line rate and posted writes from the host never wait behind reads. XFER_DONE is sent
 after the last AXI write response of the transfer.
 
-The completion buffer holds 512 lines of 64 bytes, and data reads use tags 96 to 255. A read is an
+The completion buffer holds 64 blocks of 512 bytes, each eight 64-byte lines, and data reads use
+tags 96 to 255. A read takes the blocks that cover its lines at the buffer address, so a 512-byte
+read at a line-aligned address takes one block and a read of 4 KiB takes eight. A read is an
 express read when it starts in the first 4 KiB of a transfer whose function has no other transfer
 in a context or queued in the DMA engine, which is the rule of the express ring for
 controller-to-host transfers. Every other read is a bulk read. Contexts with an express read are
@@ -699,8 +701,8 @@ planned first, and a context with a bulk read waiting gets one turn after every 
 turns. Reads whose data has all arrived are written to the buffer express reads first.
 
 An express read takes one of the tags 248 to 255 while one is free, else any free tag, and it may
-use the whole buffer. Bulk reads never take tags 248 to 255, and a bulk read is issued only while
-the lines reserved in the buffer, its own included, stay within 448.
+use every free block. Bulk reads never take tags 248 to 255, and a bulk read is issued only while
+at least eight blocks stay free after it has taken its own.
 
 The host may answer the reads it holds in any order, so every bulk read that falls due beside an
 express read can delay it. Express reads of a transfer of at most 4 KiB therefore hold bulk reads
@@ -711,13 +713,13 @@ read also stops bulk reads for 192 cycles, and at most one such stop begins in a
 express read of a longer transfer does neither, because the rest of that transfer is read as bulk
 reads.
 
-Buffer space is returned in the order it was reserved, once the oldest read has been written or
-has failed, so the lines of an express read come back only after those of the bulk reads issued
-before it. Its data does not wait for them. Because bulk reads never hold more than 448 lines, an
-express read of up to 4 KiB finds its space whenever no earlier express read still holds lines.
-For example, when two functions keep the buffer full with 4 KiB writes and a third function at
-queue depth 1 starts a 4 KiB write at an MRRS of 512 bytes, its eight MRd take the reserved tags
-and 64 lines at once. The next bulk read follows 192 cycles after the first of them, and bulk
+A read returns its blocks as soon as its own data has been written over AXI or the read has
+failed, whatever other reads are doing, at one block per cycle. A read whose completion is lost
+therefore holds only its own blocks until ``READ_TIMEOUT``. Because bulk reads always leave eight
+blocks free, an express read of up to 4 KiB finds its blocks whenever no other express read holds
+any. For example, when two functions keep the buffer full with 4 KiB writes and a third function
+at queue depth 1 starts a 4 KiB write at an MRRS of 512 bytes, its eight MRd take the reserved
+tags and eight blocks at once. The next bulk read follows 192 cycles after the first of them, and bulk
 reads then go on at 20 bytes per cycle.
 
 Read completion timeout
@@ -1407,9 +1409,10 @@ dma         Queued XFERs       4,096 x 275,    Per-function XFER lists
                                4,096 x 12
 dma         Read ring          2 x 64 x 512    Buffer data on its way to TX
 dma         Completion buffer  16 x 512 x 32   32 KiB of host read data in 64-byte lines
-dma         Read tag fields    160 x 38,       One copy per reader of the host read tags
-                               160 x 64,       (completion, AXI writer, timeout sweep)
-                               160 x 35
+dma         Read tag fields    160 x 77,       One copy per reader of the host read tags
+                               160 x 103,      (completion, AXI writer, timeout sweep,
+                               160 x 35,       block return)
+                               160 x 52
 dma         Received bytes     160 x 13        Bytes received per host read tag
 atc         Ways               8 x 128 x 116   One word per set and way. The valid bits and
                                                the pseudo-LRU state are flops.

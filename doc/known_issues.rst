@@ -321,19 +321,13 @@ Weaknesses
 * For 2,048 cycles after an express host read of a transfer of at most 4 KiB, bulk
   host-to-controller reads are paced to 20 B/cycle, and they stop for 192 cycles at most once in
   512. Other functions' writes therefore run at about half the link beside a function that writes
-  at queue depth 1, which keeps that function's write latency within 80 cycles of alone. Buffer
-  space still returns in issue order, so a lost bulk completion also stops express reads once their
-  4 KiB reserve is used.
-* The host-to-controller mover returns completion-buffer space in issue order, so a read whose
-  completion is lost keeps the space of every later read, of every function, until READ_TIMEOUT
-  (100,000 cycles at the reset value). Once it times out and is quarantined it holds nothing.
-  Transfers to the host stop as well. With READ_TIMEOUT at 20,000 cycles, a lost data completion
-  leaves 14,900 to 18,300 cycles in which no transfer of any function finishes, in either direction
-  (``random_err`` seed_gentle_rain and seed_lone_heron, measured with poisoned completions
-  dropped). That every transfer context is then held by a transfer whose reads wait is likely but
-  has not been confirmed. A poisoned completion that ends its read is not lost in this sense,
-  because RX passes it on as Completer Abort, and no test now loses a data read completion while
-  other functions read.
+  at queue depth 1, which keeps that function's write latency within 80 cycles of alone.
+* A host-to-controller read takes whole 512-byte blocks of the completion buffer, so reads below
+  512 bytes, and reads that are not line-aligned in the buffer, use more of it than their data.
+  At an MRRS of 128 bytes at most 64 reads (8 KiB) are in flight, where tags would allow 160.
+* A read whose completion is lost holds its tag and its own blocks (at most 4 KiB) until
+  READ_TIMEOUT, and it keeps its own transfer waiting. Other reads, of any function, go on
+  (``dma_lost_cpl``). No top-level test loses a data read completion while other functions read.
 * The translation cache closes an MSHR for an invalidation of its page that arrives after the ATS
   agent has taken its request, because the answer may still carry the old translation. A later
   miss on that page then sends a second request while the first is unanswered, which the
