@@ -374,7 +374,7 @@ slack.
 | Unit | Worst slack | Cells | Area (square microns) | Flop bits | Macros | Largest part | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | `bnv_track` | +68 ps with the express SQE stream, from the entry RAM read row to the list pointer (+133 ps before it) | 127,043 | 68,490 | 15,702 | 190 register files | Entry RAM, 45,500 square microns of macros | `make synth-unit UNIT=bnv_track` |
-| `bnv_dma_h2c` | +109 ps, from the `offer` input through the planner's express pick to `p1_buf_line_q` (+243 ps before the express reads, -199 ps before its read tag table moved into RAM) | 73,114 | 28,322 | 8,662 | 70 register files | Completion buffer and read tag copies in macros | `make synth-unit UNIT=bnv_dma_h2c` |
+| `bnv_dma_h2c` | +268 ps, from the `offer` input through the planner's express pick to `p1_buf_line_q` (+109 ps with the buffer returned in issue order, +243 ps before the express reads, -199 ps before its read tag table moved into RAM) | 66,415 | 28,947 | 6,867 | 76 register files | Completion buffer and read tag copies in macros | `make synth-unit UNIT=bnv_dma_h2c` |
 | `bnv_regs` (with `bnv_regs_db`) | +751 ps | 91,627 | 17,081 | 15,130 | 18 | Register arrays and the per-function select, 68,181 cells | `make synth-unit UNIT=bnv_regs` |
 | `bnv_regs_db` | +567 ps | 8,140 | 5,905 | 843 | 18 | Two size-and-valid RAMs | `make synth-unit UNIT=bnv_regs_db` |
 | `bnv_qctx` | +727 ps | 29,896 | 13,349 | 2,757 | 36 | SQ and CQ RAMs | `make synth-unit UNIT=bnv_qctx` |
