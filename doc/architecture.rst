@@ -323,7 +323,7 @@ status of its first stop as soon as its translation is answered, without waiting
 
 ``bnv_dma`` is the largest unit. Controller-to-host data is read from the AXI buffer and
 realigned to the host address. Host-to-controller data is read from the host with MRd split at
-the function's MRRS, and each read reserves its tag and its completion-buffer space (in 512-byte
+the function's MRRS, and each read reserves its tag and its completion-buffer space (in 256-byte
 blocks) before it is sent, so completions are always accepted at line rate and RX never stops. A
 read tag whose completion times out is quarantined until the completion shows up or a longer
 timer expires, so late data can never land in a new read.
@@ -348,7 +348,7 @@ data would then be paced. Stage 2 of the planner writes the read's header and ta
 it is ready and lets only the valid bits wait for the context's offer, because the offer comes
 late from ``bnv_dma`` and the take fans out to every tag.
 
-The buffer is split into 64 blocks of 512 bytes, and the free ones sit in a list in flops. At
+The buffer is split into 128 blocks of 256 bytes, and the free ones sit in a list in flops. At
 issue a read pops the blocks that cover its lines from the head of the list in one go, and its
 block list is written with its other fields into the tag RAMs. Completion beats and the AXI writer
 turn a line of the read into a buffer row through that list, and the rotation into dword banks
@@ -356,8 +356,10 @@ works as for a plain ring. When the read has been written out or has failed, a s
 it by its tag flags, reads its block list from its own RAM copy and pushes the blocks back one per
 cycle. Each read thus frees its space on its own, and a lost completion keeps only its own blocks
 until ``READ_TIMEOUT``, where a ring returned in issue order would hold the space of every later
-read. We took 512 bytes because it is the usual MRRS. Smaller reads, and reads that are not
-line-aligned in the buffer, leave part of a block unused.
+read. With 512-byte blocks a host that answers in about 400 cycles kept writes at an MRRS of 128
+bytes to 80% of their rate at 512 bytes, because only 64 such reads fit, so we took 256 bytes.
+Reads smaller than a block, and reads that are not line-aligned in the buffer, leave part of a
+block unused.
 
 Memories
 --------

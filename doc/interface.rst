@@ -691,9 +691,9 @@ when its tag and its space in the completion buffer are reserved, so completions
 accepted at line rate and posted writes from the host never wait behind reads. XFER_DONE is sent
 after the last AXI write response of the transfer.
 
-The completion buffer holds 64 blocks of 512 bytes, each eight 64-byte lines, and data reads use
+The completion buffer holds 128 blocks of 256 bytes, each four 64-byte lines, and data reads use
 tags 96 to 255. A read takes the blocks that cover its lines at the buffer address, so a 512-byte
-read at a line-aligned address takes one block and a read of 4 KiB takes eight. A read is an
+read at a line-aligned address takes two blocks and a read of 4 KiB takes sixteen. A read is an
 express read when it starts in the first 4 KiB of a transfer whose function has no other transfer
 in a context or queued in the DMA engine, which is the rule of the express ring for
 controller-to-host transfers. Every other read is a bulk read. Contexts with an express read are
@@ -702,7 +702,7 @@ turns. Reads whose data has all arrived are written to the buffer express reads 
 
 An express read takes one of the tags 248 to 255 while one is free, else any free tag, and it may
 use every free block. Bulk reads never take tags 248 to 255, and a bulk read is issued only while
-at least eight blocks stay free after it has taken its own.
+at least sixteen blocks stay free after it has taken its own.
 
 The host may answer the reads it holds in any order, so every bulk read that falls due beside an
 express read can delay it. Express reads of a transfer of at most 4 KiB therefore hold bulk reads
@@ -715,11 +715,11 @@ reads.
 
 A read returns its blocks as soon as its own data has been written over AXI or the read has
 failed, whatever other reads are doing, at one block per cycle. A read whose completion is lost
-therefore holds only its own blocks until ``READ_TIMEOUT``. Because bulk reads always leave eight
+therefore holds only its own blocks until ``READ_TIMEOUT``. Because bulk reads always leave sixteen
 blocks free, an express read of up to 4 KiB finds its blocks whenever no other express read holds
 any. For example, when two functions keep the buffer full with 4 KiB writes and a third function
 at queue depth 1 starts a 4 KiB write at an MRRS of 512 bytes, its eight MRd take the reserved
-tags and eight blocks at once. The next bulk read follows 192 cycles after the first of them, and bulk
+tags and sixteen blocks at once. The next bulk read follows 192 cycles after the first of them, and bulk
 reads then go on at 20 bytes per cycle.
 
 Read completion timeout

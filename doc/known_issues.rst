@@ -322,9 +322,9 @@ Weaknesses
   host-to-controller reads are paced to 20 B/cycle, and they stop for 192 cycles at most once in
   512. Other functions' writes therefore run at about half the link beside a function that writes
   at queue depth 1, which keeps that function's write latency within 80 cycles of alone.
-* A host-to-controller read takes whole 512-byte blocks of the completion buffer, so reads below
-  512 bytes, and reads that are not line-aligned in the buffer, use more of it than their data.
-  At an MRRS of 128 bytes at most 64 reads (8 KiB) are in flight, where tags would allow 160.
+* A host-to-controller read takes whole 256-byte blocks of the completion buffer, so reads below
+  256 bytes, and reads that are not line-aligned in the buffer, use more of it than their data.
+  At an MRRS of 128 bytes at most 128 reads (16 KiB) are in flight, where tags would allow 160.
 * A read whose completion is lost holds its tag and its own blocks (at most 4 KiB) until
   READ_TIMEOUT, and it keeps its own transfer waiting. Other reads, of any function, go on
   (``dma_lost_cpl``). No top-level test loses a data read completion while other functions read.

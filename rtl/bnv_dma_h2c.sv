@@ -87,10 +87,12 @@ module bnv_dma_h2c
   localparam int unsigned NUM_RTAG = DATA_TAG_NUM;
   localparam int unsigned RTAG_W = $clog2(NUM_RTAG);
   localparam int unsigned CLINE_W = 9;
-  localparam int unsigned BLOCK_LINES = 8;
-  localparam int unsigned NUM_BLOCK = 64;
+  localparam int unsigned BLOCK_LINES = 4;
+  localparam int unsigned LINE_IN_W = $clog2(BLOCK_LINES);
+  localparam int unsigned NUM_BLOCK = 128;
   localparam int unsigned BLOCK_W = $clog2(NUM_BLOCK);
-  localparam int unsigned READ_BLOCKS = 8;
+  localparam int unsigned READ_BLOCKS = 16;
+  localparam int unsigned BINDEX_W = $clog2(READ_BLOCKS);
   localparam int unsigned BCOUNT_W = $clog2(READ_BLOCKS + 1);
   localparam int unsigned FREE_W = $clog2(NUM_BLOCK + 1);
   localparam int unsigned STAMP_W = 25;
@@ -99,7 +101,7 @@ module bnv_dma_h2c
   localparam int unsigned NUM_GROUP = (NUM_RTAG + GROUP_N - 1) / GROUP_N;
   localparam int unsigned LINE_ADDR_W = AXI_ADDR_W - 6;
   localparam int unsigned HELD_W = $clog2(NUM_RTAG + 1);
-  localparam int unsigned EXPRESS_BLOCKS = 8;
+  localparam int unsigned EXPRESS_BLOCKS = 16;
   localparam int unsigned EXPRESS_TAGS = 8;
   localparam int unsigned BULK_TAGS = NUM_RTAG - EXPRESS_TAGS;
   localparam int unsigned EXPRESS_RUN = 4;
@@ -254,7 +256,7 @@ module bnv_dma_h2c
   logic give_pend_q;
   give_rec_t give_rec;
   logic [BCOUNT_W-1:0] give_left_q;
-  logic [2:0] give_index_q;
+  logic [BINDEX_W-1:0] give_index_q;
   blocks_t give_blocks_q;
   logic give_push;
   logic [BLOCK_W-1:0] give_block;
@@ -519,7 +521,7 @@ module bnv_dma_h2c
       p2_func_q <= p1_func_q;
       p2_len_q <= p1_len;
       p2_lines_q <= p1_lines;
-      p2_blocks_q <= BCOUNT_W'((p1_lines + 7'(BLOCK_LINES - 1)) >> 3);
+      p2_blocks_q <= BCOUNT_W'((p1_lines + 7'(BLOCK_LINES - 1)) >> LINE_IN_W);
       p2_count_q <= 7'((p1_len + 13'd63) >> 6);
       p2_off_q <= p1_pos_q[5:0];
       p2_axi_line_q <= p1_buf_line_q + LINE_ADDR_W'(p1_pos_q[XFER_LEN_W-1:6]);
@@ -941,8 +943,8 @@ module bnv_dma_h2c
   // the next. A read ends within its 4 KiB, so the next line never wraps into block 0 when written.
   assign c1_line = c1_dst_q[11:6];
   assign c1_line_next = c1_line + 1'b1;
-  assign c1_row = {c1_blocks_q[c1_line[5:3]], c1_line[2:0]};
-  assign c1_row_next = {c1_blocks_q[c1_line_next[5:3]], c1_line_next[2:0]};
+  assign c1_row = {c1_blocks_q[c1_line[5:LINE_IN_W]], c1_line[LINE_IN_W-1:0]};
+  assign c1_row_next = {c1_blocks_q[c1_line_next[5:LINE_IN_W]], c1_line_next[LINE_IN_W-1:0]};
 
   always_comb begin
     for (int unsigned b = 0; b < 16; b++) begin
@@ -961,7 +963,7 @@ module bnv_dma_h2c
     ) u_cbuf (
         .clk(clk),
         .rd_en(w0_fire),
-        .rd_addr({wr_rec_q.blocks[wr_beat_q[5:3]], wr_beat_q[2:0]}),
+        .rd_addr({wr_rec_q.blocks[wr_beat_q[5:LINE_IN_W]], wr_beat_q[LINE_IN_W-1:0]}),
         .rd_data(bank_rd_data[b]),
         .wr_en(bank_wr_en[b]),
         .wr_addr(bank_wr_row[b]),

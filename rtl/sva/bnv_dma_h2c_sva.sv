@@ -16,8 +16,8 @@ module bnv_dma_h2c_sva
     input logic [12:0] take_len,
     input logic take_express,
     input logic [6:0] take_lines,
-    input logic [3:0] take_blocks,
-    input logic [6:0] free_blocks,
+    input logic [4:0] take_blocks,
+    input logic [7:0] free_blocks,
     input logic give_busy,
     input logic give_push,
     input logic plan_valid,
@@ -52,8 +52,8 @@ module bnv_dma_h2c_sva
   localparam logic [2:0] TAG_READ = 3'd0;
   localparam logic [2:0] TAG_FULL = 3'd1;
   localparam logic [2:0] TAG_WRITE = 3'd2;
-  localparam int unsigned NUM_BLOCK = 64;
-  localparam int unsigned EXPRESS_BLOCKS = 8;
+  localparam int unsigned NUM_BLOCK = 128;
+  localparam int unsigned EXPRESS_BLOCKS = 16;
   localparam int unsigned EXPRESS_TAGS = 8;
   localparam int unsigned BULK_TAGS = NUM_RTAG - EXPRESS_TAGS;
 
@@ -85,14 +85,14 @@ module bnv_dma_h2c_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     take && !take_express |->
       (take_tag < RTAG_W'(BULK_TAGS)) &&
-      ((7'(take_blocks) + 7'(EXPRESS_BLOCKS)) <= free_blocks));
+      ((8'(take_blocks) + 8'(EXPRESS_BLOCKS)) <= free_blocks));
 
   // A read gets the blocks that cover its lines, and no more blocks than exist come back
   assert property (@(posedge clk) disable iff (!rst_n)
-    take |-> (take_lines <= 7'd64) && (7'(take_blocks) == ((take_lines + 7'd7) >> 3)) &&
-      (7'(take_blocks) <= free_blocks));
-  assert property (@(posedge clk) disable iff (!rst_n) free_blocks <= 7'(NUM_BLOCK));
-  assert property (@(posedge clk) disable iff (!rst_n) give_push |-> (free_blocks < 7'(NUM_BLOCK)));
+    take |-> (take_lines <= 7'd64) && (7'(take_blocks) == ((take_lines + 7'd3) >> 2)) &&
+      (8'(take_blocks) <= free_blocks));
+  assert property (@(posedge clk) disable iff (!rst_n) free_blocks <= 8'(NUM_BLOCK));
+  assert property (@(posedge clk) disable iff (!rst_n) give_push |-> (free_blocks < 8'(NUM_BLOCK)));
 
   // Beside express reads, bulk reads wait out the pause and are paced by their credit
   assert property (@(posedge clk) disable iff (!rst_n) arm |=> beside);

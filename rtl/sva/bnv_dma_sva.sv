@@ -57,8 +57,8 @@ module bnv_dma_sva
     input logic [NUM_CTX-1:0] r_open,
     input logic [1:0][7:0] c2h_used,
     input logic h2c_take,
-    input logic [3:0] h2c_take_blocks,
-    input logic [6:0] h2c_free_blocks,
+    input logic [4:0] h2c_take_blocks,
+    input logic [7:0] h2c_free_blocks,
     input logic h2c_tag_taken,
     input logic c2h_tlp_start,
     input logic c2h_tlp_all_in,
@@ -146,7 +146,7 @@ module bnv_dma_sva
 
   // No read without a free tag and its completion blocks
   assert property (@(posedge clk) disable iff (!rst_n)
-    h2c_take |-> !h2c_tag_taken && (7'(h2c_take_blocks) <= h2c_free_blocks));
+    h2c_take |-> !h2c_tag_taken && (8'(h2c_take_blocks) <= h2c_free_blocks));
 
   // Every XFER is answered exactly once: a done needs an open XFER of that tag
   logic [NUM_TAG-1:0] open_q;
