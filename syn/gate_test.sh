@@ -11,6 +11,7 @@ mkdir -p "$build"
 build=$(cd "$build" && pwd)
 : "${FLOW_HOME:?FLOW_HOME must point to the OpenROAD flow}"
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
+seq_lib=$(ls "$FLOW_HOME"/platforms/asap7/lib/NLDM/asap7sc7p5t_SEQ_RVT_TT_nldm_*.lib)
 netlist=$build/results/asap7/bnv_reduced/base/1_2_yosys.v
 flags=(--timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique -O2
   --output-split-cfuncs 2000)
@@ -26,6 +27,12 @@ netlist_model() {
   local dir=$1
   rm -rf "$dir"
   mkdir -p "$dir/modules"
+
+  # The flop models are written by Yosys from the Liberty file, because Verilator runs the flow's
+  # set/reset flop (DFFASRHQNx1, a UDP with level-sensitive rows) as logic that changes on the
+  # clock edge itself, and the next flop on that clock then takes the new value a cycle early.
+  yosys -q -p "read_liberty -ignore_miss_func $seq_lib; write_verilog -noattr $dir/seq_cells.v"
+  local gates=("$cells"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_*.v)
 
   # One file per module, found through -y. Escaped module names are made plain, because the
   # wrapper that Verilator writes for a hier_block has the plain form of the name. An escaped
@@ -68,8 +75,8 @@ netlist_model() {
   # With MAKE set to true Verilator stops once it has written the block plan, so the 9 GB that it
   # holds for the whole netlist is freed before the blocks are verilated.
   MAKE=true verilator --cc "${flags[@]}" -j 1 --hierarchical --lib-create bnv_top "$dir/blocks.vlt" \
-    rtl/bnv_pkg.sv "$dir/modules/bnv_top.v" -y "$dir/modules" syn/models/*.sv "$cells"/*RVT*.v \
-    "$cells/empty.v" -Wno-SPECIFYIGN --top-module bnv_top -Mdir "$dir"
+    rtl/bnv_pkg.sv "$dir/modules/bnv_top.v" -y "$dir/modules" syn/models/*.sv "$dir/seq_cells.v" \
+    "${gates[@]}" "$cells/empty.v" -Wno-SPECIFYIGN --top-module bnv_top -Mdir "$dir"
 
   # A block run that reads bnv_top also reads every module under it (5.5 GB and 50 s a block), so
   # bnv_top is dropped from every run but its own and a block reads only its own modules.
@@ -87,8 +94,7 @@ netlist_model() {
 
 # The bound checkers are left out because they name RTL signals that the netlist no longer has.
 # The netlist's bnv_top has its sizes built in, so the testbench's size overrides find no
-# parameter (PINNOTFOUND). Verilator runs the cell library's UDP flops as they are and skips
-# its specify blocks.
+# parameter (PINNOTFOUND). Verilator skips the specify blocks of the cell models.
 if [ "$target" = rtl ]; then
   dut=(-f rtl/bnv.f)
   obj=$build/rtl_test
