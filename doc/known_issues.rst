@@ -255,19 +255,15 @@ Checks
   netlist leaves reset with every control output known in each of 2,000 cycles (README, gate-level
   checks). Its inputs stay idle, so an X that traffic could carry from an unreset flop or an
   unwritten RAM word to a control output is not checked.
-* ``make gate-test`` fails, so the synthesized netlist has not passed a top-level test, which a
-  release needs. The reduced-size netlist of ``make gate-x`` (931,090 cells on this release) now
-  builds in Verilator unit by unit (README, gate-level checks), and ``end_to_end`` on it stops at
+* ``make gate-test`` has not yet passed on this release, so the synthesized netlist has not
+  passed a top-level test, which a release needs. Its earlier failure (``end_to_end`` stopped at
   cycle 556 with ``bnv_model: ERROR: function 0: CQE SQID 0 CID 0x0216 status 0x0001, expected
-  0x0000``, an admin command that completes with Invalid Command Opcode. The RTL at the same sizes
-  passes in 10,319 cycles, and so does the RTL built the same way, as one library with its 13
-  units as hier_blocks, so the block wrappers alone do not explain the failure. Whether it comes
-  from the netlist itself or from the cell models under Verilator's two states has not been
-  found. The model that ran was built in steps while the script changed. It kept the netlist's
-  escaped module names, so every unit also held the blocks below it, and the script as it stands,
-  which makes the names plain, has not been run from start to end. The build took about 86
-  CPU-minutes of Verilator and 2 CPU-hours of compile, with a peak of 9.5 GB in the pass that
-  reads the whole netlist, and the netlist simulates at about 13 cycles per CPU-second.
+  0x0000``) came from the flow's flop model under Verilator and not from the netlist (README,
+  gate-level checks). The script now takes its flop models from the Liberty file, and with them
+  the queue context store's netlist passes its unit bench and ``end_to_end`` inside the RTL top.
+  The whole netlist has not been run with these models from start to end. The last build of it
+  took about 86 CPU-minutes of Verilator and 2 CPU-hours of compile, with a peak of 9.5 GB in the
+  pass that reads the whole netlist, and the netlist simulated at about 13 cycles per CPU-second.
 * The full-CQ rule and the phase check run as concurrent assertions only through
   ``bnv_top_ring_fv_sva`` (room in the CQ counted from accepted head doorbells). The host model of
   the testbench checks the phase it finds at every slot.

@@ -65,7 +65,7 @@ every Verilator build compiles with two.
 | `make synth-unit UNIT=<module>` | The same flow on one module at its default parameters, timed at the slow corner (outside CI) |
 | `make pnr` | OpenROAD flow layout of the reduced-size configuration (outside CI) |
 | `make gate-x` | Synthesis of the reduced-size configuration, and its netlist simulated from X through reset in Icarus Verilog, failing on a control output that is not 0 or 1 (outside CI) |
-| `make gate-test` | The top-level test `end_to_end` on the netlist of `make gate-x` in Verilator, with the ASAP7 cell models and without the bound checkers, built unit by unit (outside CI, and it fails on this release) |
+| `make gate-test` | The top-level test `end_to_end` on the netlist of `make gate-x` in Verilator, with the ASAP7 gate models, flop models from the ASAP7 Liberty file and without the bound checkers, built unit by unit (outside CI, not yet passed on this release) |
 | `make pnr-unit UNIT=<module>` | OpenROAD flow layout of one module at its default parameters, on a die sized by `UNIT_UTIL` (percent, 8 by default) so that its perimeter holds every pin (outside CI) |
 | `make pnr-report UNIT=<module>` | Stage reached, cells, area, utilization, macros, router DRC count, and worst setup and hold slack with TNS at both corners of a unit layout, "not reached" for a stage the run has not reached (outside CI) |
 
@@ -602,10 +602,30 @@ unreset datapath flops behind them should be.
 top-level list) in Verilator on the netlist that `make gate-x` synthesizes. Its six commands of
 function 0 go one at a time from doorbell to MSI-X, through PRP1 alone, PRP1 and PRP2, and a PRP
 list, each once in each direction, and the scoreboards check them against the reference model as
-in every top-level test. The testbench is the top-level one with the macro models and the flow's
-ASAP7 cell models, UDP flops included, and without the bound checkers, which name RTL signals.
-Because Verilator simulates two states, this run checks function and not X. `syn/gate_test.sh
-BUILD_DIR rtl` makes the same build on the RTL at the same sizes.
+in every top-level test. The testbench is the top-level one with the macro models, without the
+bound checkers, which name RTL signals. Because Verilator simulates two states, this run checks
+function and not X. `syn/gate_test.sh BUILD_DIR rtl` makes the same build on the RTL at the same
+sizes.
+
+The gates use the flow's ASAP7 Verilog models, but the flops do not. Verilator 5.052 runs the
+flow's model of the set/reset flop `DFFASRHQNx1` (a UDP whose table has level-sensitive rows for
+the set and reset) as logic that changes on the clock edge itself, so a flop that follows it on
+the same clock takes the new value one cycle early. The netlist of the queue context store then
+answers a Create I/O CQ command with Invalid Command Opcode. The script therefore has Yosys write
+the flop models from the ff groups of the flow's sequential Liberty file. Icarus Verilog runs the
+UDP correctly, so `make gate-x` keeps the flow's models. The 67 combinational cell types of the
+reduced-size netlist were each compared with their Liberty function over every input value, in
+Verilator and in Icarus, and all matched.
+
+The queue context store's module was taken out of the netlist in the table below (`bnv_qctx` at
+NUM_FUNC 4 and NUM_POOL 16) and run in Verilator in these benches:
+
+| Bench | Flop models | Result |
+| --- | --- | --- |
+| Unit bench `dv/unit/qctx`, 8 tests | flow's Verilog models | all 8 fail, 7 on a create or delete command answered with status 1 (Invalid Command Opcode) and `life_clear` on a life request that never completes |
+| Unit bench `dv/unit/qctx`, 8 tests | from the Liberty file | all 8 pass |
+| Top-level `end_to_end`, RTL at the reduced sizes with this module in place of `bnv_qctx` | flow's Verilog models | does not finish, stopped by the watchdog at 17,000 cycles |
+| Top-level `end_to_end`, RTL at the reduced sizes with this module in place of `bnv_qctx` | from the Liberty file | passes in 10,225 cycles |
 
 The whole netlist in one Verilator run would need about 30 GB, so the script builds it unit by
 unit. It writes every module of the netlist to a file of its own, under a plain name, and makes
@@ -618,7 +638,7 @@ the whole netlist, and each block run reads its own modules only.
 | Run | Cells | Area (square microns) | Macros | Synthesis | Simulation | Result |
 | --- | --- | --- | --- | --- | --- | --- |
 | `make gate-x` on the previous release's RTL, before the receive, transmit, PRP and DMA changes of this one | 863,069 | 169,515 | not counted | 3,320 s (2.2 GB) | 17.5 minutes with the compile, 9.6 GB | every control output known in all 2,000 cycles |
-| `make gate-test` on this release's RTL before the express host reads and the express context reserve | 931,090 | 180,086 | 212 register files | 2,807 s (2,651 CPU-seconds, 2.4 GB) | about 86 CPU-minutes of Verilator and 2 CPU-hours of C++ compile, 9.5 GB, then 13 cycles per CPU-second | `end_to_end` fails at cycle 556 (see the known issues) |
+| `make gate-test` on this release's RTL before the express host reads and the express context reserve | 931,090 | 180,086 | 212 register files | 2,807 s (2,651 CPU-seconds, 2.4 GB) | about 86 CPU-minutes of Verilator and 2 CPU-hours of C++ compile, 9.5 GB, then 13 cycles per CPU-second | `end_to_end` fails at cycle 556, with the flow's flop models |
 
 ## Known issues
 
