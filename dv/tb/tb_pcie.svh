@@ -13,6 +13,7 @@ localparam int CPL_FAULT_COUNT = 5;
 localparam int CPL_FAULT_LATE = 6;
 localparam int CPL_FAULT_DROP = 7;
 localparam int CPL_FAULT_COUNT_LOW = 8;
+localparam int CPL_FAULT_LOSE_LAST = 9;
 localparam logic [2:0] CPL_CA = 3'b100;
 
 // Sideband levels and pulses of every function, and rst_n
@@ -89,6 +90,10 @@ class pcie_bfm;
   host_read_t reads_by_id[int];
   int next_read_id;
   bit [7:0] tag_busy[int];
+  // With drop_tag_hold set, the tag of a dropped read may be used again that many cycles after
+  // its MRd, the time the block may keep it in quarantine. At 0 it stays busy to the end.
+  int drop_tag_hold;
+  longint drop_tag_free_at[int];
 
   // TX
   longint tx_tokens;
@@ -279,6 +284,7 @@ class pcie_bfm;
     pending.delete();
     reads_by_id.delete();
     tag_busy.delete();
+    drop_tag_free_at.delete();
     tx_in_tlp = 0;
     tx_words.delete();
     for (int i = 0; i < 16; i++) begin
@@ -351,8 +357,11 @@ class pcie_bfm;
     t.cpl_read_id = r.id;
     r.sent += chunk;
     t.cpl_last = (r.sent == r.bytes);
-    cpl_bytes_sent += chunk;
     if (t.cpl_last) pending.delete(idx);
+
+    // A lost last completion leaves the read open, so its tag stays busy
+    if (t.cpl_last && r.fault == CPL_FAULT_LOSE_LAST) return null;
+    cpl_bytes_sent += chunk;
     return t;
   endfunction
 
@@ -735,6 +744,14 @@ class pcie_bfm;
       if (len_dw * 4 > max_read)
         tb_fail($sformatf(
                 "TX: MRd of %0d bytes exceeds MRRS %0d of f%0d", len_dw * 4, max_read, func));
+      if (tag_busy.exists(int'(tag)) && drop_tag_free_at.exists(int'(tag))) begin
+        if (longint'(cyc) < drop_tag_free_at[int'(tag)])
+          tb_fail($sformatf(
+                  "TX: MRd reuses tag %0d of a read that was never answered, %0d cycles before the end of the %0d that its quarantine may last",
+                  tag, drop_tag_free_at[int'(tag)] - longint'(cyc), drop_tag_hold));
+        tag_busy.delete(int'(tag));
+        drop_tag_free_at.delete(int'(tag));
+      end
       if (tag_busy.exists(int'(tag)))
         tb_fail($sformatf("TX: MRd reuses tag %0d still outstanding", tag));
       tag_busy[int'(tag)] = 1;
@@ -757,6 +774,7 @@ class pcie_bfm;
       end
       // A dropped read keeps its tag busy, so a reuse of the tag is caught above
       if (r.fault != CPL_FAULT_DROP) pending.push_back(r);
+      else if (drop_tag_hold > 0) drop_tag_free_at[int'(tag)] = longint'(cyc) + drop_tag_hold;
       reads_by_id[r.id] = r;
       if (host != null) host.on_host_read(func, iova, bytes, r);
     end
