@@ -311,7 +311,13 @@ Weaknesses
   function busy until the read ends, so that function's reset can wait up to READ_TIMEOUT for a
   lost list read. Other functions are not held by it.
 * When all 32 PRP list read tags are in use, at least 16 of them quarantined, the list reads of
-  every function wait for a tag to leave quarantine. No test empties the tag pool.
+  every function wait for a tag to leave quarantine, which the specification allows. In
+  ``list_tag_pool`` the lost list reads of function 1 hold all 32 tags, and a list read of
+  function 2 waits 6,133 cycles for the first of them to leave quarantine (``READ_TIMEOUT`` 3,000,
+  ``QUARANTINE_TIMEOUT`` 15,000). With a tag free, its list reads leave 23 cycles after the XFER,
+  as they do alone. Its commands still slow down beside function 1 (COMMAND to CQE p50 4,504
+  cycles against 951 alone), because its writes take 2,917 to 4,941 cycles from the list read to
+  the XFER_DONE. The cause has not been found, and the test does not check it.
 * A list read's timeout starts when the PRP engine hands it to the transmit unit. If
   ``pcie_tx_ready`` stays low for longer than ``READ_TIMEOUT``, the read ends with an error while it
   is still inside the block, and its walk still waits for it to leave. If the stall also outlasts
