@@ -162,8 +162,12 @@ the late completion can never reach the function's new generation. A transfer co
 of a PRP list walk must still see its chunk closed, so the list prefetcher never reads a block for
 an old generation and ends the walk with an error segment instead. Then the function's queues are
 deleted one per init event, its translations are dropped by a cache generation bump, and for FLR
-its registers and MSI-X state are cleared. The budget is 20,000 cycles from ABORT_ACK. The reset
-waits for the rest of one tracker sweep lap and one more whole lap. A lap is 4,096 cycles when the
+its registers and MSI-X state are cleared. A CC write reaches ``bnv_life`` four cycles after its
+last beat on RX, so it can arrive after an FLR that came later on the port. The register target
+therefore judges a control register write by the FLR flag of three cycles before its decode stage,
+and ``bnv_life`` adds a CC.EN clear or an abrupt shutdown that arrives this way to the running FLR
+as a cause. The budget is 20,000 cycles from ABORT_ACK. The reset waits for the rest of one
+tracker sweep lap and one more whole lap. A lap is 4,096 cycles when the
 sweep has the entry pipeline to itself and at most 8,192 under load, because a visit that loses a
 cycle to another source wins the next one. Two laps, about 1,100 queue deletions and a host round
 trip still fit. The DMA engine answers the queued XFERs of a function in reset ahead of the other

@@ -1158,6 +1158,13 @@ few cycles lie between the two. This includes a write taken just before ``fn_flr
 reaches the lifecycle logic only after the reset has begun. The function ends the reset
 disabled with CSTS reading zero, and its EV_RESET_DONE has only the FLR or VF disable bit set.
 
+Any other CC write whose last beat is taken on RX no later than the cycle in which ``fn_flr_req``
+pulses, or in which ``fn_vf_en`` is first low, acts before that FLR or VF disable, and a later one
+is dropped. A CC.EN = 0 or an abrupt shutdown written just ahead of an FLR therefore joins it, with
+one ABORT, an EV_RESET_DONE that names both causes (03h or 0Ah) and CSTS and CC reading zero
+afterwards. A normal shutdown that an FLR or VF disable overtakes ends with that reset, and its
+EV_RESET_DONE names only the FLR or VF disable.
+
 Every function reset (FLR, VF disable, CC.EN cleared and abrupt shutdown) finishes within 20,000
 cycles of the ABORT_ACK that answers its ABORT. Most of that time is the tracker's sweep, which
 frees the aborted commands. The sweep visits the 4,096 tags in order and passes a tag to the

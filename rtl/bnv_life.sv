@@ -257,6 +257,7 @@ module bnv_life
     logic [CAUSE_W-1:0] fatal_req;
     logic [CAUSE_W-1:0] start_reset;
     logic finish_full;
+    logic flr_running;
     fn_ctx_t ctx_d;
 
     assign cc_hit = cc_func_ok && (cc_func == FIDX_W'(f));
@@ -282,6 +283,7 @@ module bnv_life
     assign event_grant = event_take && (event_pick == FIDX_W'(f));
     assign finish_full = ctx_q[f].cause[CAUSE_FLR] || ctx_q[f].cause[CAUSE_VF_DISABLE] ||
         ctx_q[f].cause[CAUSE_CC_EN];
+    assign flr_running = ctx_q[f].cause[CAUSE_FLR] || ctx_q[f].cause[CAUSE_VF_DISABLE];
 
     always_comb begin
       reset_req = '0;
@@ -414,11 +416,9 @@ module bnv_life
         if (ctx_d.state == FN_RESET) begin
           ctx_d.cause[CAUSE_CC_EN] = 1'b1;
           ctx_d.en_held = 1'b0;
-        end else if (ctx_d.step == STEP_EN_QCTX) begin
-          ctx_d.step = STEP_IDLE;
         end else if (ctx_d.step == STEP_EN_WAIT) begin
           ctx_d.pend_cause[CAUSE_CC_EN] = 1'b1;
-        end else if (ctx_d.state != FN_OFF) begin
+        end else if ((ctx_d.state != FN_OFF) || (ctx_d.step == STEP_EN_QCTX)) begin
           start_reset[CAUSE_CC_EN] = 1'b1;
         end
       end
@@ -442,6 +442,14 @@ module bnv_life
         end
       end
 
+      // A shutdown written just before an FLR or VF disable can land here after that reset
+      // began. It joins the reset as it would have, had it come first.
+      if (cc_hit && (ctx_d.state == FN_RESET) && flr_running &&
+          (ctx_d.csts.rdy || ctx_d.csts.cfs) &&
+          (cc_shn_abrupt || (cc_shn_normal && ctx_d.csts.cfs))) begin
+        ctx_d.cause[CAUSE_ABRUPT] = 1'b1;
+      end
+
       // FLR and VF disable
       if (reset_req != '0) begin
         if (ctx_d.state == FN_RESET) begin
@@ -458,9 +466,8 @@ module bnv_life
       // CC.EN set
       if (cc_hit && cc_en_rise && (reset_req == '0)) begin
         if (ctx_d.state == FN_RESET) begin
-          // The register target checks for an FLR one cycle before the write reaches us, so a
-          // write it took just ahead of an FLR can land here after the FLR began. The FLR
-          // clears CC, so such an enable is dropped rather than held.
+          // A write whose last beat RX took just ahead of an FLR lands here after the FLR
+          // began. The FLR clears CC, so such an enable is dropped rather than held.
           if (!ctx_d.cause[CAUSE_FLR] && !ctx_d.cause[CAUSE_VF_DISABLE]) begin
             ctx_d.en_held = 1'b1;
             ctx_d.en_held_ok = cc_check_ok;

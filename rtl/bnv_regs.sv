@@ -78,9 +78,13 @@ module bnv_regs
 
   localparam int unsigned READ_ENTRY_W = $bits(read_entry_t);
 
+  // Cycles from the last beat of a request on RX to stage 0 here
+  localparam int unsigned RX_TO_S0_CYCLES = 3;
+
   // Per-function state seen by the decode stage
   typedef struct packed {
     logic flr;
+    logic flr_at_rx;
     fn_state_e state;
     csts_t csts;
     logic [31:0] cc;
@@ -99,6 +103,7 @@ module bnv_regs
   fn_view_t view_s0;
   fn_state_e fn_state_s0;
   logic fn_in_flr_s0;
+  logic [RX_TO_S0_CYCLES-1:0][NUM_FUNC-1:0] flr_hist_q;
   logic fn_db_ok_s0;
   logic in_ctrl_s0;
   logic in_db_s0;
@@ -208,10 +213,20 @@ module bnv_regs
     end
   end
 
+  // FLR flags of the last cycles, so a write is judged by the flag at its last beat on RX
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flr_hist_q <= '0;
+    end else begin
+      flr_hist_q <= {flr_hist_q[RX_TO_S0_CYCLES-2:0], life_fn_flr};
+    end
+  end
+
   // Addressed function, an AND-OR select with one balanced OR per bit
   always_comb begin
     for (int f = 0; f < NUM_FUNC; f++) begin
       fn_view[f].flr = life_fn_flr[f];
+      fn_view[f].flr_at_rx = flr_hist_q[RX_TO_S0_CYCLES-1][f];
       fn_view[f].state = life_fn_state[f];
       fn_view[f].csts = life_fn_csts[f];
       fn_view[f].cc = cc_q[f];
@@ -293,8 +308,11 @@ module bnv_regs
     cap_s0[55:52] = fw_glb_cfg.cap_mpsmax;
   end
 
-  // Writes, only EN and SHN move while CC.EN is set
-  assign ctrl_wr_s0 = live_s0 && mmio_s0.write && in_ctrl_s0;
+  // Writes, only EN and SHN move while CC.EN is set. A controller register write is dropped only
+  // when the FLR flag was already up as its last beat was taken on RX. A CC write that beat the
+  // FLR to the port then still reaches the lifecycle unit and joins the reset.
+  assign ctrl_wr_s0 = mmio_valid_s0 && !mmio_s0.bad && !view_s0.flr_at_rx && mmio_s0.write &&
+      in_ctrl_s0;
   assign clear_same_s0 = life_regs_clear_valid && (life_regs_clear_func == mmio_s0.func);
   assign cc_wr_s0 = ctrl_wr_s0 && (qword_s0 == QW_CC) && (mmio_s0.byte_en[7:4] != 4'd0);
   assign aqa_wr_s0 = ctrl_wr_s0 && (qword_s0 == QW_AQA) && (mmio_s0.byte_en[7:4] != 4'd0) &&

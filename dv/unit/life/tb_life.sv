@@ -1014,6 +1014,108 @@ module tb_life;
     end
   endtask
 
+  // CC.EN = 0 or a shutdown written gap cycles before an FLR or VF disable, counted from the last
+  // beat of the write on RX. The write reaches this unit four cycles after that beat, so it lands
+  // up to four cycles after the reset began. Every gap must end the same way.
+  localparam int unsigned RX_TO_LIFE_CYCLES = 4;
+
+  task automatic flr_clear_race_one(input string what, input logic [31:0] cc_new, input bit vf,
+                                    input logic [31:0] info_expected);
+    for (int gap = 0; gap <= 6; gap++) begin
+      int unsigned done_before;
+      int unsigned clears_before;
+      int index;
+      string tag;
+      string reset_name;
+      if (vf) reset_name = "VF disable";
+      else reset_name = "FLR";
+      tag = $sformatf("%s %0d cycles before the %s", what, gap, reset_name);
+      enable(1);
+      abort_count[1] = 0;
+      done_before = flr_done_count[1];
+      clears_before = regs_clear_count[1];
+      set_busy(1, 1'b1);
+      fork
+        begin
+          if (gap < RX_TO_LIFE_CYCLES) repeat (RX_TO_LIFE_CYCLES - gap) @(negedge clk);
+          cc_write(1, cc_new);
+        end
+        begin
+          if (gap > RX_TO_LIFE_CYCLES) repeat (gap - RX_TO_LIFE_CYCLES) @(negedge clk);
+          if (vf) begin
+            @(negedge clk);
+            reset_seen[1] = 1'b0;
+            fn_vf_en[1] = 1'b0;
+          end else begin
+            flr_pulse(4'b0010);
+          end
+        end
+      join
+      repeat (30) @(negedge clk);
+      drop_busy_randomly(1, 100);
+      finish_reset(1);
+      repeat (300) @(negedge clk);
+
+      check(abort_count[1] == 1, $sformatf("%s: %0d ABORTs", tag, abort_count[1]));
+      check(flr_done_count[1] == done_before + 1 && regs_clear_count[1] == clears_before + 1,
+            $sformatf("%s: FLR done %0d times, registers cleared %0d times", tag,
+                      flr_done_count[1] - done_before, regs_clear_count[1] - clears_before));
+      check(life_fn_state[1] == FN_OFF && life_fn_csts[1] == '0, $sformatf(
+            "%s: state %s and CSTS %04b after the reset", tag, life_fn_state[1].name(),
+            life_fn_csts[1]));
+      `WAIT_FOR(find_event(1, EV_RESET_DONE) >= 0, 2000, $sformatf("%s: no reset done event", tag))
+      index = find_event(1, EV_RESET_DONE);
+      check(event_seen[index].info == info_expected, $sformatf(
+            "%s: reset done info %0h, expected %0h", tag, event_seen[index].info, info_expected));
+      event_seen.delete(index);
+      check(find_event(1, EV_RESET_DONE) < 0, $sformatf("%s: second reset done event", tag));
+      check(find_event(1, EV_SHUTDOWN) < 0 && find_event(1, EV_FATAL) < 0, $sformatf(
+            "%s: shutdown or fatal event", tag));
+      if (vf) fn_vf_en[1] = 1'b1;
+      cc_cur[1] = '0;
+    end
+  endtask
+
+  task automatic test_flr_clear_race();
+    event_ready_pct = 100;
+    flr_clear_race_one("CC.EN = 0", 32'h0046_0000, 1'b0, 32'((1 << CAUSE_CC_EN) | (1 << CAUSE_FLR)));
+    flr_clear_race_one("CC.EN = 0", 32'h0046_0000, 1'b1,
+                       32'((1 << CAUSE_CC_EN) | (1 << CAUSE_VF_DISABLE)));
+    flr_clear_race_one("CC.SHN = 10b", 32'h0046_8001, 1'b0,
+                       32'((1 << CAUSE_ABRUPT) | (1 << CAUSE_FLR)));
+    flr_clear_race_one("CC.SHN = 01b", 32'h0046_4001, 1'b0, 32'(1 << CAUSE_FLR));
+    event_ready_pct = 60;
+  endtask
+
+  // CC.EN cleared while the enable still waits for the queue context store runs the reset too
+  task automatic test_en_clear_early();
+    int unsigned first;
+    int index;
+    qctx_delay_max = 300;
+    aqa_cur[2] = 32'h0003_0003;
+    first = qctx_seen.size();
+    cc_write(2, 32'h0046_0001);
+    `WAIT_FOR(qctx_seen.size() > first, 2000, "no admin pair request for function 2")
+    aqa_cur[1] = 32'h0003_0003;
+    cc_write(1, 32'h0046_0001);
+    cc_write(1, 32'h0046_0000);
+    check(qctx_seen.size() == first + 1, "function 1 reached the queue store before its CC.EN = 0");
+    finish_reset(1);
+    repeat (300) @(negedge clk);
+    foreach (qctx_seen[i]) begin
+      check(qctx_seen[i].func != 1 || qctx_seen[i].clear, "admin pair set up after CC.EN = 0");
+    end
+    check(abort_count[1] == 1, $sformatf("%0d ABORTs for CC.EN = 0 during the enable",
+                                         abort_count[1]));
+    check(life_fn_state[1] == FN_OFF && life_fn_csts[1] == '0, "state after CC.EN = 0 during the enable");
+    `WAIT_FOR(find_event(1, EV_RESET_DONE) >= 0, 2000, "no reset done event")
+    index = find_event(1, EV_RESET_DONE);
+    check(event_seen[index].info == 32'(1 << CAUSE_CC_EN), $sformatf(
+          "reset done info %0h after CC.EN = 0 during the enable", event_seen[index].info));
+    event_seen.delete(index);
+    qctx_delay_max = 20;
+  endtask
+
   // Block reset in the middle of a function reset, then a clean start
   task automatic test_reset_mid();
     reset_dut();
@@ -1120,6 +1222,8 @@ module tb_life;
       "flr_flag": test_flr_flag();
       "bme_enable": test_bme_enable();
       "flr_en_race": test_flr_en_race();
+      "flr_clear_race": test_flr_clear_race();
+      "en_clear_early": test_en_clear_early();
       "all": begin
         test_enable();
         reset_dut();
@@ -1138,6 +1242,10 @@ module tb_life;
         reset_dut();
         test_flr_flag();
         test_flr_en_race();
+        reset_dut();
+        test_flr_clear_race();
+        reset_dut();
+        test_en_clear_early();
       end
       default: fail("unknown test");
     endcase

@@ -123,6 +123,15 @@ module tb_regs;
 
   longint cycle;
   int pick;
+
+  // FLR flags of the last two cycles. A request handed over here had its last beat on RX two
+  // cycles earlier, and a register write is judged by the flag of that cycle.
+  logic [NUM_FUNC-1:0] flr_past_q[2];
+
+  always @(posedge clk) begin
+    flr_past_q[1] <= flr_past_q[0];
+    flr_past_q[0] <= life_fn_flr;
+  end
   string seed_text;
 
   // Seeds are named in the test list, a number is taken as is
@@ -315,6 +324,7 @@ module tb_regs;
     int qw;
     fn_state_e st;
     logic hidden;
+    logic hidden_at_rx;
     r = '0;
     r.func = FUNC_W'(f);
     r.write = write;
@@ -328,6 +338,7 @@ module tb_regs;
     rx_regs_mmio = r;
     st = life_fn_state[f];
     hidden = life_fn_flr[f];
+    hidden_at_rx = flr_past_q[1][f];
     qw = addr & 'h7ff8;
 
     if (!write) begin
@@ -359,11 +370,13 @@ module tb_regs;
         end
       end
       exp_cpl_q.push_back(c);
-    end else if (!bad && !hidden) begin
-      if (qw < 'h1000) begin
+    end else if (!bad && qw < 'h1000) begin
+      if (!hidden_at_rx) begin
         reg_write_dword(f, qw, data[31:0], be[3:0]);
         reg_write_dword(f, qw + 4, data[63:32], be[7:4]);
-      end else if (qw < 'h4000) begin
+      end
+    end else if (!bad && !hidden) begin
+      if (qw < 'h4000) begin
         if (st == FN_RUN || st == FN_DRAIN) begin
           if (be[3:0] == 4'hf) doorbell_dword(f, (qw - 'h1000) / 8, 1'b0, data[31:0]);
           if (be[7:4] == 4'hf) doorbell_dword(f, (qw - 'h1000) / 8, 1'b1, data[63:32]);
@@ -854,6 +867,64 @@ module tb_regs;
     wait_drain();
   endtask
 
+  // CC.EN = 0 and an FLR close together. The FLR pulse comes gap cycles after the last beat of
+  // the CC write on RX, and the hide flag rises one cycle after the pulse. A write whose last beat
+  // came no later than the pulse must reach the lifecycle unit, and a later one is dropped.
+  task automatic test_flr_window();
+    life_fn_state[1] = FN_RUN;
+    life_fn_csts[1]  = '{shst_busy: 1'b0, shst_done: 1'b0, cfs: 1'b0, rdy: 1'b1};
+    for (int gap = -3; gap <= 4; gap++) begin
+      int unsigned cc_before;
+      int rise;
+      mmio(1, 1'b1, 'h20, 8'hf0, 64'h000f_001f_0000_0000);
+      mmio(1, 1'b1, 'h10, 8'hf0, 64'h0046_0001_0000_0000);
+      wait_drain();
+      cc_before = checked_cc;
+
+      // The write is handed over two cycles after its last beat, so the flag rises gap - 1
+      // cycles after the hand-over
+      rise = gap - 1;
+      if (rise < 0) begin
+        life_fn_state[1] = FN_RESET;
+        life_fn_flr[1]   = 1'b1;
+        idle(-rise);
+        mmio(1, 1'b1, 'h10, 8'hf0, 64'h0046_0000_0000_0000);
+      end else begin
+        fork
+          mmio(1, 1'b1, 'h10, 8'hf0, 64'h0046_0000_0000_0000);
+          begin
+            idle(rise);
+            life_fn_state[1] = FN_RESET;
+            life_fn_flr[1]   = 1'b1;
+          end
+        join
+      end
+      wait_drain();
+      if (checked_cc != cc_before + ((gap >= 0) ? 1 : 0))
+        fail($sformatf(
+             "CC.EN = 0 with the FLR %0d cycles after its last beat: %0d CC events",
+             gap,
+             checked_cc - cc_before
+             ));
+
+      // The FLR ends and clears the registers
+      life_fn_flr[1] = 1'b0;
+      life_fn_state[1] = FN_RUN;
+      life_regs_clear_valid = 1'b1;
+      life_regs_clear_func = FUNC_W'(1);
+      @(posedge clk);
+      #1;
+      life_regs_clear_valid = 1'b0;
+      m_cc[1] = '0;
+      m_aqa[1] = '0;
+      m_asq[1] = '0;
+      m_acq[1] = '0;
+      idle(4);
+      mmio(1, 1'b0, 'h10, 8'hff, '0);
+      wait_drain();
+    end
+  endtask
+
   task automatic test_reset_mid();
     for (int i = 0; i < NUM_FUNC; i++) life_fn_state[i] = FN_RUN;
     create_queues(4);
@@ -926,6 +997,7 @@ module tb_regs;
       "fn_reset": test_fn_reset();
       "reset_mid": test_reset_mid();
       "ctrl_reset": test_ctrl_reset();
+      "flr_window": test_flr_window();
       default: fail("unknown test");
     endcase
     if (checked_cpl + checked_db + checked_bad == 0) fail("nothing was checked");
