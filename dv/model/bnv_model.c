@@ -283,6 +283,14 @@ typedef struct csts_step {
   uint8_t action;
 } csts_step;
 
+/* Causes of function resets not yet reported by EV_RESET_DONE, in the order they came. A reset
+   may end between two of them for sure, may end there because the model cannot see when the
+   block finished a controller reset, or may not. */
+#define CAUSE_MAX 32
+#define EV_RESET_DONE 5
+
+enum cause_cut { CUT_NONE, CUT_MAY, CUT_MUST };
+
 typedef struct model_fn {
   int state;
   int reset_kind;
@@ -338,6 +346,13 @@ typedef struct model_fn {
   int abort_acked;
   int late_abort_ok;
   int flr_pending;
+
+  /* EV_RESET_DONE info */
+  uint8_t cause_bit[CAUSE_MAX];
+  uint8_t cause_cut[CAUSE_MAX];
+  int cause_count;
+  int cause_has_flr;
+  int end_unsure;
 } model_fn;
 
 typedef struct abort_entry {
@@ -722,6 +737,23 @@ static void start_reset(model_fn *fn, int func, int kind) {
   }
   fn->resets_started++;
 
+  /* Cause bits follow the reset kinds, bit 0 CC.EN cleared up to bit 3 abrupt shutdown. A cause
+     that joins a controller reset may have found it finished already. */
+  if (fn->cause_count == CAUSE_MAX) {
+    fail("function %d: more than %d reset causes without EV_RESET_DONE", func, CAUSE_MAX);
+  } else {
+    int cut = CUT_NONE;
+    if (fn->state != FN_RESETTING)
+      cut = fn->end_unsure ? CUT_MAY : CUT_MUST;
+    else if (!fn->cause_has_flr)
+      cut = CUT_MAY;
+    fn->cause_bit[fn->cause_count] = (uint8_t)(1u << kind);
+    fn->cause_cut[fn->cause_count] = (uint8_t)cut;
+    fn->cause_count++;
+  }
+  if (fn->state != FN_RESETTING) fn->cause_has_flr = 0;
+  if (kind == RESET_FLR || kind == RESET_VF_DISABLE) fn->cause_has_flr = 1;
+
   /* A controller reset keeps CSTS until it finishes, an FLR or VF disable reads zero at once */
   if (kind == RESET_CC || kind == RESET_ABRUPT) {
     if (fn->state != FN_RESETTING) {
@@ -779,6 +811,7 @@ static void finish_reset(model_fn *fn, int func) {
   else if (fn->abort_unacked && !unseen_end)
     fail("function %d: reset ended before the back end acknowledged its ABORT", func);
   fn->late_abort_ok = unseen_end && !fn->abort_seen;
+  fn->end_unsure = unseen_end;
   fn_clear_queues(fn);
   if (fn->reset_kind == RESET_FLR || fn->reset_kind == RESET_VF_DISABLE) {
     fn->cc = 0;
@@ -1682,6 +1715,37 @@ int bnv_model_fn_flr_done(int func) {
     return fail("function %d: FLR done without an FLR or VF disable in progress", func);
   finish_reset(fn, func);
   return 0;
+}
+
+static unsigned cause_info(const model_fn *fn, int k) {
+  unsigned info = 0;
+  int i;
+  for (i = 0; i < k; i++) info |= fn->cause_bit[i];
+  return info;
+}
+
+/* EV_RESET_DONE covers the causes from the oldest one not yet reported up to a point where a
+   reset may end. Its end can be reported before the model saw it in CSTS. */
+int bnv_model_fw_event(int func, int code, unsigned int info) {
+  model_fn *fn = fn_get(func);
+  int k;
+  if (!fn) return 1;
+  if (code != EV_RESET_DONE) return 0;
+  note(1, "function %d: EV_RESET_DONE info 0x%x", func, info);
+  if (fn->cause_count == 0)
+    return fail("function %d: EV_RESET_DONE info 0x%x without a reset", func, info);
+  for (k = 1; k <= fn->cause_count; k++) {
+    if (k < fn->cause_count && fn->cause_cut[k] == CUT_NONE) continue;
+    if (cause_info(fn, k) == info) {
+      fn->cause_count -= k;
+      memmove(&fn->cause_bit[0], &fn->cause_bit[k], (size_t)fn->cause_count);
+      memmove(&fn->cause_cut[0], &fn->cause_cut[k], (size_t)fn->cause_count);
+      return 0;
+    }
+    if (k < fn->cause_count && fn->cause_cut[k] == CUT_MUST) break;
+  }
+  return fail("function %d: EV_RESET_DONE info 0x%x, expected 0x%x", func, info,
+              cause_info(fn, k <= fn->cause_count ? k : fn->cause_count));
 }
 
 void bnv_model_allow_errors(int func, int enable_errors) {

@@ -16,6 +16,7 @@ void bnv_model_fn_sideband(int func, int bme, int vf_en, int msix_en, int msix_m
 void bnv_model_fn_flr(int func);
 int bnv_model_fn_flr_done(int func);
 void bnv_model_allow_errors(int func, int enable);
+int bnv_model_fw_event(int func, int code, unsigned int info);
 
 /* Memory mirrors */
 void bnv_model_host_mem_write(int func, unsigned long long addr, unsigned int data);

@@ -41,6 +41,13 @@ package bnv_model_pkg;
     input int enable
   );
 
+  // firmware event popped from EVQ_POP with its EVQ_INFO, checked when it is EV_RESET_DONE
+  import "DPI-C" function int bnv_model_fw_event(
+    input int func,
+    input int code,
+    input int unsigned info
+  );
+
   // Memory mirrors
 
   // every host memory write made by the host driver (not by the block), at the function's IOVA

@@ -686,6 +686,9 @@ static void scenario_resets(void) {
     expect_reject(bnv_model_tx_mwr(1, 0xb00100ull, 0, 64, data), "data of a reset function");
   }
   expect_ok(read_csts(1, 0), "CSTS after FLR");
+  expect_reject(bnv_model_fw_event(1, 5, 0x3), "EV_RESET_DONE of the FLR with CC.EN");
+  expect_ok(bnv_model_fw_event(1, 5, 0x2), "EV_RESET_DONE of the FLR");
+  expect_reject(bnv_model_fw_event(1, 5, 0x2), "second EV_RESET_DONE of the FLR");
   expect_ok(bnv_model_mmio_read(1, 0x4008, 0xff, 0x0000000100000000ull), "MSI-X entry after FLR");
   expect_ok(bnv_model_mmio_read(1, 0x0010, 0xf0, 0), "CC after FLR");
 
@@ -738,6 +741,38 @@ static void scenario_resets(void) {
   expect_reject(read_csts(0, 0x8), "RDY cleared by an abrupt shutdown");
   mmio32(0, 0x14, (6u << 16) | (4u << 20));
   expect_ok(read_csts(0, 0), "CSTS zero after CC.EN cleared");
+
+  /* Reset causes of function 0 so far: two CC.EN resets, an abrupt shutdown and a third one */
+  expect_ok(bnv_model_fw_event(0, 5, 0x1), "EV_RESET_DONE of the first CC.EN reset");
+  expect_reject(bnv_model_fw_event(0, 5, 0x9), "EV_RESET_DONE across resets the model saw end");
+  expect_ok(bnv_model_fw_event(0, 5, 0x1), "EV_RESET_DONE of the second CC.EN reset");
+  expect_ok(bnv_model_fw_event(0, 5, 0x8), "EV_RESET_DONE of the abrupt shutdown");
+  expect_ok(bnv_model_fw_event(0, 5, 0x1), "EV_RESET_DONE of the last CC.EN reset");
+  expect_reject(bnv_model_fw_event(0, 5, 0x1), "EV_RESET_DONE without a reset");
+
+  /* CC.EN cleared and then an FLR: the FLR joins, or finds the controller reset over */
+  enable_function(2, &asq[1], &acq[1]);
+  mmio32(2, 0x14, (6u << 16) | (4u << 20));
+  bnv_model_fn_flr(2);
+  expect_ok(bnv_model_fn_flr_done(2), "FLR done after CC.EN cleared");
+  expect_reject(bnv_model_fw_event(2, 5, 0x2), "EV_RESET_DONE without the CC.EN cause");
+  expect_ok(bnv_model_fw_event(2, 5, 0x3), "EV_RESET_DONE of both");
+  enable_function(2, &asq[1], &acq[1]);
+  mmio32(2, 0x14, (6u << 16) | (4u << 20));
+  bnv_model_fn_flr(2);
+  expect_ok(bnv_model_fn_flr_done(2), "FLR done after CC.EN cleared");
+  expect_ok(bnv_model_fw_event(2, 5, 0x1), "EV_RESET_DONE of the CC.EN reset alone");
+  expect_ok(bnv_model_fw_event(2, 5, 0x2), "EV_RESET_DONE of the FLR alone");
+
+  /* An abrupt shutdown that an FLR joins, and a CC.EN write during an FLR, which is dropped */
+  enable_function(2, &asq[1], &acq[1]);
+  mmio32(2, 0x14, 1u | (2u << 14) | (6u << 16) | (4u << 20));
+  bnv_model_fn_flr(2);
+  mmio32(2, 0x14, (2u << 14) | (6u << 16) | (4u << 20));
+  expect_ok(bnv_model_fn_flr_done(2), "FLR done after the abrupt shutdown");
+  expect_reject(bnv_model_fw_event(2, 5, 0xb), "EV_RESET_DONE with a write dropped in the FLR");
+  expect_ok(bnv_model_fw_event(2, 5, 0xa), "EV_RESET_DONE of the abrupt shutdown and the FLR");
+  expect_ok(read_csts(2, 0), "CSTS after the FLR");
 
   expect_ok(bnv_model_final_check(), "final check after resets");
 }

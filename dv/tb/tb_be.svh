@@ -834,6 +834,7 @@ class firmware;
         ev.info = info;
         events.push_back(ev);
         tb_info($sformatf("firmware event code %0d f%0d info 0x%0h", pop[3:0], pop[21:16], info));
+        rm.fw_event(int'(ev.func), int'(pop[3:0]), info);
         if (ev.code == EV_SHUTDOWN) be.apb_write(16'h0034, 32'(ev.func));
       end
     join_none

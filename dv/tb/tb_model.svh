@@ -36,6 +36,12 @@ class ref_model;
     if (enabled) bnv_model_allow_errors(func, int'(enable));
   endfunction
 
+  function void fw_event(int func, int code, bit [31:0] info);
+    if (enabled)
+      check(bnv_model_fw_event(func, code, info), $sformatf(
+            "firmware event %0d f%0d info 0x%0h", code, func, info));
+  endfunction
+
   function void host_mem_write(int func, longint unsigned addr, bit [31:0] data);
     if (enabled) bnv_model_host_mem_write(func, addr, data);
   endfunction
