@@ -279,6 +279,11 @@ Checks
   unit from before its fix for an FLR that lands just after CC.EN = 1, so it does not detect that
   fault at the top level. The lifecycle bench's ``flr_en_race`` fails on that unit and passes, and
   ``reset_walk_flr_xfer`` seed_gentle_rain, which failed on it with CSTS.RDY left set, passes.
+* The reference model is given a BAR0 write at its first beat, while the register target decides
+  at the last beat whether a CC write came before an FLR. A CC.EN = 0 or abrupt shutdown write
+  whose beats straddle ``fn_flr_req`` would give a false model error on EV_RESET_DONE. No
+  top-level test places an FLR within a few cycles of such a write, so that race is covered only
+  by the unit cases ``life:flr_clear_race`` and ``regs:flr_window``.
 * M33 is killed by the round-robin checker of the DMA bench, whose rule (contexts get their PRP
   chunks in turn) the specification does not state.
 * The tracker and fetch unit benches run the new RAM wrappers against the project's own macro
@@ -329,7 +334,8 @@ Weaknesses
   At an MRRS of 128 bytes at most 128 reads (16 KiB) are in flight, where tags would allow 160.
 * A read whose completion is lost holds its tag and its own blocks (at most 4 KiB) until
   READ_TIMEOUT, and it keeps its own transfer waiting. Other reads, of any function, go on
-  (``dma_lost_cpl``). No top-level test loses a data read completion while other functions read.
+  (``dma_lost_cpl``). In ``lost_cpl_isolation`` functions 1 to 4 keep a COMMAND-to-CQE p99 of 2,613
+  cycles beside a lost completion of function 0, against 3,361 with every read answered.
 * The translation cache closes an MSHR for an invalidation of its page that arrives after the ATS
   agent has taken its request, because the answer may still carry the old translation. A later
   miss on that page then sends a second request while the first is unanswered, which the
