@@ -135,6 +135,11 @@ class back_end;
   int unsigned xfer_split_pct;
   // be_cmd_ready held low by a test until this cycle
   longint unsigned cmd_hold_until;
+  // Functions whose next XFER is sent only after the XFER_DONE of the previous one, with the
+  // XFERs held back until then
+  bit serial_xfer[int];
+  int serial_open[int];
+  be_action_t serial_wait[int][$];
 
   // APB
   bit apb_lock;
@@ -344,6 +349,10 @@ class back_end;
     if (a.gen != t.gen || !t.busy || t.aborted) return;
     if (a.kind == 0) begin
       int chunk;
+      if (serial_xfer.exists(t.func) && serial_open[t.func] > 0) begin
+        serial_wait[t.func].push_back(a);
+        return;
+      end
       if (t.next_off == 0) begin
         t.split_len = 0;
         if (xfer_split_pct > 0 && t.total >= 8 && rng.chance(xfer_split_pct)) begin
@@ -388,6 +397,7 @@ class back_end;
       m.total = 32'(t.total);
       m.buf_addr = AXI_ADDR_W'(t.xfer_buf);
       send(m);
+      if (serial_xfer.exists(t.func)) serial_open[t.func]++;
     end else begin
       if (hold_completes.exists(t.func)) begin
         held_completes[t.func].push_back(a.tag);
@@ -414,6 +424,10 @@ class back_end;
     t = tags[tag];
     t.xfer_out = 0;
     xfer_active.delete(tag);
+    if (serial_xfer.exists(t.func)) begin
+      serial_open[t.func]--;
+      release_serial(t.func);
+    end
     if (t.cmd != null) begin
       t.cmd.xfer_done_cycle = longint'(cyc);
       t.cmd.xfer_done_status = c.status;
@@ -451,6 +465,12 @@ class back_end;
       if (host != null) host.on_xfer_error(t.func, t.sqid, t.cid, c.status);
       schedule(tag, 1, knobs.be_latency / 4);
     end
+  endfunction
+
+  // The next held XFER of a serial function, skipping those of commands that went away
+  function void release_serial(int func);
+    while (serial_open[func] == 0 && serial_wait.exists(func) && serial_wait[func].size() > 0)
+      do_action(serial_wait[func].pop_front());
   endfunction
 
   function void on_abort(be_cmd_t c);
@@ -506,6 +526,8 @@ class back_end;
     waiting.delete();
     waiting_total = 0;
     xfer_active.delete();
+    serial_open.delete();
+    serial_wait.delete();
     next_due = '1;
     out_q.delete();
     ar_q.delete();
