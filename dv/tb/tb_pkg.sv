@@ -35,5 +35,6 @@ package tb_pkg;
   `include "tb_tests_vtx.svh"
   `include "tb_tests_vxlat.svh"
   `include "tb_tests_vh2c.svh"
+  `include "tb_tests_vpark.svh"
   `include "tb_suite.svh"
 endpackage
