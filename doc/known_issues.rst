@@ -294,10 +294,12 @@ Weaknesses
 * An express XFER (its function has nothing in a transfer context, nothing parked and only this
   XFER queued) takes one of two reserved contexts outside the DMA queue's turns and is not charged
   to the function's deficit. A function whose XFERs reach the DMA engine one at a time is therefore
-  served outside the deficit round robin of transfer starts. Its commands are still held to its
-  share by the arbiter's cap, and no test measures how far such a function can exceed its byte
-  share. Every other XFER, and every resume from the park store, starts only while more than two
-  contexts are free, so one function holds at most 14 contexts whatever its ``XCTX_LIMIT``.
+  served outside the deficit round robin of transfer starts. The arbiter's cap limits its commands
+  in flight but not their rate, so in ``express_share`` such a function, with its SQ kept full
+  beside three backlogged functions of equal weight, dispatches 6,353 of 16,384 commands and moves
+  38.8% of the bytes. Every other XFER, and every resume from the park store, starts only while
+  more than two contexts are free, so one function holds at most 14 contexts whatever its
+  ``XCTX_LIMIT``.
 * A queue-depth-1 function's MWr go through an express staging ring of their own, so they no
   longer wait behind another function's planned MWr, but its buffer reads still wait for the bulk
   reads already issued (at most 32 lines and one burst), and a bulk MWr leaves whenever the express
@@ -383,7 +385,10 @@ Weaknesses
 * An XFER of a deleted SQ that is queued in the DMA engine still waits for its function's turn and
   a free transfer context before it is answered, because only a function in reset is flushed ahead
   of the turns. A deletion beside functions that hold every context with long transfers therefore
-  takes longer than one that is alone. It is not charged to the function's deficit.
+  takes longer than one that is alone. It is not charged to the function's deficit. In
+  ``delete_beside_long`` a Delete I/O SQ whose six XFERs wait behind the 128 KiB reads of four
+  functions completes 37,389 cycles after its doorbell, against 4,594 alone. The interface
+  specification bounds only its SQE read (272 cycles), which takes 29.
 * A transfer whose translation misses keeps its context for the first 64 cycles of the wait, and it
   is parked only while it has no PRP chunk open and nothing in a data mover. A transfer that has
   prefetched its next chunk is parked once that chunk is complete. The park store holds 48
@@ -391,7 +396,9 @@ Weaknesses
   store fills and the transfers that do not fit keep their contexts for the round trip. A transfer
   that is stopped while it waits for its translation in a context is not parked, and it holds the
   context until the answer arrives. The DMA bench's ``dma_xlate_hold`` covers three missing
-  functions and a fourth function's transfers, and no test fills the park store. Answered parked
+  functions and a fourth function's transfers. In ``park_store_full`` 14 functions miss at once
+  with 16 reads and writes each, and the COMMAND-to-CQE p99 of a queue-depth-1 function beside
+  them grows by 51 cycles for reads and 24 for writes against its run alone. Answered parked
   transfers resume ahead of every queued XFER while more than the two reserved contexts are free,
   so a queue-depth-1 function's XFER can wait a few cycles behind them.
 * Hardware admin commands wait while function resets or enables use the queue context store, so a
