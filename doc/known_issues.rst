@@ -29,9 +29,9 @@ Failing tests
   against the bench's limit of 24.
 * ``unit:dma:dma_express_stall:seed_gentle_rain`` expects ``function 1 waited behind function 0's
   MWr``: with the AXI ports and the TX write port stalled, the queue-depth-1 function's worst XFER to
-  XFER_DONE is 226 cycles beside the function that fills the bulk ring against 176 alone, 50 cycles
-  of growth against the bench's allowance of 48 (231 against 180 before list reads waited to leave
-  the transmit unit). The registered PRP request adds one cycle to every transfer alone and beside,
+  XFER_DONE is 238 cycles beside the function that fills the bulk ring against 177 alone, 61 cycles
+  of growth against the bench's allowance of 48 (226 against 176 before the host-to-controller
+  mover's buffer blocks, whose change moved the bench's random stream). The registered PRP request adds one cycle to every transfer alone and beside,
   and with it taken out the seed grew by 62. Beside function 0, function
   1's buffer reads take longer, because the bench's AXI model hands out read beats of different IDs
   in random order, as AXI4 allows, and function 0's bulk bursts take beats in the middle of function
@@ -50,13 +50,15 @@ Failing tests
 * ``top:top:qd1_beside_flood:seed_five_tenants`` expects ``f4 4 KiB write at queue depth 1, COMMAND
   to CQE p99``: beside two functions reading and two writing 4 KiB at queue depth 64, with no ATS and
   the link at its Gen5 x4 rate, the queue-depth-1 function's 4 KiB writes reach a COMMAND-to-CQE p99
-  of 1,021 against 648 alone (allowance 80), though their p50 stays at 655 against 636. Its reads
-  pass (220 against 175). The function takes a reserved transfer context at once, and its first MRd
-  leaves 36 cycles after the XFER against 24 alone. The tail is the wait from its last MRd to its
-  last completion, p99 849 against 506, while about 26 KB of the other functions' reads are
-  outstanding at the host model, which answers due reads in random order. Beside it the load moved
-  18.70 B/cycle from the host, 47.5% of the link payload rate, so the test's own floor of 50% would
-  fail next, because bulk host reads are paced beside express ones (see the weaknesses).
+  of 1,098 against 648 alone (allowance 80). Its reads pass. The function takes a reserved transfer
+  context at once and its first MRd leaves within about 36 cycles of the XFER. The tail is the wait
+  from its last MRd to its last completion, while many KB of the other functions' reads are
+  outstanding at the host model, which answers due reads in random order. With the completion
+  buffer returned in issue order the p99 was 1,021, and with 512-byte blocks returned per read
+  1,217, so freeing buffer space sooner lets more bulk reads wait at the host beside the
+  express ones. Beside it the load moved 18.80 B/cycle from the host, 47.8% of the link payload
+  rate, so the test's own floor of 50% would fail next, because bulk host reads are paced beside
+  express ones (see the weaknesses).
 * ``long:top:qd1_beside_flood_big:seed_five_tenants`` expects ``below half the link payload
   rate``: beside 128 KiB load commands the queue-depth-1 function stays within its allowance
   (writes p99 663 against 651 alone, reads 220 against 175), but the load moved only 17.84 B/cycle
@@ -64,6 +66,16 @@ Failing tests
   host reads are paced beside express ones (see the weaknesses). Before the express context reserve
   and express host reads, function 4 waited p99 10,306 cycles for a transfer context and its writes
   reached a p99 of 11,140.
+* ``top:top:express_share:seed_gentle_rain`` expects ``dispatched 6353 of 16384 commands against a
+  share of 4096.0``: a function whose back end sends one XFER at a time, so that each of its XFERs is
+  express, dispatches 6,353 of 16,384 commands (55.1% over its share, target 5%) and moves 38.8% of
+  the bytes beside three backlogged functions of equal weight. Express XFERs start outside the DMA
+  engine's turns and are not charged, and the arbiter's cap limits the function's commands in
+  flight but not their rate. A rule that makes an XFER express only while its function has at most
+  one I/O command holding an arbiter slot was built and measured on a branch. With it the test
+  passes (the function took 1,260 commands, held back by its own back end), but the queue-depth-1
+  writes of ``qd1_beside_flood`` reached a p99 of 1,150 and ``make synth-unit UNIT=bnv_dma`` gave
+  -72 ps, so it did not land.
 * ``top:top:latency_loaded_backend:seed_gentle_rain`` expects ``p99 1019 controller cycles, target
   400``: with the back end taking one COMMAND every 160 cycles beside 63 loaded functions, the
   queue-depth-1 function's doorbell-to-dispatch latency is above the 400-cycle p99 target: p99 1,019
@@ -295,10 +307,12 @@ Weaknesses
 * An express XFER (its function has nothing in a transfer context, nothing parked and only this
   XFER queued) takes one of two reserved contexts outside the DMA queue's turns and is not charged
   to the function's deficit. A function whose XFERs reach the DMA engine one at a time is therefore
-  served outside the deficit round robin of transfer starts. Its commands are still held to its
-  share by the arbiter's cap, and no test measures how far such a function can exceed its byte
-  share. Every other XFER, and every resume from the park store, starts only while more than two
-  contexts are free, so one function holds at most 14 contexts whatever its ``XCTX_LIMIT``.
+  served outside the deficit round robin of transfer starts. The arbiter's cap limits its commands
+  in flight but not their rate, so in ``express_share`` such a function, with its SQ kept full
+  beside three backlogged functions of equal weight, dispatches 6,353 of 16,384 commands and moves
+  38.8% of the bytes. Every other XFER, and every resume from the park store, starts only while
+  more than two contexts are free, so one function holds at most 14 contexts whatever its
+  ``XCTX_LIMIT``.
 * A queue-depth-1 function's MWr go through an express staging ring of their own, so they no
   longer wait behind another function's planned MWr, but its buffer reads still wait for the bulk
   reads already issued (at most 32 lines and one burst), and a bulk MWr leaves whenever the express
@@ -385,7 +399,10 @@ Weaknesses
 * An XFER of a deleted SQ that is queued in the DMA engine still waits for its function's turn and
   a free transfer context before it is answered, because only a function in reset is flushed ahead
   of the turns. A deletion beside functions that hold every context with long transfers therefore
-  takes longer than one that is alone. It is not charged to the function's deficit.
+  takes longer than one that is alone. It is not charged to the function's deficit. In
+  ``delete_beside_long`` a Delete I/O SQ whose six XFERs wait behind the 128 KiB reads of four
+  functions completes 37,389 cycles after its doorbell, against 4,594 alone. The interface
+  specification bounds only its SQE read (272 cycles), which takes 29.
 * A transfer whose translation misses keeps its context for the first 64 cycles of the wait, and it
   is parked only while it has no PRP chunk open and nothing in a data mover. A transfer that has
   prefetched its next chunk is parked once that chunk is complete. The park store holds 48
@@ -393,7 +410,9 @@ Weaknesses
   store fills and the transfers that do not fit keep their contexts for the round trip. A transfer
   that is stopped while it waits for its translation in a context is not parked, and it holds the
   context until the answer arrives. The DMA bench's ``dma_xlate_hold`` covers three missing
-  functions and a fourth function's transfers, and no test fills the park store. Answered parked
+  functions and a fourth function's transfers. In ``park_store_full`` 14 functions miss at once
+  with 16 reads and writes each, and the COMMAND-to-CQE p99 of a queue-depth-1 function beside
+  them grows by 51 cycles for reads and 24 for writes against its run alone. Answered parked
   transfers resume ahead of every queued XFER while more than the two reserved contexts are free,
   so a queue-depth-1 function's XFER can wait a few cycles behind them.
 * Hardware admin commands wait while function resets or enables use the queue context store, so a
