@@ -39,14 +39,6 @@ Failing tests
   cycles on average. Over 40 other seeds the growth is above 48 in 15 on this design and in 11 on the
   mover's own branch, at most 60 and 66. seed_quiet_harbor passes (221 against 179). The allowance
   has not been changed.
-* ``top:top:backpressure:seed_gentle_rain`` expects ``watchdog: test did not finish in``: the test
-  stops on its cycle watchdog of 130,000 and passes in 156,355 cycles with a larger one. The cycles
-  go to function 0's second SQ at queue depth 2, whose eight large commands (seven host-to-controller
-  commands of 40 to 127 KiB) the back end splits into 2 KiB XFERs served one at a time. Such an XFER
-  of a list-based command takes 839 cycles on average, about two host round trips, because each XFER
-  reads its PRP list block again before its data (335 list reads for 629 XFERs), as the
-  specification allows. No wait is longer than the specification allows. seed_amber_hill passes
-  within its own watchdog. The watchdog has not been changed.
 * ``top:top:qd1_beside_flood:seed_five_tenants`` expects ``f4 4 KiB write at queue depth 1, COMMAND
   to CQE p99``: beside two functions reading and two writing 4 KiB at queue depth 64, with no ATS and
   the link at its Gen5 x4 rate, the queue-depth-1 function's 4 KiB writes reach a COMMAND-to-CQE p99
@@ -394,8 +386,10 @@ Weaknesses
   left for the queue clear, the host round trip and those lost cycles. The budget is asserted in
   every top-level test (``bnv_top_reset_sva``), but no test drives the sweep to its worst case.
 * A walk is not kept across the XFERs of a command, so when the back end splits a command, each
-  XFER after the first reads its current list block again from the cursor. The cost in list reads
-  and latency has not been measured.
+  XFER after the first reads its current list block again from the cursor. In ``backpressure``
+  seed_gentle_rain, whose commands of 40 to 127 KiB are split into 2 KiB XFERs, this took 335 list
+  reads for 629 XFERs before the completion buffer was returned per read. The test now passes in
+  111,920 of its 130,000 cycles, and its list reads on this design have not been counted.
 * An XFER of a deleted SQ that is queued in the DMA engine still waits for its function's turn and
   a free transfer context before it is answered, because only a function in reset is flushed ahead
   of the turns. A deletion beside functions that hold every context with long transfers therefore

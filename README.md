@@ -301,9 +301,9 @@ says otherwise. Every test that fails is in the known issues.
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
 | 4 KiB random reads, 64 functions at queue depth 64, 400-cycle host round trip | 3.0 M/s (133 cycles each) | 3.83 M/s (104.4 cycles each), 99.6% of the link payload rate | `make test` (`throughput_read_4k`) |
-| 4 KiB writes under the same load | none | 2.98 M/s (134.1 cycles each), from a run of this test alone on this design | `make test` (`throughput_write_4k`) |
+| 4 KiB writes under the same load | none | 2.99 M/s (134.0 cycles each), from the clean-clone CI run of this design | `make test` (`throughput_write_4k`) |
 | 128 KiB random reads under the same load, data rate over 65,536 cycles with the window of 512 commands in the back end | 90% of the link payload rate | 39.38 B/cycle, 100.0% of the link payload rate | `make test` (`throughput_read_128k`) |
-| 128 KiB writes, 64 functions at queue depth 4, same window | none | 30.77 B/cycle, 78.2% of the link payload rate, from a run of this test alone on this design | `make test` (`throughput_write_128k`) |
+| 128 KiB writes, 64 functions at queue depth 4, same window | none | 30.63 B/cycle, 77.8% of the link payload rate, from the clean-clone CI run of this design | `make test` (`throughput_write_128k`) |
 | Doorbell to back-end dispatch, idle, controller cycles | 80 | 34 | `make test` (`latency_idle`) |
 | Same, raw, with the host model's SQE read included | none | 437 to 475 | `make test` (`latency_idle`) |
 | Doorbell to back-end dispatch at queue depth 1 beside 63 functions running 4 KiB reads, link-bound with the window full (511.0 of 512 in flight), p99 of 437 commands, controller cycles | 400 | 39 (p50 37, worst 44) | `make test` (`latency_loaded`, twin) |
