@@ -53,7 +53,7 @@ Failing tests
   express ones (see the weaknesses).
 * ``long:top:qd1_beside_flood_big:seed_five_tenants`` expects ``below half the link payload
   rate``: beside 128 KiB load commands the queue-depth-1 function stays within its allowance
-  (writes p99 663 against 651 alone, reads 220 against 175), but the load moved only 17.84 B/cycle
+  (writes p99 663 against 650 alone, reads 219 against 175), but the load moved only 18.15 B/cycle
   from the host, below the test's floor of half the link payload rate (19.69 B/cycle), because bulk
   host reads are paced beside express ones (see the weaknesses). Before the express context reserve
   and express host reads, function 4 waited p99 10,306 cycles for a transfer context and its writes
@@ -238,10 +238,11 @@ Failing tests
 Checks
 ------
 
-* ``.ci/run``'s own two-core estimate is within its limit of 75 minutes in the clean-clone run of
-  this release (5,902 CPU-seconds, 49 minutes), but that run had the machine nearly to itself, and
-  the run of the previous release (88 minutes) shared it with other builds. The margin under load
-  has not been measured.
+* ``.ci/run``'s own two-core estimate is above its limit of 75 minutes in the clean-clone run of
+  this release (9,752 CPU-seconds, 81 minutes). That run shared the machine with a ``make
+  test-long`` at low priority, and the previous release's run with the machine nearly to itself
+  gave 49 minutes, but the figure of this release on a quiet machine has not been measured. The
+  top-level list grew from 138 to 163 lines since then.
 * ``formal:arb_share/arb_share.sby:cover_two_1_3``: the share harness now holds the window, the
   express rule and the cap, and its reach cover (a difference of 13 with weights 1 and 3, taken
   from the harness before those rules) is not reached within depth 30. The served, window-full and

@@ -120,12 +120,12 @@ Under that load three formal tasks that did not change reached their wall-clock 
 share covers at their clean-clone CPU time. The other 20 tasks took 349 CPU-seconds against 765.
 The M25 equivalence proof took 1,494 seconds of wall time against its limit of 1,500.
 
-The clean-clone `.ci/run` of this release took 5,902 CPU-seconds in all, which it estimates at
-49 minutes on two cores against the limit of 75. Its `make test` took 4,565 CPU-seconds (about
-38 minutes on two cores, with a top-level list of 138 lines), `make formal` 454 and `make
-mutants` 798. That run had the machine nearly to itself, while the run of the previous release
-(10,370 CPU-seconds, 88 minutes) shared it with other builds, so the two figures do not compare
-the designs.
+The clean-clone `.ci/run` of this release took 9,752 CPU-seconds in all, which it estimates at
+81 minutes on two cores against the limit of 75. Its `make test` took 7,627 CPU-seconds (63
+minutes on two cores, with a top-level list of 163 lines, whose tests took 6,781), `make formal`
+500 and `make mutants` 1,539. That run shared the machine with a `make test-long` at low priority,
+which inflates the CPU-seconds of every test. The run of the previous release, with the machine
+nearly to itself and 138 top-level lines, took 5,902 CPU-seconds (49 minutes).
 
 An earlier measurement of the top-level list on one build, three tests at a time on the
 shared machine (load average 15 to 24), found that its 106 tests took 6,382 CPU-seconds (`ats_miss_flood`
