@@ -673,20 +673,25 @@ module tb_regs;
         int f;
         f = $urandom % NUM_FUNC;
         idle(1);
-        life_regs_clear_valid = 1'b1;
-        life_regs_clear_func  = FUNC_W'(f);
-        @(posedge clk);
-        #1;
-        life_regs_clear_valid = 1'b0;
-        m_cc[f] = '0;
-        m_aqa[f] = '0;
-        m_asq[f] = '0;
-        m_acq[f] = '0;
+        clear_regs(f);
       end
       // The host keeps at most 16 reads outstanding
       while (exp_cpl_q.size() >= 14) idle(1);
     end
     wait_drain();
+  endtask
+
+  // The lifecycle unit clears a function's registers, and the model follows
+  task automatic clear_regs(int f);
+    life_regs_clear_valid = 1'b1;
+    life_regs_clear_func  = FUNC_W'(f);
+    @(posedge clk);
+    #1;
+    life_regs_clear_valid = 1'b0;
+    m_cc[f] = '0;
+    m_aqa[f] = '0;
+    m_asq[f] = '0;
+    m_acq[f] = '0;
   endtask
 
   task automatic create_queues(input int size_base);
@@ -853,15 +858,7 @@ module tb_regs;
     // Reset finished, registers cleared by the lifecycle unit
     life_fn_csts[1] = '0;
     set_state(1, FN_OFF);
-    life_regs_clear_valid = 1'b1;
-    life_regs_clear_func  = FUNC_W'(1);
-    @(posedge clk);
-    #1;
-    life_regs_clear_valid = 1'b0;
-    m_cc[1] = '0;
-    m_aqa[1] = '0;
-    m_asq[1] = '0;
-    m_acq[1] = '0;
+    clear_regs(1);
     mmio(1, 1'b0, 'h10, 8'hff, '0);
     mmio(1, 1'b0, 'h20, 8'hff, '0);
     wait_drain();
@@ -910,15 +907,7 @@ module tb_regs;
       // The FLR ends and clears the registers
       life_fn_flr[1] = 1'b0;
       life_fn_state[1] = FN_RUN;
-      life_regs_clear_valid = 1'b1;
-      life_regs_clear_func = FUNC_W'(1);
-      @(posedge clk);
-      #1;
-      life_regs_clear_valid = 1'b0;
-      m_cc[1] = '0;
-      m_aqa[1] = '0;
-      m_asq[1] = '0;
-      m_acq[1] = '0;
+      clear_regs(1);
       idle(4);
       mmio(1, 1'b0, 'h10, 8'hff, '0);
       wait_drain();
