@@ -299,14 +299,30 @@ busy flags, less the pop that is being placed. A function with no context, nothi
 exactly one XFER queued (``fn_single`` from the queue) may start whenever a context is free, and any
 other function only while more than two are free and it is below its ``XCTX_LIMIT``. The queue picks
 an express XFER the way it picks a flush, from a candidate registered a cycle ahead and checked
-again, and it neither moves the turn nor charges the deficit for it. Inside the turns, an express
-function without deficit would end the round while the functions held back by the reserve still had
-deficit, and the turn would jump to the express function's place, which starves the functions just
-before it under a steady load. The same condition, seen one pop later as ``fn_light``, sends the
-transfer's first segments to the express ring of the controller-to-host mover. For example, with
-functions 0 to 3 at queue depth 64 holding 14 contexts, a 4 KiB XFER of function 4 finds two
-contexts free and is popped a few cycles after it reaches the queue, and its MWr then pass the bulk
-ring's.
+again, and the turn does not move for it. The pick also needs the function's deficit to be not
+negative, and the pop is charged like a turn pop. For example, with functions 0 to 3 at queue
+depth 64 holding 14 contexts, a 4 KiB XFER of function 4 finds two contexts free and is popped a
+few cycles after it reaches the queue, and its MWr then pass the bulk ring's.
+
+Charging alone does not hold a function to its share when its back end sends XFERs one at a
+time. Its lone XFER in debt is eligible, because the others sit at their context limit and leave
+contexts free, so it would end the round at once and refill itself. We keep such a function
+(``in_debt_alone``) from ending a round while another function is active, so its quantum comes
+with the rounds that the other functions' transfer ends bring. To keep a stalled neighbour from
+freezing it, it may still end the round once the round has lasted 104 cycles per unit of weight
+of the active functions, the link time of their quanta. A scalar accumulator adds one function's
+weight per cycle and registers the sum after each sweep, so there is no adder tree over the 64
+functions. At a refill a function with nothing queued pays off one quantum of debt, because a
+queue-depth-1 function is charged for each XFER and usually has nothing queued when the round
+ends. With four functions of weight 1 and 4 KiB reads, one of them serial, each starts one
+transfer per round.
+
+The movers need no rule of their own. ``bnv_dma`` registers ``fn_light`` (the function holds
+exactly one context and has nothing queued) per context as ``ctx_express_q``, which sends the
+transfer's first segments to the express ring of the controller-to-host mover and makes its host
+reads express reads. Since no XFER starts in debt, by turn or as express, that priority goes only
+to transfers that the deficit round robin has already admitted, and a serial function's transfers
+finish faster but do not start more often.
 
 A resume from the park store needs the same room as an ordinary pop. The queue stops picking while
 a resume waits, so that no pop takes the context that the resume counts on, but an express XFER is

@@ -558,30 +558,52 @@ Transfer order
 
 The block has 16 transfer contexts, and a function may hold at most ``XCTX_LIMIT`` of them. Queued
 XFERs start by deficit round robin across functions, counted in 64-byte lines, with a quantum of
-``ARB.WEIGHT`` x 4 KiB. The turn stays with a function while it can take a context and has deficit
-left, and each XFER it starts is charged its length. A function at its context limit is skipped
-and keeps its deficit, so it is served again in the same round once one of its own transfers ends.
-A round ends when no function that can take a context has deficit left. Every function with
-queued XFERs then adds its quantum, up to two quanta, and keeps a debt, while a function with
-none loses a positive deficit. Inside a function, XFERs start in the order they arrived.
+``ARB.WEIGHT`` x 4 KiB. Every XFER that moves data is charged its length in lines when it starts,
+whichever way it starts. The turn stays with a function while it can take a context and has
+deficit left. A function at its context limit is skipped and keeps its deficit, so it is served
+again in the same round once one of its own transfers ends. Inside a function, XFERs start in the
+order they arrived.
 
-Two of the contexts are kept for express XFERs. An XFER is express when its function has no transfer
-in a context or in the park store and no other XFER queued, which is the case for a function at
-queue depth 1. Every other XFER, and every parked transfer that resumes, takes a context only while
-more than two are free, so a function holds at most 14 contexts whatever its ``XCTX_LIMIT``. An
-express XFER takes any free context. It starts outside the turns, after the flush of a function in
-reset and ahead of the turn holder, lowest function number first, and it is charged to no deficit,
-so the turn and every deficit stay as they were. This gives no function more than one transfer
-outside the turns, because an express transfer is its function's only one. An express XFER that its
-own function's turn reaches first starts and is charged as usual. For example, when functions 0 to 3
-each keep 64 XFERs queued with ``XCTX_LIMIT`` at 4, they hold 14 contexts between them, and a 4 KiB
-XFER of function 4 at queue depth 1 takes one of the two free contexts a few cycles after it arrives
+A round ends when no function that can take a context has deficit left. Every function with
+queued XFERs then adds its quantum, up to two quanta, and keeps a debt. A function with no queued
+XFER loses a positive deficit and pays off up to one quantum of debt, so its deficit becomes the
+smaller of zero and its deficit plus its quantum.
+
+One kind of function does not end a round by itself. A function is waiting alone when it has no
+transfer in a context or in the park store, exactly one XFER queued and a negative deficit. Such a
+function ends a round only when no other function is active, or once the round has lasted 104
+cycles for each unit of ``ARB.WEIGHT`` of the active functions, itself included. A function is
+active while it has an XFER queued or a transfer in a context or in the park store, and a function
+that is waiting alone does not count as active for another one. The 104 cycles are the link time
+of 4 KiB at the Gen5 x4 payload rate. The round's length is counted from the end of the previous
+round, and the weight sum is taken again every 64 cycles. For example, with four active functions
+of weight 1 the round may end this way after 416 cycles, and with 64 active functions whose
+weights sum to 288 after 29,952 cycles. Without this rule such a function would end the round
+while the backlogged functions sit at their context limit with deficit left, and it would be
+refilled as fast as its transfers finish.
+
+Two of the contexts are kept for express XFERs. An XFER is express when its function has no
+transfer in a context or in the park store, no other XFER queued and a deficit that is not
+negative, which is the case for a function at queue depth 1 within its share. Every other XFER,
+and every parked transfer that resumes, takes a context only while more than two are free, so a
+function holds at most 14 contexts whatever its ``XCTX_LIMIT``. An express XFER takes any free
+context. It starts outside the turns, after the flush of a function in reset and ahead of the turn
+holder, lowest function number first, and the turn stays where it was. An express XFER that its
+own function's turn reaches first starts as usual. For example, when functions 0 to 3 each keep 64
+XFERs queued with ``XCTX_LIMIT`` at 4, they hold 14 contexts between them, and a 4 KiB XFER of
+function 4 at queue depth 1 takes one of the two free contexts a few cycles after it arrives
 instead of waiting for one of their transfers to end.
 
 This order matters for the shares. The arbiter's per-function cap holds each function to about
 its weighted share of the admission window, so over time a function is granted no faster than its
 transfers start. For example, with 64 backlogged functions of weights 1 to 8 and 4 KiB reads,
-a weight-8 function must start 8 transfers per round while it may hold only 4 contexts.
+a weight-8 function must start 8 transfers per round while it may hold only 4 contexts. A function
+whose back end sends its next XFER only after its previous command has completed has every XFER
+waiting alone or express. Its 4 KiB XFER starts as express while its deficit is zero, which leaves
+a debt of one quantum, and its next XFER waits for the next round. Beside three backlogged
+functions of equal weight it therefore starts one transfer per round, as each of them does. A
+function at queue depth 1 whose next XFER arrives before the round after its previous one has
+ended waits for that round in the same way.
 
 A transfer that waits long for the translation of a data page gives up its context. This
 happens once the translation has been outstanding for 64 cycles, while the transfer has no PRP
@@ -665,7 +687,9 @@ the transfer has been taken by the TX port's arbiter.
 Planned MWr wait for TX in one of two staging rings of 8 KiB each, and each ring sends its MWr in
 the order they were planned. The express ring takes the segments that start in the first 4 KiB of
 a transfer whose function has no other transfer in a context or queued in the DMA engine, which is
-the case for a function at queue depth 1. Every other segment goes to the bulk ring. Transfer
+the case for a function at queue depth 1. Every other segment goes to the bulk ring. No XFER starts
+while its function's deficit is negative (see `Transfer order`_), so the express ring serves a
+function only as fast as its share of transfer starts allows. Transfer
 contexts with a translated segment are planned in turn, and a context keeps the turn until its
 whole segment (at most 4 KiB) is planned, unless its ring is full while a context bound for the
 other ring waits.
@@ -696,7 +720,8 @@ tags 96 to 255. A read takes the blocks that cover its lines at the buffer addre
 read at a line-aligned address takes two blocks and a read of 4 KiB takes sixteen. A read is an
 express read when it starts in the first 4 KiB of a transfer whose function has no other transfer
 in a context or queued in the DMA engine, which is the rule of the express ring for
-controller-to-host transfers. Every other read is a bulk read. Contexts with an express read are
+controller-to-host transfers, and it is bounded by the function's share of transfer starts in the
+same way. Every other read is a bulk read. Contexts with an express read are
 planned first, and a context with a bulk read waiting gets one turn after every four express
 turns. Reads whose data has all arrived are written to the buffer express reads first.
 

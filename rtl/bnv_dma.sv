@@ -143,6 +143,7 @@ module bnv_dma
   logic [NUM_FUNC-1:0] fn_can_express;
   logic [NUM_FUNC-1:0] fn_queued;
   logic [NUM_FUNC-1:0] fn_single;
+  logic [NUM_FUNC-1:0] fn_open;
   logic [NUM_FUNC-1:0] fn_express;
   logic [NUM_FUNC-1:0] h2c_fn_busy;
 
@@ -311,6 +312,7 @@ module bnv_dma
       .done_tag(dma_track_done.tag),
       .fn_can_start(fn_can_start),
       .fn_can_express(fn_can_express),
+      .fn_open(fn_open),
       .fn_flush(fn_flush),
       .pop_room(!dead_valid_q),
       .fw_fn_cfg(fw_fn_cfg),
@@ -326,6 +328,7 @@ module bnv_dma
   always_comb begin
     for (int unsigned f = 0; f < NUM_FUNC; f++) begin
       fn_flush[f] = (life_fn_state[f] == FN_RESET);
+      fn_open[f]  = (fn_ctx_q[f] != '0);
     end
   end
 
@@ -360,8 +363,8 @@ module bnv_dma
   // two, because pop_xfer comes late from the queue RAM and fans out widely.
   // The last RESERVE_CTX free contexts are kept for express XFERs, those of a function with no
   // transfer in a context or parked and nothing else queued, which the queue starts outside the
-  // turns. While a resume waits, an express XFER may still start when only the reserve is free,
-  // because the resume then cannot go.
+  // turns while the function's deficit is not negative. While a resume waits, an express XFER may
+  // still start when only the reserve is free, because the resume then cannot go.
   always_comb begin
     logic free_one;
     logic free_two;

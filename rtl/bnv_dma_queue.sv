@@ -4,11 +4,12 @@
 // robin in 64-byte lines: the turn stays with a function while it can start a transfer and has
 // deficit left, each pop charging the XFER's lines, so shares follow bytes and not XFER counts. A
 // round ends when no function that can start has deficit left, and each function with queued XFERs
-// then gets weight x 4 KiB.
+// then gets weight x 4 KiB. A lone XFER of a function in debt waits for a round that others end,
+// or for the link time of the active functions' quanta.
 // A function in reset is flushed ahead of the turns, one XFER every other cycle, because its
 // XFERs are all dead and must not wait for contexts that other functions hold. An express XFER
-// also starts outside the turns and is not charged, so that it moves neither the turn nor any
-// function's deficit.
+// also starts outside the turns, but only while its function's deficit is not negative, and it is
+// charged like any other, so a function that sends its XFERs one at a time keeps to its share.
 module bnv_dma_queue
   import bnv_pkg::*;
 #(
@@ -33,6 +34,7 @@ module bnv_dma_queue
     // for a dead pop
     input logic [NUM_FUNC-1:0] fn_can_start,
     input logic [NUM_FUNC-1:0] fn_can_express,
+    input logic [NUM_FUNC-1:0] fn_open,
     input logic [NUM_FUNC-1:0] fn_flush,
     input logic pop_room,
     input fn_cfg_t [NUM_FUNC-1:0] fw_fn_cfg,
@@ -52,6 +54,10 @@ module bnv_dma_queue
   localparam int unsigned QUANTUM_LINES = 64;
   localparam int unsigned NEXT_LANES = 4;
   localparam int unsigned SIDE_LANES = 8;
+  // Link time of one 4 KiB quantum at the Gen5 x4 payload rate
+  localparam int unsigned QUANTUM_CYCLES = 104;
+  localparam int unsigned WEIGHT_SUM_W = $clog2(NUM_FUNC * 16 + 1);
+  localparam int unsigned AGE_W = $clog2(NUM_FUNC * 16 * QUANTUM_CYCLES + 1);
 
   typedef logic signed [DEF_W-1:0] deficit_t;
 
@@ -90,6 +96,17 @@ module bnv_dma_queue
   deficit_t [NUM_FUNC-1:0] deficit_q;
   logic [NUM_FUNC-1:0] eligible;
   logic [NUM_FUNC-1:0] owed;
+  logic [NUM_FUNC-1:0] active;
+  logic [NUM_FUNC-1:0] in_debt_alone;
+  logic others_active;
+  logic round_over;
+  logic [FUNC_IDX_W-1:0] scan_q;
+  logic [WEIGHT_SUM_W-1:0] scan_sum_q;
+  logic [WEIGHT_SUM_W-1:0] scan_weight;
+  logic [WEIGHT_SUM_W-1:0] scan_add_q;
+  logic scan_last_q;
+  logic [AGE_W-1:0] round_floor_q;
+  logic [AGE_W-1:0] round_age_q;
   logic hold_owed;
   logic [NUM_FUNC-1:0] after;
   logic pick_found;
@@ -117,7 +134,6 @@ module bnv_dma_queue
   logic pop_s0;
   logic pop_s1_q;
   logic pop_s1_flush_q;
-  logic pop_s1_express_q;
   logic [FUNC_IDX_W-1:0] pop_s1_func_q;
   logic pop_s1_succ_q;
   logic [TAG_IDX_W-1:0] pop_s1_tag_q;
@@ -232,13 +248,22 @@ module bnv_dma_queue
   // searched a cycle ahead, registered and checked again when used, and so is the express
   // candidate. Turns stand still while a flush or an express XFER pops or a dead pop would find no
   // room.
+  // A function whose only XFER waits in debt, with nothing of it open, ends a round only when no
+  // other function is active or the round has lasted the link time of every active function's
+  // quantum. Otherwise it would refill itself at once while the others sit at their context limit.
   always_comb begin
     for (int unsigned f = 0; f < NUM_FUNC; f++) begin
-      eligible[f]     = (count_q[f] != '0) && fn_can_start[f] && !fn_flush[f];
-      owed[f]         = eligible[f] && (deficit_q[f] > 0);
-      flush_want[f]   = (count_q[f] != '0) && fn_flush[f];
-      express_want[f] = (count_q[f] != '0) && fn_can_express[f] && !fn_flush[f];
+      eligible[f] = (count_q[f] != '0) && fn_can_start[f] && !fn_flush[f];
+      owed[f] = eligible[f] && (deficit_q[f] > 0);
+      flush_want[f] = (count_q[f] != '0) && fn_flush[f];
+      express_want[f] = (count_q[f] != '0) && fn_can_express[f] && !fn_flush[f] &&
+          (deficit_q[f] >= 0);
+      active[f] = (count_q[f] != '0) || fn_open[f];
+      in_debt_alone[f] = (count_q[f] == CNT_W'(1'b1)) && !fn_open[f] && !fn_flush[f] &&
+          (deficit_q[f] < 0);
     end
+    others_active = ((active & ~in_debt_alone) != '0);
+    round_over = (round_age_q >= round_floor_q);
     for (int unsigned f = 0; f < NUM_FUNC; f++) begin
       after[f] = owed[f] && (FUNC_IDX_W'(f) >= turn_q);
     end
@@ -261,11 +286,14 @@ module bnv_dma_queue
       pick_func = hold_owed ? turn_q : next_q;
       pop_head  = hold_owed ? head_q[turn_q] : head_q[next_q];
     end
-    refill = !turn_hold && (eligible != '0) && (owed == '0);
+    refill = !turn_hold && (owed == '0) &&
+        (((eligible & ~in_debt_alone) != '0) ||
+         ((in_debt_alone != '0) && (!others_active || round_over)));
   end
 
-  // New round, applied a cycle after it is seen. A function with queued XFERs keeps its debt and
-  // is capped at two quanta, one without loses a positive deficit.
+  // New round, applied a cycle after it is seen. A function with queued XFERs adds its quantum up
+  // to two quanta. One without loses a positive deficit and pays off one quantum of debt, because
+  // a function at queue depth 1 is charged for every XFER and is seldom queued at the refill.
   always_comb begin
     for (int unsigned f = 0; f < NUM_FUNC; f++) begin
       deficit_t quantum;
@@ -274,7 +302,7 @@ module bnv_dma_queue
           $clog2(QUANTUM_LINES);
       sum = deficit_q[f] + quantum;
       if ((count_q[f] == '0) || fn_flush[f]) begin
-        refill_deficit[f] = (deficit_q[f] > 0) ? '0 : deficit_q[f];
+        refill_deficit[f] = (sum > 0) ? '0 : sum;
       end else begin
         refill_deficit[f] = (sum > (quantum <<< 1)) ? (quantum <<< 1) : sum;
       end
@@ -285,6 +313,36 @@ module bnv_dma_queue
   assign pop_lines = xfer_rd_data.length + XFER_LEN_W'(63);
   assign charge = DEF_W'(pop_lines[XFER_LEN_W-1:6]);
 
+  // Round length floor from the weights of the active functions, summed one function per cycle
+  assign scan_weight = WEIGHT_SUM_W'((fw_fn_cfg[scan_q].weight == '0) ? 4'd1 :
+                                     fw_fn_cfg[scan_q].weight);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_q <= '0;
+      scan_add_q <= '0;
+      scan_last_q <= 1'b0;
+      scan_sum_q <= '0;
+      round_floor_q <= '0;
+      round_age_q <= '0;
+    end else begin
+      scan_q <= (scan_q == FUNC_IDX_W'(NUM_FUNC - 1)) ? '0 : scan_q + 1'b1;
+      scan_add_q <= active[scan_q] ? scan_weight : '0;
+      scan_last_q <= (scan_q == FUNC_IDX_W'(NUM_FUNC - 1));
+      if (scan_last_q) begin
+        scan_sum_q <= '0;
+        round_floor_q <= AGE_W'(scan_sum_q + scan_add_q) * AGE_W'(QUANTUM_CYCLES);
+      end else begin
+        scan_sum_q <= scan_sum_q + scan_add_q;
+      end
+      if (refill_q) begin
+        round_age_q <= '0;
+      end else if (round_age_q != '1) begin
+        round_age_q <= round_age_q + 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       turn_q <= '0;
@@ -294,7 +352,6 @@ module bnv_dma_queue
       next_q <= '0;
       pop_s1_q <= 1'b0;
       pop_s1_flush_q <= 1'b0;
-      pop_s1_express_q <= 1'b0;
       pop_s1_func_q <= '0;
       pop_s1_succ_q <= 1'b0;
       pop_s1_tag_q <= '0;
@@ -305,7 +362,6 @@ module bnv_dma_queue
     end else begin
       pop_s1_q <= pop_s0;
       pop_s1_flush_q <= flush_go;
-      pop_s1_express_q <= express_go;
       refill_q <= refill;
       next_valid_q <= next_found;
       if (next_found) begin
@@ -327,8 +383,8 @@ module bnv_dma_queue
         pop_s1_succ_q <= (count_q[pick_func] > CNT_W'(1'b1));
         pop_s1_tag_q  <= pop_head;
       end
-      // An XFER that moves no data is not charged, nor is an express one
-      if (pop_s1_q && !pop_s1_flush_q && !pop_s1_express_q && !pop_aborted) begin
+      // An XFER that moves no data is not charged
+      if (pop_s1_q && !pop_s1_flush_q && !pop_aborted) begin
         deficit_q[pop_s1_func_q] <= deficit_q[pop_s1_func_q] - charge;
       end
       if (refill_q) begin

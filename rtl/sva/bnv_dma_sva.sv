@@ -7,7 +7,8 @@ module bnv_dma_sva
     parameter int unsigned RESERVE_CTX = 2,
     localparam int unsigned NUM_CTX = bnv_pkg::NUM_XCTX,
     localparam int unsigned FUNC_IDX_W = (NUM_FUNC > 1) ? $clog2(NUM_FUNC) : 1,
-    localparam int unsigned CNT_W = $clog2(NUM_TAG) + 1
+    localparam int unsigned CNT_W = $clog2(NUM_TAG) + 1,
+    localparam int unsigned DEF_W = XFER_LEN_W - 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -83,7 +84,13 @@ module bnv_dma_sva
     input logic resume_hold,
     input logic [NUM_FUNC-1:0][XCTX_W:0] fn_ctx,
     input logic [NUM_FUNC-1:0][CNT_W-1:0] fn_count,
-    input logic [NUM_FUNC-1:0] fn_can_express
+    input logic [NUM_FUNC-1:0] fn_can_express,
+    input logic queue_pick,
+    input logic queue_pick_in_debt,
+    input logic queue_charge,
+    input logic [FUNC_IDX_W-1:0] queue_charge_func,
+    input logic [DEF_W-1:0] queue_charged_deficit,
+    input logic [NUM_FUNC-1:0][DEF_W-1:0] fn_deficit
 );
 
   localparam int unsigned TAG_IDX_W = $clog2(NUM_TAG);
@@ -243,6 +250,28 @@ module bnv_dma_sva
     !pop_valid && !resume_hold && (held_count < (XCTX_W + 1)'(RESERVE_CTX)) |->
       ((express & ~fn_can_express) == '0));
 
+  // Shares. No XFER starts in debt, by turn or as express, and every XFER that moves data is
+  // charged its lines in the cycle after its length is read.
+  logic charge_check_q;
+  logic [FUNC_IDX_W-1:0] charge_func_q;
+  logic [DEF_W-1:0] charge_deficit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      charge_check_q <= 1'b0;
+      charge_func_q <= '0;
+      charge_deficit_q <= '0;
+    end else begin
+      charge_check_q <= queue_charge;
+      charge_func_q <= queue_charge_func;
+      charge_deficit_q <= queue_charged_deficit;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) queue_pick |-> !queue_pick_in_debt);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    charge_check_q |-> (fn_deficit[charge_func_q] == charge_deficit_q));
+
 endmodule
 
 bind bnv_dma bnv_dma_sva #(
@@ -327,5 +356,11 @@ bind bnv_dma bnv_dma_sva #(
     .resume_hold(resume_hold),
     .fn_ctx(fn_ctx_q),
     .fn_count(u_queue.count_q),
-    .fn_can_express(fn_can_express)
+    .fn_can_express(fn_can_express),
+    .queue_pick(u_queue.pop_s0 && !u_queue.flush_go),
+    .queue_pick_in_debt(u_queue.deficit_q[u_queue.pick_func] < 0),
+    .queue_charge(u_queue.pop_s1_q && !u_queue.pop_s1_flush_q && !u_queue.pop_aborted),
+    .queue_charge_func(u_queue.pop_s1_func_q),
+    .queue_charged_deficit(u_queue.deficit_q[u_queue.pop_s1_func_q] - u_queue.charge),
+    .fn_deficit(u_queue.deficit_q)
 );
