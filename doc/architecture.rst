@@ -299,30 +299,33 @@ busy flags, less the pop that is being placed. A function with no context, nothi
 exactly one XFER queued (``fn_single`` from the queue) may start whenever a context is free, and any
 other function only while more than two are free and it is below its ``XCTX_LIMIT``. The queue picks
 an express XFER the way it picks a flush, from a candidate registered a cycle ahead and checked
-again, and the turn does not move for it. The pick also needs the function's deficit to be not
-negative, and the pop is charged like a turn pop. For example, with functions 0 to 3 at queue
+again, and the turn does not move for it. The pick also needs the function's debt to be at most
+one quantum, and the pop is charged like a turn pop. The allowance lets a queue-depth-1 function
+absorb a short burst without waiting for a share round. For example, with functions 0 to 3 at queue
 depth 64 holding 14 contexts, a 4 KiB XFER of function 4 finds two contexts free and is popped a
 few cycles after it reaches the queue, and its MWr then pass the bulk ring's.
 
 Charging alone does not hold a function to its share when its back end sends XFERs one at a
-time. Its lone XFER in debt is eligible, because the others sit at their context limit and leave
-contexts free, so it would end the round at once and refill itself. We keep such a function
-(``in_debt_alone``) from ending a round while another function is active, so its quantum comes
-with the rounds that the other functions' transfer ends bring. To keep a stalled neighbour from
-freezing it, it may still end the round once the round has lasted 104 cycles per unit of weight
-of the active functions, the link time of their quanta. A scalar accumulator adds one function's
-weight per cycle and registers the sum after each sweep, so there is no adder tree over the 64
-functions. At a refill a function with nothing queued pays off one quantum of debt, because a
-queue-depth-1 function is charged for each XFER and usually has nothing queued when the round
-ends. With four functions of weight 1 and 4 KiB reads, one of them serial, each starts one
-transfer per round.
+time. The others sit at their context limit, so rounds end almost every time one of their
+transfers ends, and the cap of two quanta costs them nothing. A function waiting alone
+(``waiting_alone`` has one XFER queued, nothing open and no positive deficit) would be paid at each
+of those rounds and would start a transfer as soon as its last one finished. We therefore pay it
+only at the end of a share round, which is clocked by the data moved. The engine's line counts
+for the arbiter are summed from one share round to the next, and the share round ends once they
+reach the quanta of the active functions. With four weight-1 functions and 4 KiB transfers, one of them serial, the
+serial one gets 4 KiB in every 16 KiB. A scalar accumulator adds one function's weight per cycle
+and registers the sum after each sweep, so there is no adder tree over the 64 functions. A
+stalled neighbour moves no data, so a cycle in which the engine neither offers an MWr nor takes a
+read completion counts as moved at the link rate (10 sixteenths of a line). A slow link keeps
+MWr waiting at TX, and those cycles count only what leaves. A time floor would not tell the two
+apart. The share round also ends at once when nothing else is active.
 
 The movers need no rule of their own. ``bnv_dma`` registers ``fn_light`` (the function holds
 exactly one context and has nothing queued) per context as ``ctx_express_q``, which sends the
 transfer's first segments to the express ring of the controller-to-host mover and makes its host
-reads express reads. Since no XFER starts in debt, by turn or as express, that priority goes only
-to transfers that the deficit round robin has already admitted, and a serial function's transfers
-finish faster but do not start more often.
+reads express reads. Since no XFER starts with more than one quantum of debt, by turn or as
+express, that priority goes only to transfers that the deficit round robin has admitted, and a
+serial function's transfers finish faster but do not start more often.
 
 A resume from the park store needs the same room as an ordinary pop. The queue stops picking while
 a resume waits, so that no pop takes the context that the resume counts on, but an express XFER is

@@ -565,26 +565,29 @@ again in the same round once one of its own transfers ends. Inside a function, X
 order they arrived.
 
 A round ends when no function that can take a context has deficit left. Every function with
-queued XFERs then adds its quantum, up to two quanta, and keeps a debt. A function with no queued
-XFER loses a positive deficit and pays off up to one quantum of debt, so its deficit becomes the
-smaller of zero and its deficit plus its quantum.
+queued XFERs then adds its quantum, up to two quanta, and keeps a debt, while a function with no
+queued XFER loses a positive deficit. Functions at their context limit keep their deficit, so
+rounds end about as often as their transfers do.
 
-One kind of function does not end a round by itself. A function is waiting alone when it has no
-transfer in a context or in the park store, exactly one XFER queued and a negative deficit. Such a
-function ends a round only when no other function is active, or once the round has lasted 104
-cycles for each unit of ``ARB.WEIGHT`` of the active functions, itself included. A function is
-active while it has an XFER queued or a transfer in a context or in the park store, and a function
-that is waiting alone does not count as active for another one. The 104 cycles are the link time
-of 4 KiB at the Gen5 x4 payload rate. The round's length is counted from the end of the previous
-round, and the weight sum is taken again every 64 cycles. For example, with four active functions
-of weight 1 the round may end this way after 416 cycles, and with 64 active functions whose
-weights sum to 288 after 29,952 cycles. Without this rule such a function would end the round
-while the backlogged functions sit at their context limit with deficit left, and it would be
-refilled as fast as its transfers finish.
+A function is waiting alone while it has no transfer in a context or in the park store, exactly
+one XFER queued and no positive deficit. Its lone XFER does not end a round, and the function is
+paid its quantum only at the end of a share round. A function with nothing queued and a debt is
+also paid only then, and such a payment takes it no higher than zero. A share round ends at the
+first round end at which either no function is active other than those waiting alone, or the
+data moved since the previous share round has reached the sum of the quanta of the active
+functions. A function waiting alone ends the round itself once either holds.
+
+A function is active while it has an XFER queued or a transfer in a context or in the park store,
+and the weight sum of the active functions is taken again every 64 cycles. The data moved is
+counted in 64-byte lines as each MWr leaves and as each read's data arrives, by all functions.
+A cycle in which the engine offers no MWr to TX and takes no read completion counts as 0.625
+lines, close to the Gen5 x4 payload rate of 39.4 bytes per cycle, so a function beside stalled
+ones is paid as if they had used the link. For example, with four active functions of weight 1 a
+share round ends once 16 KiB have been moved, which takes about 416 cycles on a busy link.
 
 Two of the contexts are kept for express XFERs. An XFER is express when its function has no
-transfer in a context or in the park store, no other XFER queued and a deficit that is not
-negative, which is the case for a function at queue depth 1 within its share. Every other XFER,
+transfer in a context or in the park store, no other XFER queued and a debt of at most one
+quantum, which is the case for a function at queue depth 1 within its share. Every other XFER,
 and every parked transfer that resumes, takes a context only while more than two are free, so a
 function holds at most 14 contexts whatever its ``XCTX_LIMIT``. An express XFER takes any free
 context. It starts outside the turns, after the flush of a function in reset and ahead of the turn
@@ -597,13 +600,16 @@ instead of waiting for one of their transfers to end.
 This order matters for the shares. The arbiter's per-function cap holds each function to about
 its weighted share of the admission window, so over time a function is granted no faster than its
 transfers start. For example, with 64 backlogged functions of weights 1 to 8 and 4 KiB reads,
-a weight-8 function must start 8 transfers per round while it may hold only 4 contexts. A function
-whose back end sends its next XFER only after its previous command has completed has every XFER
-waiting alone or express. Its 4 KiB XFER starts as express while its deficit is zero, which leaves
-a debt of one quantum, and its next XFER waits for the next round. Beside three backlogged
-functions of equal weight it therefore starts one transfer per round, as each of them does. A
-function at queue depth 1 whose next XFER arrives before the round after its previous one has
-ended waits for that round in the same way.
+a weight-8 function must start 8 transfers per round while it may hold only 4 contexts.
+
+A function whose back end sends its next XFER only after its previous command has completed has
+each XFER either express or waiting alone. At weight 1 its first two 4 KiB XFERs start as express
+and leave a debt of two quanta, and from then on each XFER waits for the end of a share round,
+which pays one quantum. Beside three backlogged functions of weight 1 it therefore moves 4 KiB in
+every 16 KiB, which is its share. A function at queue depth 1 is held in the same way when its next XFER arrives before the
+share round has ended. Beside 63 saturated functions whose weights sum to 288, a weight-1
+function at queue depth 1 gets one 4 KiB transfer for each 1,156 KiB moved (about 30,000 cycles
+at the link rate). This holds back its transfers, not the grants of its commands.
 
 A transfer that waits long for the translation of a data page gives up its context. This
 happens once the translation has been outstanding for 64 cycles, while the transfer has no PRP
@@ -687,9 +693,9 @@ the transfer has been taken by the TX port's arbiter.
 Planned MWr wait for TX in one of two staging rings of 8 KiB each, and each ring sends its MWr in
 the order they were planned. The express ring takes the segments that start in the first 4 KiB of
 a transfer whose function has no other transfer in a context or queued in the DMA engine, which is
-the case for a function at queue depth 1. Every other segment goes to the bulk ring. No XFER starts
-while its function's deficit is negative (see `Transfer order`_), so the express ring serves a
-function only as fast as its share of transfer starts allows. Transfer
+the case for a function at queue depth 1. Every other segment goes to the bulk ring. Such a
+transfer has started within its function's share of transfer starts (see `Transfer order`_), so
+the express ring speeds up a function's transfers but does not let it start more of them. Transfer
 contexts with a translated segment are planned in turn, and a context keeps the turn until its
 whole segment (at most 4 KiB) is planned, unless its ring is full while a context bound for the
 other ring waits.

@@ -4,12 +4,12 @@
 // robin in 64-byte lines: the turn stays with a function while it can start a transfer and has
 // deficit left, each pop charging the XFER's lines, so shares follow bytes and not XFER counts. A
 // round ends when no function that can start has deficit left, and each function with queued XFERs
-// then gets weight x 4 KiB. A lone XFER of a function in debt waits for a round that others end,
-// or for the link time of the active functions' quanta.
+// then gets weight x 4 KiB. A function whose lone XFER waits in debt is paid only once the active
+// functions' quanta have been moved, so one that sends XFERs one at a time keeps to its share.
 // A function in reset is flushed ahead of the turns, one XFER every other cycle, because its
 // XFERs are all dead and must not wait for contexts that other functions hold. An express XFER
-// also starts outside the turns, but only while its function's deficit is not negative, and it is
-// charged like any other, so a function that sends its XFERs one at a time keeps to its share.
+// also starts outside the turns, but only while its function's debt is at most one quantum, and
+// it is charged like any other.
 module bnv_dma_queue
   import bnv_pkg::*;
 #(
@@ -37,6 +37,9 @@ module bnv_dma_queue
     input logic [NUM_FUNC-1:0] fn_open,
     input logic [NUM_FUNC-1:0] fn_flush,
     input logic pop_room,
+    input logic moved_valid,
+    input logic [12:0] moved_lines,
+    input logic link_idle,
     input fn_cfg_t [NUM_FUNC-1:0] fw_fn_cfg,
 
     // Popped transfer, one cycle pulse
@@ -54,10 +57,11 @@ module bnv_dma_queue
   localparam int unsigned QUANTUM_LINES = 64;
   localparam int unsigned NEXT_LANES = 4;
   localparam int unsigned SIDE_LANES = 8;
-  // Link time of one 4 KiB quantum at the Gen5 x4 payload rate
-  localparam int unsigned QUANTUM_CYCLES = 104;
+  // Share rounds count data in sixteenths of a line. An idle cycle counts as 10, the Gen5 x4
+  // payload rate of 39.4 bytes per cycle.
+  localparam int unsigned IDLE_CREDIT = 10;
   localparam int unsigned WEIGHT_SUM_W = $clog2(NUM_FUNC * 16 + 1);
-  localparam int unsigned AGE_W = $clog2(NUM_FUNC * 16 * QUANTUM_CYCLES + 1);
+  localparam int unsigned MOVED_W = WEIGHT_SUM_W + $clog2(QUANTUM_LINES) + 4 + 1;
 
   typedef logic signed [DEF_W-1:0] deficit_t;
 
@@ -97,16 +101,18 @@ module bnv_dma_queue
   logic [NUM_FUNC-1:0] eligible;
   logic [NUM_FUNC-1:0] owed;
   logic [NUM_FUNC-1:0] active;
-  logic [NUM_FUNC-1:0] in_debt_alone;
+  logic [NUM_FUNC-1:0] waiting_alone;
   logic others_active;
-  logic round_over;
+  logic share_round;
+  logic share_refill_q;
   logic [FUNC_IDX_W-1:0] scan_q;
   logic [WEIGHT_SUM_W-1:0] scan_sum_q;
   logic [WEIGHT_SUM_W-1:0] scan_weight;
   logic [WEIGHT_SUM_W-1:0] scan_add_q;
   logic scan_last_q;
-  logic [AGE_W-1:0] round_floor_q;
-  logic [AGE_W-1:0] round_age_q;
+  logic [MOVED_W-1:0] round_quanta_q;
+  logic [MOVED_W-1:0] round_moved_q;
+  logic [MOVED_W:0] round_moved_sum;
   logic hold_owed;
   logic [NUM_FUNC-1:0] after;
   logic pick_found;
@@ -114,6 +120,7 @@ module bnv_dma_queue
   logic refill;
   logic refill_q;
   deficit_t [NUM_FUNC-1:0] refill_deficit;
+  deficit_t [NUM_FUNC-1:0] quantum;
   deficit_t charge;
   logic next_found;
   logic [FUNC_IDX_W-1:0] next_func;
@@ -248,22 +255,31 @@ module bnv_dma_queue
   // searched a cycle ahead, registered and checked again when used, and so is the express
   // candidate. Turns stand still while a flush or an express XFER pops or a dead pop would find no
   // room.
-  // A function whose only XFER waits in debt, with nothing of it open, ends a round only when no
-  // other function is active or the round has lasted the link time of every active function's
-  // quantum. Otherwise it would refill itself at once while the others sit at their context limit.
+  // A function waiting alone (one XFER queued, nothing open, no deficit) is paid only at the end
+  // of a share round, once no other function is active or the data moved since the last share
+  // round covers every active function's quantum. Idle link cycles count as moved at the link
+  // rate, so stalled neighbours do not hold it. Rounds that others end come far more often while
+  // they sit at their context limit, and it must not end a round itself before then.
+  always_comb begin
+    for (int unsigned f = 0; f < NUM_FUNC; f++) begin
+      quantum[f] = DEF_W'((fw_fn_cfg[f].weight == '0) ? 4'd1 : fw_fn_cfg[f].weight) <<
+          $clog2(QUANTUM_LINES);
+    end
+  end
+
   always_comb begin
     for (int unsigned f = 0; f < NUM_FUNC; f++) begin
       eligible[f] = (count_q[f] != '0) && fn_can_start[f] && !fn_flush[f];
       owed[f] = eligible[f] && (deficit_q[f] > 0);
       flush_want[f] = (count_q[f] != '0) && fn_flush[f];
       express_want[f] = (count_q[f] != '0) && fn_can_express[f] && !fn_flush[f] &&
-          (deficit_q[f] >= 0);
+          (deficit_q[f] >= -quantum[f]);
       active[f] = (count_q[f] != '0) || fn_open[f];
-      in_debt_alone[f] = (count_q[f] == CNT_W'(1'b1)) && !fn_open[f] && !fn_flush[f] &&
-          (deficit_q[f] < 0);
+      waiting_alone[f] = (count_q[f] == CNT_W'(1'b1)) && !fn_open[f] && !fn_flush[f] &&
+          (deficit_q[f] <= 0);
     end
-    others_active = ((active & ~in_debt_alone) != '0);
-    round_over = (round_age_q >= round_floor_q);
+    others_active = ((active & ~waiting_alone) != '0);
+    share_round = !others_active || (round_moved_q >= round_quanta_q);
     for (int unsigned f = 0; f < NUM_FUNC; f++) begin
       after[f] = owed[f] && (FUNC_IDX_W'(f) >= turn_q);
     end
@@ -287,24 +303,29 @@ module bnv_dma_queue
       pop_head  = hold_owed ? head_q[turn_q] : head_q[next_q];
     end
     refill = !turn_hold && (owed == '0) &&
-        (((eligible & ~in_debt_alone) != '0) ||
-         ((in_debt_alone != '0) && (!others_active || round_over)));
+        (((eligible & ~waiting_alone) != '0) ||
+         ((waiting_alone != '0) && share_round));
   end
 
   // New round, applied a cycle after it is seen. A function with queued XFERs adds its quantum up
-  // to two quanta. One without loses a positive deficit and pays off one quantum of debt, because
-  // a function at queue depth 1 is charged for every XFER and is seldom queued at the refill.
+  // to two quanta, and one without loses a positive deficit. Debt of a function waiting alone or
+  // with nothing queued is paid off one quantum per share round.
   always_comb begin
     for (int unsigned f = 0; f < NUM_FUNC; f++) begin
-      deficit_t quantum;
       deficit_t sum;
-      quantum = DEF_W'((fw_fn_cfg[f].weight == '0) ? 4'd1 : fw_fn_cfg[f].weight) <<
-          $clog2(QUANTUM_LINES);
-      sum = deficit_q[f] + quantum;
+      sum = deficit_q[f] + quantum[f];
       if ((count_q[f] == '0) || fn_flush[f]) begin
-        refill_deficit[f] = (sum > 0) ? '0 : sum;
+        if (deficit_q[f] > 0) begin
+          refill_deficit[f] = '0;
+        end else if (share_refill_q) begin
+          refill_deficit[f] = (sum > 0) ? '0 : sum;
+        end else begin
+          refill_deficit[f] = deficit_q[f];
+        end
+      end else if (waiting_alone[f] && !share_refill_q) begin
+        refill_deficit[f] = deficit_q[f];
       end else begin
-        refill_deficit[f] = (sum > (quantum <<< 1)) ? (quantum <<< 1) : sum;
+        refill_deficit[f] = (sum > (quantum[f] <<< 1)) ? (quantum[f] <<< 1) : sum;
       end
     end
   end
@@ -313,7 +334,11 @@ module bnv_dma_queue
   assign pop_lines = xfer_rd_data.length + XFER_LEN_W'(63);
   assign charge = DEF_W'(pop_lines[XFER_LEN_W-1:6]);
 
-  // Round length floor from the weights of the active functions, summed one function per cycle
+  // Share round progress, and the quanta of the active functions with their weights summed one
+  // function per cycle
+  assign round_moved_sum = (MOVED_W + 1)'(round_moved_q) +
+      (moved_valid ? ((MOVED_W + 1)'(moved_lines) << 4) : '0) +
+      (link_idle ? (MOVED_W + 1)'(IDLE_CREDIT) : '0);
   assign scan_weight = WEIGHT_SUM_W'((fw_fn_cfg[scan_q].weight == '0) ? 4'd1 :
                                      fw_fn_cfg[scan_q].weight);
 
@@ -323,22 +348,22 @@ module bnv_dma_queue
       scan_add_q <= '0;
       scan_last_q <= 1'b0;
       scan_sum_q <= '0;
-      round_floor_q <= '0;
-      round_age_q <= '0;
+      round_quanta_q <= '0;
+      round_moved_q <= '0;
     end else begin
       scan_q <= (scan_q == FUNC_IDX_W'(NUM_FUNC - 1)) ? '0 : scan_q + 1'b1;
       scan_add_q <= active[scan_q] ? scan_weight : '0;
       scan_last_q <= (scan_q == FUNC_IDX_W'(NUM_FUNC - 1));
       if (scan_last_q) begin
         scan_sum_q <= '0;
-        round_floor_q <= AGE_W'(scan_sum_q + scan_add_q) * AGE_W'(QUANTUM_CYCLES);
+        round_quanta_q <= MOVED_W'(scan_sum_q + scan_add_q) << ($clog2(QUANTUM_LINES) + 4);
       end else begin
         scan_sum_q <= scan_sum_q + scan_add_q;
       end
-      if (refill_q) begin
-        round_age_q <= '0;
-      end else if (round_age_q != '1) begin
-        round_age_q <= round_age_q + 1'b1;
+      if (share_refill_q) begin
+        round_moved_q <= '0;
+      end else begin
+        round_moved_q <= round_moved_sum[MOVED_W] ? '1 : round_moved_sum[MOVED_W-1:0];
       end
     end
   end
@@ -348,6 +373,7 @@ module bnv_dma_queue
       turn_q <= '0;
       deficit_q <= '0;
       refill_q <= 1'b0;
+      share_refill_q <= 1'b0;
       next_valid_q <= 1'b0;
       next_q <= '0;
       pop_s1_q <= 1'b0;
@@ -363,6 +389,7 @@ module bnv_dma_queue
       pop_s1_q <= pop_s0;
       pop_s1_flush_q <= flush_go;
       refill_q <= refill;
+      share_refill_q <= refill && share_round;
       next_valid_q <= next_found;
       if (next_found) begin
         next_q <= next_func;

@@ -86,7 +86,7 @@ module bnv_dma_sva
     input logic [NUM_FUNC-1:0][CNT_W-1:0] fn_count,
     input logic [NUM_FUNC-1:0] fn_can_express,
     input logic queue_pick,
-    input logic queue_pick_in_debt,
+    input logic queue_pick_deep_debt,
     input logic queue_charge,
     input logic [FUNC_IDX_W-1:0] queue_charge_func,
     input logic [DEF_W-1:0] queue_charged_deficit,
@@ -250,8 +250,8 @@ module bnv_dma_sva
     !pop_valid && !resume_hold && (held_count < (XCTX_W + 1)'(RESERVE_CTX)) |->
       ((express & ~fn_can_express) == '0));
 
-  // Shares. No XFER starts in debt, by turn or as express, and every XFER that moves data is
-  // charged its lines in the cycle after its length is read.
+  // Shares. No XFER starts with more than one quantum of debt, by turn or as express, and every
+  // XFER that moves data is charged its lines in the cycle after its length is read.
   logic charge_check_q;
   logic [FUNC_IDX_W-1:0] charge_func_q;
   logic [DEF_W-1:0] charge_deficit_q;
@@ -268,7 +268,7 @@ module bnv_dma_sva
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) queue_pick |-> !queue_pick_in_debt);
+  assert property (@(posedge clk) disable iff (!rst_n) queue_pick |-> !queue_pick_deep_debt);
   assert property (@(posedge clk) disable iff (!rst_n)
     charge_check_q |-> (fn_deficit[charge_func_q] == charge_deficit_q));
 
@@ -358,7 +358,7 @@ bind bnv_dma bnv_dma_sva #(
     .fn_count(u_queue.count_q),
     .fn_can_express(fn_can_express),
     .queue_pick(u_queue.pop_s0 && !u_queue.flush_go),
-    .queue_pick_in_debt(u_queue.deficit_q[u_queue.pick_func] < 0),
+    .queue_pick_deep_debt(u_queue.deficit_q[u_queue.pick_func] < -u_queue.quantum[u_queue.pick_func]),
     .queue_charge(u_queue.pop_s1_q && !u_queue.pop_s1_flush_q && !u_queue.pop_aborted),
     .queue_charge_func(u_queue.pop_s1_func_q),
     .queue_charged_deficit(u_queue.deficit_q[u_queue.pop_s1_func_q] - u_queue.charge),

@@ -401,6 +401,19 @@ module tb_dma;
   int hold_f3_done = 0;
   int hold_worst = 0;
 
+  function automatic bit serial_release(int i);
+    if (!serial_test || cmds[i].func != SERIAL_FUNC) return 1;
+    return !serial_open;
+  endfunction
+
+  always @(posedge clk) begin
+    if (serial_test && rst_n && dma_track_done_valid && dma_track_done_ready) begin
+      int t;
+      t = int'(dma_track_done.tag);
+      if (t < cmds.size() && cmds[t].func == SERIAL_FUNC) serial_open = 0;
+    end
+  end
+
   function automatic bit hold_release(int i);
     if (!hold_test || cmds[i].func != 3) return 1;
     return !hold_f3_open && cycle_count >= hold_f3_next;
@@ -489,6 +502,18 @@ module tb_dma;
   bit share_backlog_lost = 0;
   localparam longint SHARE_START = 256 * 1024;
   localparam longint SHARE_END = SHARE_START + 1024 * 1024;
+  // Serial share: one function sends its next XFER only after the XFER_DONE of the one before
+  localparam int SERIAL_FUNC = 3;
+  localparam int SERIAL_CMDS = 32;
+  localparam int SERIAL_XFERS = 8;
+  localparam longint SERIAL_START = 256 * 1024;
+  localparam longint SERIAL_END = SERIAL_START + 2048 * 1024;
+  bit serial_test = 0;
+  bit serial_open = 0;
+  longint serial_moved = 0;
+  longint serial_win[NUM_FUNC];
+  int serial_left[NUM_FUNC];
+  bit serial_short[NUM_FUNC];
   int reads_4k = 0;
   bit wr_in_tlp = 0;
   tx_hdr_t wr_hdr;
@@ -636,6 +661,15 @@ module tb_dma;
           wr_in_tlp = 0;
           mwr_count++;
           bytes_moved[wr_hdr.func] += wr_hdr.len_dw * 4;
+          if (serial_test) begin
+            if (serial_moved >= SERIAL_START && serial_moved < SERIAL_END)
+              serial_win[wr_hdr.func] += wr_hdr.len_dw * 4;
+            serial_moved += wr_hdr.len_dw * 4;
+            // A function with nothing left to send at the window's end was not backlogged
+            if (serial_moved >= SERIAL_END && serial_moved - wr_hdr.len_dw * 4 < SERIAL_END) begin
+              for (int f = 0; f < NUM_FUNC; f++) serial_short[f] = (serial_left[f] == 0);
+            end
+          end
           if (share_test) begin
             if (share_moved >= SHARE_START && share_moved < SHARE_END)
               share_win[wr_hdr.func] += wr_hdr.len_dw * 4;
@@ -1628,7 +1662,7 @@ module tb_dma;
         if (!cmds[i].open && cmds[i].xfer_lens.size() > 0 && coin(
                 30
             ) && (i == 0 || cycle_count >= hold_others) && express_release(i) && hold_release(i) &&
-                lost_release(i) &&
+                lost_release(i) && serial_release(i) &&
                 (cmds[i].race_hold < 0 || (race_open < 0 && race_release < 0 &&
                                            xfer_q.size() == 0 && abort_pending_tag < 0))) begin
           xfer_req_t x;
@@ -1685,6 +1719,8 @@ module tb_dma;
           cmds[i].next_off += l;
           cmds[i].open = 1;
           if (express_test && cmds[i].func == 1) express_f1_open = 1;
+          if (serial_test && cmds[i].func == SERIAL_FUNC) serial_open = 1;
+          if (serial_test) serial_left[cmds[i].func]--;
           if (lost_test && cmds[i].func == 1) lost_f1_open = 1;
           if (hold_test && cmds[i].func == 3) begin
             hold_f3_open  = 1;
@@ -1930,6 +1966,34 @@ module tb_dma;
             buf_next = 0;
             add_cmd(f, 0, sizes[f], 0, 'h40, 1);
           end
+        end
+      end
+    end else if (test_name == "dma_express_share") begin
+      // Four functions of weight 1 send 4 KiB controller-to-host XFERs to a link near the Gen5 x4
+      // rate. Every XFER of the serial function finds nothing else of its function in the engine,
+      // and each function must still move a quarter of the bytes.
+      serial_test = 1;
+      ready_pct = 100;
+      tx_wr_pct = 60;
+      cpl_delay_pct = 0;
+      for (int f = 0; f < NUM_FUNC; f++) begin
+        fw_fn_cfg[f].weight = 4'd1;
+        fw_fn_cfg[f].xctx_limit = 5'd4;
+        fn_mps[f] = 3'd1;
+        serial_win[f] = 0;
+        serial_left[f] = SERIAL_CMDS * SERIAL_XFERS;
+        serial_short[f] = 0;
+      end
+      for (int k = 0; k < SERIAL_CMDS; k++) begin
+        for (int f = 0; f < NUM_FUNC; f++) begin
+          int ci;
+          ci = cmds.size();
+          // The buffer is only read, so every command reads the same region
+          buf_next = 0;
+          add_cmd(f, 0, SERIAL_XFERS * 4096, 0, 'h40, 1);
+          cmds[ci].xfer_lens = {};
+          for (int x = 0; x < SERIAL_XFERS; x++) cmds[ci].xfer_lens.push_back(4096);
+          xfers_total += SERIAL_XFERS - 1;
         end
       end
     end else if (test_name == "dma_xlate_hold" || test_name == "dma_xlate_hold_reset") begin
@@ -2252,6 +2316,23 @@ module tb_dma;
                  f + 1, share, want);
         if (share < want * 0.95 || share > want * 1.05)
           fail($sformatf("function %0d byte share %0.3f, weighted share %0.3f", f, share, want));
+      end
+    end
+    if (serial_test) begin
+      longint total;
+      total = 0;
+      for (int f = 0; f < NUM_FUNC; f++) total += serial_win[f];
+      if (serial_moved < SERIAL_END) fail("serial share window not reached");
+      for (int f = 0; f < NUM_FUNC; f++) begin
+        real share;
+        share = real'(serial_win[f]) / real'(total);
+        $display("SERIAL SHARE function %0d%s: %0.4f of the bytes, weighted share 0.2500", f,
+                 (f == SERIAL_FUNC) ? " (one XFER at a time)" : "", share);
+        if (serial_short[f]) fail($sformatf("function %0d ran out of work inside the window", f));
+        // How the backlogged functions split the rest follows the movers' order, and over this
+        // window of 512 transfers it spreads by up to 9% with no serial function at all
+        if (f == SERIAL_FUNC && (share < 0.25 * 0.95 || share > 0.25 * 1.05))
+          fail($sformatf("function %0d byte share %0.4f, weighted share 0.2500", f, share));
       end
     end
     if (test_name == "dma_axi_rd_err") begin
