@@ -312,11 +312,14 @@ transfers ends, and the cap of two quanta costs them nothing. A function waiting
 of those rounds and would start a transfer as soon as its last one finished. We therefore pay it
 only at the end of a share round, which is clocked by the data moved. The engine's line counts
 for the arbiter are summed from one share round to the next, and the share round ends once they
-reach the quanta of the active functions. With four weight-1 functions and 4 KiB transfers, one of them serial, the
-serial one gets 4 KiB in every 16 KiB. A scalar accumulator adds one function's weight per cycle
+reach the quanta of the functions that are active or in debt. A serial function is idle between
+its XFERs, and counting only active functions would shorten its share rounds by that fraction.
+With four weight-1 functions and 4 KiB transfers, one of them serial, the serial one gets 4 KiB in
+every 16 KiB. A scalar accumulator adds one function's weight per cycle
 and registers the sum after each sweep, so there is no adder tree over the 64 functions. A
-stalled neighbour moves no data, so a cycle in which the engine neither offers an MWr nor takes a
-read completion counts as moved at the link rate (10 sixteenths of a line). A slow link keeps
+stalled neighbour moves no data, so a cycle in which no context offers a segment, no MWr is
+offered and no read completion is taken counts as moved at the link rate (10 sixteenths of a
+line). A slow link keeps
 MWr waiting at TX, and those cycles count only what leaves. A time floor would not tell the two
 apart. The share round also ends at once when nothing else is active.
 

@@ -574,15 +574,15 @@ one XFER queued and no positive deficit. Its lone XFER does not end a round, and
 paid its quantum only at the end of a share round. A function with nothing queued and a debt is
 also paid only then, and such a payment takes it no higher than zero. A share round ends at the
 first round end at which either no function is active other than those waiting alone, or the
-data moved since the previous share round has reached the sum of the quanta of the active
-functions. A function waiting alone ends the round itself once either holds.
+data moved since the previous share round has reached the sum of the quanta of the functions that
+are active or in debt. A function waiting alone ends the round itself once either holds.
 
 A function is active while it has an XFER queued or a transfer in a context or in the park store,
-and the weight sum of the active functions is taken again every 64 cycles. The data moved is
+and the weight sum of the functions that are active or in debt is taken again every 64 cycles. The data moved is
 counted in 64-byte lines as each MWr leaves and as each read's data arrives, by all functions.
-A cycle in which the engine offers no MWr to TX and takes no read completion counts as 0.625
-lines, close to the Gen5 x4 payload rate of 39.4 bytes per cycle, so a function beside stalled
-ones is paid as if they had used the link. For example, with four active functions of weight 1 a
+A cycle in which no transfer has a translated segment waiting to be moved, no MWr is offered to
+TX and no read completion is taken counts as 0.625 lines, close to the Gen5 x4 payload rate of
+39.4 bytes per cycle, so a function beside stalled ones is paid as if they had used the link. For example, with four active functions of weight 1 a
 share round ends once 16 KiB have been moved, which takes about 416 cycles on a busy link.
 
 Two of the contexts are kept for express XFERs. An XFER is express when its function has no

@@ -58,16 +58,6 @@ Failing tests
   host reads are paced beside express ones (see the weaknesses). Before the express context reserve
   and express host reads, function 4 waited p99 10,306 cycles for a transfer context and its writes
   reached a p99 of 11,140.
-* ``top:top:express_share:seed_gentle_rain`` expects ``dispatched 6353 of 16384 commands against a
-  share of 4096.0``: a function whose back end sends one XFER at a time, so that each of its XFERs is
-  express, dispatches 6,353 of 16,384 commands (55.1% over its share, target 5%) and moves 38.8% of
-  the bytes beside three backlogged functions of equal weight. Express XFERs start outside the DMA
-  engine's turns and are not charged, and the arbiter's cap limits the function's commands in
-  flight but not their rate. A rule that makes an XFER express only while its function has at most
-  one I/O command holding an arbiter slot was built and measured on a branch. With it the test
-  passes (the function took 1,260 commands, held back by its own back end), but the queue-depth-1
-  writes of ``qd1_beside_flood`` reached a p99 of 1,150 and ``make synth-unit UNIT=bnv_dma`` gave
-  -72 ps, so it did not land.
 * ``top:top:latency_loaded_backend:seed_gentle_rain`` expects ``p99 1019 controller cycles, target
   400``: with the back end taking one COMMAND every 160 cycles beside 63 loaded functions, the
   queue-depth-1 function's doorbell-to-dispatch latency is above the 400-cycle p99 target: p99 1,019
@@ -297,15 +287,24 @@ Checks
 Weaknesses
 ----------
 
-* An express XFER (its function has nothing in a transfer context, nothing parked and only this
-  XFER queued) takes one of two reserved contexts outside the DMA queue's turns and is not charged
-  to the function's deficit. A function whose XFERs reach the DMA engine one at a time is therefore
-  served outside the deficit round robin of transfer starts. The arbiter's cap limits its commands
-  in flight but not their rate, so in ``express_share`` such a function, with its SQ kept full
-  beside three backlogged functions of equal weight, dispatches 6,353 of 16,384 commands and moves
-  38.8% of the bytes. Every other XFER, and every resume from the park store, starts only while
-  more than two contexts are free, so one function holds at most 14 contexts whatever its
-  ``XCTX_LIMIT``.
+* A function waiting alone in the DMA queue (one XFER queued, nothing in a context or parked, no
+  positive deficit) is paid only at the end of a share round, which the data moved by every
+  function clocks. A queue-depth-1 function whose XFERs come faster than its weighted share of
+  the data is therefore held to that share at the DMA engine, even though it is not backlogged.
+  Beside 63 saturated functions whose weights sum to 288, a weight-1 function gets one 4 KiB
+  transfer per share round of 1,156 KiB, about 30,000 cycles at the link rate. The arbiter's
+  grants are not held. Every XFER other than an express one, and every resume from the park
+  store, starts only while more than two contexts are free, so one function holds at most 14
+  contexts whatever its ``XCTX_LIMIT``.
+* Idle cycles count towards a share round at 0.625 lines per cycle, the Gen5 x4 payload rate. On a
+  link slower than that whose MWr do not wait at TX, a function waiting alone is paid early and
+  takes more than its share.
+* In the DMA bench's ``dma_express_share`` only the serial function's byte share is checked
+  (0.2499 and 0.2500 against 0.25 on the two seeds). The three backlogged functions split the rest
+  unevenly in that 512-transfer window (0.201 to 0.276), and with the serial function made
+  backlogged like the others the four spread by up to 8.6% on this design and 4.7% on the queue
+  without share rounds. The top-level ``express_share`` checks commands over 16,384-command
+  windows.
 * A queue-depth-1 function's MWr go through an express staging ring of their own, so they no
   longer wait behind another function's planned MWr, but its buffer reads still wait for the bulk
   reads already issued (at most 32 lines and one burst), and a bulk MWr leaves whenever the express

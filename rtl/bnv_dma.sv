@@ -317,7 +317,7 @@ module bnv_dma
       .pop_room(!dead_valid_q),
       .moved_valid(dma_arb_bytes_valid),
       .moved_lines(dma_arb_bytes_count),
-      .link_idle(!dma_tx_wr_valid && !rx_dma_cpl_valid),
+      .link_idle((offer == '0) && !dma_tx_wr_valid && !rx_dma_cpl_valid),
       .fw_fn_cfg(fw_fn_cfg),
       .pop_valid(pop_valid),
       .pop_xfer(pop_xfer),

@@ -334,8 +334,9 @@ module bnv_dma_queue
   assign pop_lines = xfer_rd_data.length + XFER_LEN_W'(63);
   assign charge = DEF_W'(pop_lines[XFER_LEN_W-1:6]);
 
-  // Share round progress, and the quanta of the active functions with their weights summed one
-  // function per cycle
+  // Share round progress, and the quanta of the functions that are active or in debt, with their
+  // weights summed one function per cycle. A serial function is idle between its XFERs, and
+  // leaving it out then would shorten the share rounds that pay it.
   assign round_moved_sum = (MOVED_W + 1)'(round_moved_q) +
       (moved_valid ? ((MOVED_W + 1)'(moved_lines) << 4) : '0) +
       (link_idle ? (MOVED_W + 1)'(IDLE_CREDIT) : '0);
@@ -352,7 +353,7 @@ module bnv_dma_queue
       round_moved_q <= '0;
     end else begin
       scan_q <= (scan_q == FUNC_IDX_W'(NUM_FUNC - 1)) ? '0 : scan_q + 1'b1;
-      scan_add_q <= active[scan_q] ? scan_weight : '0;
+      scan_add_q <= (active[scan_q] || (deficit_q[scan_q] < 0)) ? scan_weight : '0;
       scan_last_q <= (scan_q == FUNC_IDX_W'(NUM_FUNC - 1));
       if (scan_last_q) begin
         scan_sum_q <= '0;

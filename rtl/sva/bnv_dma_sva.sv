@@ -358,7 +358,8 @@ bind bnv_dma bnv_dma_sva #(
     .fn_count(u_queue.count_q),
     .fn_can_express(fn_can_express),
     .queue_pick(u_queue.pop_s0 && !u_queue.flush_go),
-    .queue_pick_deep_debt(u_queue.deficit_q[u_queue.pick_func] < -u_queue.quantum[u_queue.pick_func]),
+    .queue_pick_deep_debt(u_queue.deficit_q[u_queue.pick_func] <
+                          -u_queue.quantum[u_queue.pick_func]),
     .queue_charge(u_queue.pop_s1_q && !u_queue.pop_s1_flush_q && !u_queue.pop_aborted),
     .queue_charge_func(u_queue.pop_s1_func_q),
     .queue_charged_deficit(u_queue.deficit_q[u_queue.pop_s1_func_q] - u_queue.charge),
