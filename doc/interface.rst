@@ -578,12 +578,13 @@ data moved since the previous share round has reached the sum of the quanta of t
 are active or in debt. A function waiting alone ends the round itself once either holds.
 
 A function is active while it has an XFER queued or a transfer in a context or in the park store,
-and the weight sum of the functions that are active or in debt is taken again every 64 cycles. The data moved is
-counted in 64-byte lines as each MWr leaves and as each read's data arrives, by all functions.
-A cycle in which no transfer has a translated segment waiting to be moved, no MWr is offered to
-TX and no read completion is taken counts as 0.625 lines, close to the Gen5 x4 payload rate of
-39.4 bytes per cycle, so a function beside stalled ones is paid as if they had used the link. For example, with four active functions of weight 1 a
-share round ends once 16 KiB have been moved, which takes about 416 cycles on a busy link.
+and the weight sum of the functions that are active or in debt is taken again every 64 cycles.
+The data moved is counted in 64-byte lines per TLP, for every function and both directions. A
+cycle in which no transfer has a translated segment waiting to be moved, no MWr is offered to TX
+and no read completion is taken counts as 0.625 lines, close to the Gen5 x4 payload rate of 39.4
+bytes per cycle, so a function beside stalled ones is paid as if they had used the link. For
+example, with four active functions of weight 1 a share round ends once 16 KiB have been moved,
+which takes about 416 cycles on a busy link.
 
 Two of the contexts are kept for express XFERs. An XFER is express when its function has no
 transfer in a context or in the park store, no other XFER queued and a debt of at most one
@@ -606,10 +607,11 @@ A function whose back end sends its next XFER only after its previous command ha
 each XFER either express or waiting alone. At weight 1 its first two 4 KiB XFERs start as express
 and leave a debt of two quanta, and from then on each XFER waits for the end of a share round,
 which pays one quantum. Beside three backlogged functions of weight 1 it therefore moves 4 KiB in
-every 16 KiB, which is its share. A function at queue depth 1 is held in the same way when its next XFER arrives before the
-share round has ended. Beside 63 saturated functions whose weights sum to 288, a weight-1
-function at queue depth 1 gets one 4 KiB transfer for each 1,156 KiB moved (about 30,000 cycles
-at the link rate). This holds back its transfers, not the grants of its commands.
+every 16 KiB, which is its share. A function at queue depth 1 is held in the same way when its
+next XFER arrives before the share round has ended. Beside 63 saturated functions whose weights
+sum to 288, a weight-1 function at queue depth 1 gets one 4 KiB transfer for each 1,156 KiB
+moved (about 30,000 cycles at the link rate). This holds back its transfers, not the grants of
+its commands.
 
 A transfer that waits long for the translation of a data page gives up its context. This
 happens once the translation has been outstanding for 64 cycles, while the transfer has no PRP

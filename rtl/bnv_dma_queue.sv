@@ -4,7 +4,7 @@
 // robin in 64-byte lines: the turn stays with a function while it can start a transfer and has
 // deficit left, each pop charging the XFER's lines, so shares follow bytes and not XFER counts. A
 // round ends when no function that can start has deficit left, and each function with queued XFERs
-// then gets weight x 4 KiB. A function whose lone XFER waits in debt is paid only once the active
+// then gets weight x 4 KiB. A function whose lone XFER waits in debt is paid only once the other
 // functions' quanta have been moved, so one that sends XFERs one at a time keeps to its share.
 // A function in reset is flushed ahead of the turns, one XFER every other cycle, because its
 // XFERs are all dead and must not wait for contexts that other functions hold. An express XFER
@@ -255,11 +255,11 @@ module bnv_dma_queue
   // searched a cycle ahead, registered and checked again when used, and so is the express
   // candidate. Turns stand still while a flush or an express XFER pops or a dead pop would find no
   // room.
-  // A function waiting alone (one XFER queued, nothing open, no deficit) is paid only at the end
-  // of a share round, once no other function is active or the data moved since the last share
-  // round covers every active function's quantum. Idle link cycles count as moved at the link
-  // rate, so stalled neighbours do not hold it. Rounds that others end come far more often while
-  // they sit at their context limit, and it must not end a round itself before then.
+  // A function waiting alone (one XFER queued, nothing open, no positive deficit) is paid only at
+  // the end of a share round, once no other function is active or the data moved since the last
+  // share round covers the quanta of the functions active or in debt. Idle cycles count as moved
+  // at the link rate, so stalled neighbours do not hold it. Rounds that others end come far more
+  // often while they sit at their context limit, and it must not end a round itself before then.
   always_comb begin
     for (int unsigned f = 0; f < NUM_FUNC; f++) begin
       quantum[f] = DEF_W'((fw_fn_cfg[f].weight == '0) ? 4'd1 : fw_fn_cfg[f].weight) <<
