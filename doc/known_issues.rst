@@ -293,7 +293,10 @@ Weaknesses
   the data is therefore held to that share at the DMA engine, even though it is not backlogged.
   Beside 63 saturated functions whose weights sum to 288, a weight-1 function gets one 4 KiB
   transfer per share round of 1,156 KiB, about 30,000 cycles at the link rate. The arbiter's
-  grants are not held. Every XFER other than an express one, and every resume from the park
+  grants are not held. In ``park_store_full`` the queue-depth-1 function 14 shares the link with
+  14 functions whose translations wait 2,000 cycles but which still keep the link busy, and its
+  COMMAND-to-CQE p99 is 831 cycles for reads (169 alone) and 1,920 for writes (653 alone), against
+  an allowance of 80, so that test fails on this design. Every XFER other than an express one, and every resume from the park
   store, starts only while more than two contexts are free, so one function holds at most 14
   contexts whatever its ``XCTX_LIMIT``.
 * Idle cycles count towards a share round at 0.625 lines per cycle, the Gen5 x4 payload rate. On a
