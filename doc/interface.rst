@@ -811,7 +811,9 @@ sharing. That request still answers the translations waiting on it, but its answ
 cached, and a later miss on the page sends a new request. A request taken after the
 invalidation arrived is shared as usual. A cached translation without the permission a request
 needs is dropped and requested again. Clearing ``fn_ats_en`` discards the function's cached
-translations.
+translations. This and a reset of the function also end the sharing of the function's outstanding
+requests, as an invalidation does. Such a request still answers the translations waiting on it,
+its answer is not cached, and a later miss on the page sends a new request.
 
 The cache looks up one request per cycle. A hit or a pass-through page is answered on the
 client's response port 2 cycles after the cycle its request was taken. ATS responses are

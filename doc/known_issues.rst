@@ -344,9 +344,10 @@ Weaknesses
   (``dma_lost_cpl``). In ``lost_cpl_isolation`` functions 1 to 4 keep a COMMAND-to-CQE p99 of 2,613
   cycles beside a lost completion of function 0, against 3,361 with every read answered.
 * The translation cache closes an MSHR for an invalidation of its page that arrives after the ATS
-  agent has taken its request, because the answer may still carry the old translation. A later
-  miss on that page then sends a second request while the first is unanswered, which the
-  specification allows.
+  agent has taken its request, because the answer may still carry the old translation, and it
+  closes every MSHR of a function whose ``fn_ats_en`` is cleared or that is reset. A later miss on
+  such a page then sends a second request while the first is unanswered, which the specification
+  allows.
 * An SQ is granted again only while fewer than 32 of its SQEs are in fetch, so one SQ gets at
   most about 32 commands per host round trip. With weight 1 and ``QSCALE`` 1 each grant carries
   one or two SQEs, so such a function spends a fetch slot and a read header on every command or
