@@ -219,11 +219,13 @@ Failing tests
   units with ``make pnr-unit``. ``bnv_qctx`` (29,896 cells, 36 macros, 17,333 pins) stopped at pin
   placement at the default ``UNIT_UTIL`` of 8, and at ``UNIT_UTIL=7`` it spent 4,768 seconds in
   global placement and 1,597 seconds in the resizer and had not reached routing when it was
-  stopped. ``bnv_pcie_tx`` at ``UNIT_UTIL=8`` routes with no DRC violation and meets setup
-  and hold at both corners (README, unit layout), on its RTL before it reported list reads
-  leaving the port. Its hold margin of +13.0 ps at the fast corner comes from hold repair aimed 20
-  ps past zero, because the repair works on estimated parasitics. Without that margin the previous
-  layout missed by 9.0 ps of hold at the fast corner.
+  stopped.
+* ``bnv_pcie_tx`` at ``UNIT_UTIL=8`` routes with no DRC violation and meets setup at both
+  corners (+176.3 ps slow, +645.9 ps fast), but misses hold at the fast corner by 1.7 ps (TNS
+  -0.002 ns, ``make pnr-report UNIT=bnv_pcie_tx``). Hold repair aimed 20 ps past zero stops after
+  the clock tree at the flow's buffer limit, 71 ps short on a path from the ``fn_bme`` input, so
+  the layout was made with the margin at 0. The layout of the unit's earlier RTL, before it
+  reported list reads leaving the port, met hold at both corners with the 20 ps margin.
 * ``bnv_pcie_rx`` routes with no DRC violation and meets setup at both corners, but misses hold at
   the fast corner by 3.5 ps (TNS -0.025 ns). Hold repair aimed 20 ps or 10 ps past zero stops at
   the flow's buffer limit after the clock tree (1,432 buffers, 1,344 endpoints short, nearly all of

@@ -421,18 +421,17 @@ the flow. The figures are from `make pnr-report`, with parasitics extracted from
 
 | Unit | Cells | Area (square microns) | Router DRC | Setup slack, slow / fast | Hold slack, slow / fast | Hold margin | RTL |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `bnv_pcie_tx` | 23,839 | 2,328 | 0 | +347.5 / +664.5 ps | +68.6 / +13.0 ps | 20 ps | Before the unit reported list reads leaving the port |
+| `bnv_pcie_tx` | 22,578 | 2,175 | 0 | +176.3 / +645.9 ps | +54.0 / -1.7 ps (TNS -0.002 ns) | 0 ps | This release |
 | `bnv_pcie_rx` | 8,262 | 1,035 | 0 | +999.3 / +1,350.5 ps | +33.2 / -3.5 ps (TNS -0.025 ns) | 0 ps | This release |
 
 Hold repair aims 20 ps past zero by default (`HOLD_SLACK_MARGIN` in `syn/config.mk`), because the
-repair works on estimated parasitics. For `bnv_pcie_tx` that margin took the fast corner from -9.0
-ps to +13.0 ps. For `bnv_pcie_rx` the repair after the clock tree stops at the flow's buffer limit,
-both at 20 ps and at 10 ps, after 1,432 hold buffers, with 1,344 endpoints short. Nearly all of
-them are bits of the 512-bit beat register that the RX data port feeds with no logic between. Its
-layout was therefore made with the margin at 0, and it misses hold at the fast corner by 3.5 ps.
-Detailed routing needs about 6.8 GB for `bnv_pcie_rx` and 12 to 14 GB for `bnv_pcie_tx`, and both
-were stopped by the machine running out of memory beside other builds before they finished with two
-threads (`bnv_pcie_rx` in 20 minutes, `bnv_pcie_tx` in 49).
+repair works on estimated parasitics. On both units the repair after the clock tree stops at the
+flow's buffer limit with that margin. For `bnv_pcie_rx` it stops both at 20 ps and at 10 ps, after
+1,432 hold buffers, with 1,344 endpoints short. Nearly all of them are bits of the 512-bit beat
+register that the RX data port feeds with no logic between. For `bnv_pcie_tx` it stops at -71 ps on
+a path from the `fn_bme` input. Both layouts were therefore made with the margin at 0, and they
+miss hold at the fast corner by 3.5 ps and 1.7 ps. Detailed routing of `bnv_pcie_tx` took 2,702
+seconds and peaked at 13.4 GB, and that of `bnv_pcie_rx` needs about 6.8 GB.
 
 ### Whole chip
 
