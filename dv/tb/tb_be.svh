@@ -43,6 +43,8 @@ class be_tag_t;
   host_cmd cmd;
   // XFER length of a command split by xfer_split_pct, 0 when it is not split
   int split_len;
+  // COMMANDs taken before this one
+  longint unsigned arrival;
 endclass
 
 typedef struct {
@@ -140,6 +142,12 @@ class back_end;
   bit serial_xfer[int];
   int serial_open[int];
   be_action_t serial_wait[int][$];
+  // Functions whose commands are worked on one at a time. A command's first action waits until
+  // the block has taken the COMPLETE of the function's open command, and the oldest waiting
+  // command goes next.
+  bit serial_command[int];
+  int serial_command_tag[int];
+  be_action_t serial_command_wait[int][$];
 
   // APB
   bit apb_lock;
@@ -209,6 +217,7 @@ class back_end;
     t.next_off = 0;
     t.first_err = 0;
     t.has_data = 0;
+    t.arrival = commands - 1;
     t.gen++;
     cmd_seen_cycle[{16'(t.func), 16'(t.sqid), 16'(t.cid)}] = longint'(cyc);
     if (t.sqid != 0) begin
@@ -347,6 +356,7 @@ class back_end;
     be_rsp_t m = '0;
     bit [31:0] word;
     if (a.gen != t.gen || !t.busy || t.aborted) return;
+    if (serial_command.exists(t.func) && !serial_command_start(a)) return;
     if (a.kind == 0) begin
       int chunk;
       if (serial_xfer.exists(t.func) && serial_open[t.func] > 0) begin
@@ -467,6 +477,43 @@ class back_end;
     end
   endfunction
 
+  // Open a command of a one-at-a-time function, or hold its action back
+  function bit serial_command_start(be_action_t a);
+    int func = tags[a.tag].func;
+    if (!serial_command_tag.exists(func) || serial_command_tag[func] < 0) begin
+      serial_command_tag[func] = a.tag;
+      return 1;
+    end
+    if (serial_command_tag[func] == a.tag) return 1;
+    serial_command_wait[func].push_back(a);
+    return 0;
+  endfunction
+
+  // Close the open command of a one-at-a-time function and start its oldest waiting one
+  function void serial_command_end(int func, int tag);
+    if (!serial_command_tag.exists(func) || serial_command_tag[func] != tag) return;
+    serial_command_tag[func] = -1;
+    while (serial_command_tag[func] < 0 && serial_command_wait.exists(func) &&
+           serial_command_wait[func].size() > 0) begin
+      int pick = -1;
+      be_action_t a;
+      for (int i = 0; i < serial_command_wait[func].size(); i++) begin
+        be_action_t w = serial_command_wait[func][i];
+        if (w.gen != tags[w.tag].gen || !tags[w.tag].busy || tags[w.tag].aborted) begin
+          serial_command_wait[func].delete(i);
+          i--;
+        end else if (pick < 0 ||
+                     tags[w.tag].arrival < tags[serial_command_wait[func][pick].tag].arrival) begin
+          pick = i;
+        end
+      end
+      if (pick < 0) return;
+      a = serial_command_wait[func][pick];
+      serial_command_wait[func].delete(pick);
+      do_action(a);
+    end
+  endfunction
+
   // The next held XFER of a serial function, skipping those of commands that went away
   function void release_serial(int func);
     while (serial_open[func] == 0 && serial_wait.exists(func) && serial_wait[func].size() > 0)
@@ -489,6 +536,9 @@ class back_end;
         t.gen++;
       end
     end
+    if (serial_command_tag.exists(a.func) && serial_command_tag[a.func] >= 0 &&
+        tags[serial_command_tag[a.func]].aborted)
+      serial_command_end(a.func, serial_command_tag[a.func]);
     aborts.push_back(a);
     if (host != null) host.on_be_abort(a.func, a.sq, a.sqid);
     m.kind = BE_ABORT_ACK;
@@ -508,6 +558,7 @@ class back_end;
       if (tags[int'(o.msg.tag)].cmd != null) tags[int'(o.msg.tag)].cmd.complete_cycle = longint'(cyc);
       tags[int'(o.msg.tag)].busy = 0;
       completes++;
+      serial_command_end(tags[int'(o.msg.tag)].func, int'(o.msg.tag));
     end
     if (o.msg.kind == BE_ABORT_ACK) begin
       be_abort_t a = aborts[o.abort_idx];
@@ -528,6 +579,8 @@ class back_end;
     xfer_active.delete();
     serial_open.delete();
     serial_wait.delete();
+    serial_command_tag.delete();
+    serial_command_wait.delete();
     next_due = '1;
     out_q.delete();
     ar_q.delete();

@@ -1,0 +1,168 @@
+// Fair share beside a back end that works on one function's commands one at a time
+
+class tb_tests_vshare extends tb_tests_vpark;
+  // share_serial_backend: functions 0 to 3 of weight 1 read 4 KiB each, and function 3's back
+  // end takes one command at a time
+  localparam int SERIAL_LAST = 3;
+  localparam int SERIAL_FN = 3;
+  localparam int SERIAL_ENTRIES = 128;
+  localparam int SERIAL_QUEUED = 64;
+  localparam int SERIAL_BLOCKS = 8;
+  localparam int SERIAL_WARM = 300;
+  localparam int SERIAL_WINDOW = 16384;
+  localparam real SERIAL_TOLERANCE = 0.05;
+
+  function new(tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task run_named(string name, output bit found);
+    found = 1;
+    case (name)
+      "share_serial_backend": t_share_serial_backend();
+      default: found = 0;
+    endcase
+  endtask
+
+  // Top the SQ up to depth entries whenever the host sees fewer queued
+  task keep_queued(int f, int depth);
+    host_sq sq = host.fns[f].sqs[1];
+    while (feeding && !halted.exists(f)) begin
+      int queued = (sq.tail - sq.head + sq.entries) % sq.entries;
+      if (queued < depth) begin
+        for (int i = queued; i < depth; i++) host.submit(make_cmd(f, 1, 1, SERIAL_BLOCKS), 0);
+        sent[f] += depth - queued;
+        host.ring_sq(f, 1);
+      end
+      #16;
+    end
+  endtask
+
+  // Four backlogged functions of equal weight, where function 3's back end sends the XFER of its
+  // oldest waiting command only once the block has taken the COMPLETE of the one before. The
+  // other three get each XFER at once and COMPLETE right after XFER_DONE. The requirement's share
+  // is a share of COMMANDs at the back-end port, so every function must come within 5% of a
+  // quarter of the window, the slow one included.
+  task t_share_serial_backend();
+    int nf = SERIAL_LAST + 1;
+    int window = SERIAL_WINDOW;
+    int admit;
+    bit admit_present;
+    int first = SERIAL_WARM;
+    int stop;
+    int counts[int];
+    int empty_before[int];
+    longint unsigned bytes_first[int];
+    longint unsigned bytes_moved[int];
+    longint unsigned bytes_total = 0;
+    longint t_first;
+    longint t_last;
+    real share;
+    real worst = 0.0;
+    int worst_fn = 0;
+    longint serial_idle = 0;
+
+    void'($value$plusargs("share_window=%d", window));
+    tb_check(window > 0, $sformatf("share_serial_backend: +share_window=%0d", window));
+    stop = first + window;
+
+    // Link at the Gen5 x4 rate, reads answered after 400 cycles, back end at once
+    knobs.link_limit = 1;
+    knobs.link_rate_x8 = 315;
+    knobs.host_rt = 400;
+    knobs.host_rt_jitter = 0;
+    knobs.be_latency = 0;
+    knobs.lba_size = 512;
+    @(negedge vif.clk);
+    for (int f = 0; f < nf; f++) begin
+      vif.fn_mps[f] = 3'd1;
+      vif.fn_mrrs[f] = 3'd2;
+      vif.fn_ats_en[f] = 1'b0;
+    end
+
+    // Weights stay at their reset value
+    for (int f = 0; f < nf; f++) begin
+      bit [31:0] arb;
+      env.be.apb_read(16'h1000 + 16'h40 * f + 16'h04, arb);
+      tb_check(arb[3:0] == 4'd1, $sformatf(
+               "share_serial_backend: f%0d ARB 0x%08h after reset, WEIGHT should be 1", f, arb));
+    end
+    read_admit_window(admit, admit_present);
+    setup_range(0, SERIAL_LAST, 1, SERIAL_ENTRIES, SERIAL_ENTRIES);
+    env.be.serial_command[SERIAL_FN] = 1;
+    tb_info($sformatf(
+            "share_serial_backend: %0d functions of weight 1, ADMIT_WINDOW %0d%s, f%0d one command at a time, window of %0d commands after %0d",
+            nf, admit, admit_present ? string'("") : string'(" (no register)"), SERIAL_FN, window,
+            first));
+
+    feeding = 1;
+    for (int f = 0; f < nf; f++) begin
+      automatic int fn = f;
+      sent[fn] = 0;
+      fork
+        keep_queued(fn, SERIAL_QUEUED);
+      join_none
+    end
+
+    // Window
+    while (env.be.cmd_func_log.size() < first) cycles(1);
+    for (int f = 0; f < nf; f++) begin
+      bytes_first[f] = env.be.xfer_bytes_by_func.exists(f) ? env.be.xfer_bytes_by_func[f] : 0;
+      empty_before[f] = host.fns[f].sqs[1].empty_count;
+    end
+    while (env.be.cmd_func_log.size() < stop) begin
+      cycles(1);
+      if (!env.be.serial_command_tag.exists(SERIAL_FN) || env.be.serial_command_tag[SERIAL_FN] < 0)
+        serial_idle++;
+    end
+    for (int f = 0; f < nf; f++) begin
+      longint unsigned now = env.be.xfer_bytes_by_func.exists(f) ? env.be.xfer_bytes_by_func[f] : 0;
+      bytes_moved[f] = now - bytes_first[f];
+      bytes_total += bytes_moved[f];
+    end
+    t_first = env.be.cmd_cycle_log[first];
+    t_last = env.be.cmd_cycle_log[stop-1];
+    for (int f = 0; f < nf; f++) counts[f] = 0;
+    for (int i = first; i < stop; i++) counts[env.be.cmd_func_log[i]]++;
+
+    // Report
+    share = real'(window) / real'(nf);
+    tb_info($sformatf(
+            "share_serial_backend: commands %0d to %0d in cycles %0d to %0d, %0d bytes of XFER, %0.2f bytes per cycle",
+            first, stop - 1, t_first, t_last, bytes_total,
+            real'(bytes_total) / real'(t_last - t_first + 1)));
+    for (int f = 0; f < nf; f++) begin
+      real dev = (real'(counts[f]) - share) / share;
+      tb_info($sformatf(
+              "share_serial_backend: f%0d%s dispatched %0d commands, share %0.1f, %0.2f%% off, one every %0.1f cycles, %0d bytes (%0.2f%% of the bytes)",
+              f, (f == SERIAL_FN) ? string'(" (one command at a time)") : string'(""), counts[f],
+              share, 100.0 * dev,
+              (counts[f] > 0) ? real'(t_last - t_first + 1) / real'(counts[f]) : 0.0,
+              bytes_moved[f], 100.0 * real'(bytes_moved[f]) / real'(bytes_total)));
+      if (dev < 0) dev = -dev;
+      if (dev > worst) begin
+        worst = dev;
+        worst_fn = f;
+      end
+    end
+    tb_info($sformatf(
+            "share_serial_backend: f%0d's back end had no command of its own to work on in %0d of %0d cycles",
+            SERIAL_FN, serial_idle, t_last - t_first + 1));
+
+    // Every function backlogged, then the shares
+    for (int f = 0; f < nf; f++) begin
+      host_sq sq = host.fns[f].sqs[1];
+      tb_check(sq.empty_count == empty_before[f], $sformatf(
+               "share_serial_backend: f%0d SQ ran empty at cycle %0d inside the window", f,
+               sq.empty_cycle));
+    end
+    tb_check(worst <= SERIAL_TOLERANCE, $sformatf(
+             "share_serial_backend: f%0d dispatched %0d of %0d commands against a share of %0.1f (%0.2f%% off, target 5%%)",
+             worst_fn, counts[worst_fn], window, share, 100.0 * worst));
+
+    feeding = 0;
+    flr_all(0, SERIAL_LAST, 200000);
+    env.be.serial_command.delete();
+    tb_info("share_serial_backend: every function reset");
+  endtask
+endclass
