@@ -38,11 +38,11 @@ class tb_tests_vshare extends tb_tests_vpark;
     end
   endtask
 
-  // Four backlogged functions of equal weight, where function 3's back end sends the XFER of its
-  // oldest waiting command only once the block has taken the COMPLETE of the one before. The
-  // other three get each XFER at once and COMPLETE right after XFER_DONE. The requirement's share
-  // is a share of COMMANDs at the back-end port, so every function must come within 5% of a
-  // quarter of the window, the slow one included.
+  // Four backlogged functions of equal weight. Function 3's back end sends the XFER of its oldest
+  // waiting command only once the block has taken the COMPLETE of the one before, and the other
+  // three get each XFER at once and COMPLETE right after XFER_DONE. The requirement counts shares
+  // in COMMANDs at the back-end port, so we hold every function, the slow one too, to within 5%
+  // of a quarter of the window.
   task t_share_serial_backend();
     int nf = SERIAL_LAST + 1;
     int window = SERIAL_WINDOW;
