@@ -28,10 +28,12 @@ class tb_tests_vshare2 extends tb_tests_vpark;
 
   // Functions 0 to 3 keep their SQs full of 4 KiB reads (to_host) or writes at the given weights,
   // and the back end of each serial function sends its next XFER only after the XFER_DONE of the
-  // one before. Each XFER of a serial function then finds nothing else of its function in the DMA
-  // engine. Every function is backlogged at the arbiter, so the requirement's fair share applies to
-  // each of them, counted in COMMANDs at the back-end port over one window of SHARE_WINDOW
-  // commands (+share_window=N shortens it). Bytes are printed beside the commands.
+  // one before, so each of its XFERs finds nothing else of its function in the DMA engine. Shares
+  // are counted in COMMANDs at the back-end port over one window of SHARE_WINDOW commands
+  // (+share_window=N shortens it), and bytes are printed beside them. A serial function is held to
+  // no more than its share. It may fall short, because its own back end and, for writes, the host
+  // read round trip limit it, and the backlogged functions are then held to their weighted shares
+  // of what it left.
   task t_share_serial(string name, int weight[SERIAL_FUNCS], bit serial[SERIAL_FUNCS],
                       bit to_host[SERIAL_FUNCS]);
     int window = SHARE_WINDOW;
@@ -46,8 +48,12 @@ class tb_tests_vshare2 extends tb_tests_vpark;
     longint unsigned bytes_first[SERIAL_FUNCS];
     longint unsigned bytes_moved[SERIAL_FUNCS];
     longint unsigned bytes_total = 0;
+    int backlogged_weight = 0;
+    int serial_count = 0;
     real share[SERIAL_FUNCS];
     real deviation[SERIAL_FUNCS];
+    real rest_share[SERIAL_FUNCS];
+    real rest_deviation[SERIAL_FUNCS];
     longint t_first;
     longint t_last;
 
@@ -65,11 +71,11 @@ class tb_tests_vshare2 extends tb_tests_vpark;
     for (int f = 0; f < SERIAL_FUNCS; f++) begin
       if (serial[f]) env.be.serial_xfer[f] = 1;
       tb_info($sformatf("%s: f%0d weight %0d, 4 KiB %s%s", name, f, weight[f],
-                        to_host[f] ? "reads" : "writes",
-                        serial[f] ? ", one XFER at a time" : ""));
+                        to_host[f] ? string'("reads") : string'("writes"),
+                        serial[f] ? string'(", one XFER at a time") : string'("")));
     end
     tb_info($sformatf("%s: window %0d commands, ADMIT_WINDOW %0d%s", name, window, admit,
-                      admit_present ? "" : " (no register)"));
+                      admit_present ? string'("") : string'(" (no register)")));
 
     // Backlog on every SQ
     feeding = 1;
@@ -114,27 +120,39 @@ class tb_tests_vshare2 extends tb_tests_vpark;
     // Commands against the weighted shares
     for (int f = 0; f < SERIAL_FUNCS; f++) counts[f] = 0;
     for (int i = first; i < stop; i++) counts[env.be.cmd_func_log[i]]++;
+    for (int f = 0; f < SERIAL_FUNCS; f++)
+    if (serial[f]) serial_count += counts[f];
+    else backlogged_weight += weight[f];
     for (int f = 0; f < SERIAL_FUNCS; f++) begin
       share[f] = real'(window) * real'(weight[f]) / real'(weight_sum);
       deviation[f] = (real'(counts[f]) - share[f]) / share[f];
-      tb_info($sformatf(
-              "%s: f%0d%s dispatched %0d commands, share %0.1f (%0.2f%%), moved %0d bytes, %0.2f%% of the %0d bytes moved",
-              name, f, serial[f] ? string'(" (one XFER at a time)") : string'(""), counts[f],
-              share[f], 100.0 * deviation[f], bytes_moved[f],
-              100.0 * real'(bytes_moved[f]) / real'(bytes_total), bytes_total));
+      rest_share[f] = real'(window - serial_count) * real'(weight[f]) / real'(backlogged_weight);
+      rest_deviation[f] = (real'(counts[f]) - rest_share[f]) / rest_share[f];
+      if (serial[f])
+        tb_info($sformatf(
+                "%s: f%0d (one XFER at a time) dispatched %0d commands, share %0.1f (%0.2f%%), moved %0d bytes, %0.2f%% of the %0d bytes moved",
+                name, f, counts[f], share[f], 100.0 * deviation[f], bytes_moved[f],
+                100.0 * real'(bytes_moved[f]) / real'(bytes_total), bytes_total));
+      else
+        tb_info($sformatf(
+                "%s: f%0d dispatched %0d commands, share %0.1f (%0.2f%%), of what the serial functions left %0.1f (%0.2f%%), moved %0d bytes, %0.2f%% of the %0d bytes moved",
+                name, f, counts[f], share[f], 100.0 * deviation[f], rest_share[f],
+                100.0 * rest_deviation[f], bytes_moved[f],
+                100.0 * real'(bytes_moved[f]) / real'(bytes_total), bytes_total));
     end
 
-    // A serial function over its share is checked first, since that is what the express path
-    // would give it; then every function is held to the tolerance either way
+    // Serial functions first, since going over is what the express path would give them
     for (int f = 0; f < SERIAL_FUNCS; f++)
     if (serial[f])
       tb_check(deviation[f] <= SHARE_TOLERANCE, $sformatf(
                "%s: f%0d, whose back end sends one XFER at a time, dispatched %0d of %0d commands against a share of %0.1f (%0.2f%% over, target 5%%)",
                name, f, counts[f], window, share[f], 100.0 * deviation[f]));
     for (int f = 0; f < SERIAL_FUNCS; f++)
-      tb_check(deviation[f] <= SHARE_TOLERANCE && deviation[f] >= -SHARE_TOLERANCE, $sformatf(
-               "%s: f%0d of weight %0d dispatched %0d of %0d commands against a share of %0.1f (%0.2f%% off, target 5%%)",
-               name, f, weight[f], counts[f], window, share[f], 100.0 * deviation[f]));
+    if (!serial[f])
+      tb_check(rest_deviation[f] <= SHARE_TOLERANCE && rest_deviation[f] >= -SHARE_TOLERANCE,
+               $sformatf(
+               "%s: f%0d of weight %0d dispatched %0d of %0d commands against a share of %0.1f of what the serial functions left (%0.2f%% off, target 5%%)",
+               name, f, weight[f], counts[f], window, rest_share[f], 100.0 * rest_deviation[f]));
 
     feeding = 0;
     env.be.serial_xfer.delete();
