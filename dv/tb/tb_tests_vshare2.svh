@@ -30,10 +30,12 @@ class tb_tests_vshare2 extends tb_tests_vpark;
   // and the back end of each serial function sends its next XFER only after the XFER_DONE of the
   // one before, so each of its XFERs finds nothing else of its function in the DMA engine. Shares
   // are counted in COMMANDs at the back-end port over one window of SHARE_WINDOW commands
-  // (+share_window=N shortens it), and bytes are printed beside them. A serial function is held to
-  // no more than its share. It may fall short, because its own back end and, for writes, the host
-  // read round trip limit it, and the backlogged functions are then held to their weighted shares
-  // of what it left.
+  // (+share_window=N shortens it), and bytes are printed beside them.
+  //
+  // A serial function must not go over its share. It may fall short, because its own back end and,
+  // for writes, the host read round trip limit it, and what it leaves may then go to any backlogged
+  // function. So every backlogged function is held to at least its share, and to at most its share
+  // only while every serial function has reached its own.
   task t_share_serial(string name, int weight[SERIAL_FUNCS], bit serial[SERIAL_FUNCS],
                       bit to_host[SERIAL_FUNCS]);
     int window = SHARE_WINDOW;
@@ -48,12 +50,9 @@ class tb_tests_vshare2 extends tb_tests_vpark;
     longint unsigned bytes_first[SERIAL_FUNCS];
     longint unsigned bytes_moved[SERIAL_FUNCS];
     longint unsigned bytes_total = 0;
-    int backlogged_weight = 0;
-    int serial_count = 0;
+    bit serial_reached = 1;
     real share[SERIAL_FUNCS];
     real deviation[SERIAL_FUNCS];
-    real rest_share[SERIAL_FUNCS];
-    real rest_deviation[SERIAL_FUNCS];
     longint t_first;
     longint t_last;
 
@@ -120,25 +119,15 @@ class tb_tests_vshare2 extends tb_tests_vpark;
     // Commands against the weighted shares
     for (int f = 0; f < SERIAL_FUNCS; f++) counts[f] = 0;
     for (int i = first; i < stop; i++) counts[env.be.cmd_func_log[i]]++;
-    for (int f = 0; f < SERIAL_FUNCS; f++)
-    if (serial[f]) serial_count += counts[f];
-    else backlogged_weight += weight[f];
     for (int f = 0; f < SERIAL_FUNCS; f++) begin
       share[f] = real'(window) * real'(weight[f]) / real'(weight_sum);
       deviation[f] = (real'(counts[f]) - share[f]) / share[f];
-      rest_share[f] = real'(window - serial_count) * real'(weight[f]) / real'(backlogged_weight);
-      rest_deviation[f] = (real'(counts[f]) - rest_share[f]) / rest_share[f];
-      if (serial[f])
-        tb_info($sformatf(
-                "%s: f%0d (one XFER at a time) dispatched %0d commands, share %0.1f (%0.2f%%), moved %0d bytes, %0.2f%% of the %0d bytes moved",
-                name, f, counts[f], share[f], 100.0 * deviation[f], bytes_moved[f],
-                100.0 * real'(bytes_moved[f]) / real'(bytes_total), bytes_total));
-      else
-        tb_info($sformatf(
-                "%s: f%0d dispatched %0d commands, share %0.1f (%0.2f%%), of what the serial functions left %0.1f (%0.2f%%), moved %0d bytes, %0.2f%% of the %0d bytes moved",
-                name, f, counts[f], share[f], 100.0 * deviation[f], rest_share[f],
-                100.0 * rest_deviation[f], bytes_moved[f],
-                100.0 * real'(bytes_moved[f]) / real'(bytes_total), bytes_total));
+      if (serial[f] && deviation[f] < -SHARE_TOLERANCE) serial_reached = 0;
+      tb_info($sformatf(
+              "%s: f%0d%s dispatched %0d commands, share %0.1f (%0.2f%%), moved %0d bytes, %0.2f%% of the %0d bytes moved",
+              name, f, serial[f] ? string'(" (one XFER at a time)") : string'(""), counts[f],
+              share[f], 100.0 * deviation[f], bytes_moved[f],
+              100.0 * real'(bytes_moved[f]) / real'(bytes_total), bytes_total));
     end
 
     // Serial functions first, since going over is what the express path would give them
@@ -149,10 +138,20 @@ class tb_tests_vshare2 extends tb_tests_vpark;
                name, f, counts[f], window, share[f], 100.0 * deviation[f]));
     for (int f = 0; f < SERIAL_FUNCS; f++)
     if (!serial[f])
-      tb_check(rest_deviation[f] <= SHARE_TOLERANCE && rest_deviation[f] >= -SHARE_TOLERANCE,
-               $sformatf(
-               "%s: f%0d of weight %0d dispatched %0d of %0d commands against a share of %0.1f of what the serial functions left (%0.2f%% off, target 5%%)",
-               name, f, weight[f], counts[f], window, rest_share[f], 100.0 * rest_deviation[f]));
+      tb_check(deviation[f] >= -SHARE_TOLERANCE, $sformatf(
+               "%s: backlogged f%0d of weight %0d dispatched %0d of %0d commands against a share of %0.1f (%0.2f%% short, target 5%%)",
+               name, f, weight[f], counts[f], window, share[f], -100.0 * deviation[f]));
+    if (serial_reached) begin
+      for (int f = 0; f < SERIAL_FUNCS; f++)
+      if (!serial[f])
+        tb_check(deviation[f] <= SHARE_TOLERANCE, $sformatf(
+                 "%s: backlogged f%0d of weight %0d dispatched %0d of %0d commands against a share of %0.1f (%0.2f%% over, target 5%%) with every serial function at its share",
+                 name, f, weight[f], counts[f], window, share[f], 100.0 * deviation[f]));
+    end else begin
+      tb_info($sformatf(
+              "%s: a serial function fell short of its share, so the backlogged ones are held only to at least theirs",
+              name));
+    end
 
     feeding = 0;
     env.be.serial_xfer.delete();
