@@ -38,5 +38,6 @@ package tb_pkg;
   `include "tb_tests_vlost.svh"
   `include "tb_tests_vpark.svh"
   `include "tb_tests_vshare.svh"
+  `include "tb_tests_vshare2.svh"
   `include "tb_suite.svh"
 endpackage
