@@ -37,5 +37,6 @@ package tb_pkg;
   `include "tb_tests_vh2c.svh"
   `include "tb_tests_vlost.svh"
   `include "tb_tests_vpark.svh"
+  `include "tb_tests_vexpr.svh"
   `include "tb_suite.svh"
 endpackage

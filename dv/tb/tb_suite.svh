@@ -20,12 +20,13 @@ task automatic run_test(tb_env env, string name);
   tb_tests_vh2c vh2c_tests = new(env);
   tb_tests_vlost vlost_tests = new(env);
   tb_tests_vpark vpark_tests = new(env);
+  tb_tests_vexpr vexpr_tests = new(env);
   tb_tests main_tests = new(env);
   bit found = 0;
   classes = '{main_tests, err_tests, reset_tests, perf_tests, share_tests, iso_tests, path_tests,
                cov_tests, state_tests, window_tests, rules_tests, atc_tests, vatc_tests, vprp_tests,
                vtx_tests,
-               vxlat_tests, vh2c_tests, vlost_tests, vpark_tests};
+               vxlat_tests, vh2c_tests, vlost_tests, vpark_tests, vexpr_tests};
   foreach (classes[i]) begin
     classes[i].run_named(name, found);
     if (found) return;
