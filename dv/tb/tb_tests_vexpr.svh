@@ -1,4 +1,4 @@
-// Serial back ends beside stalled and backlogged functions, and a queue-depth-1 function beside them
+// Serial back ends beside stalled and backlogged functions and beside a queue-depth-1 function
 
 class tb_tests_vexpr extends tb_tests_vpark;
   // Every command of these tests is a 4 KiB read of 512-byte blocks
@@ -28,6 +28,10 @@ class tb_tests_vexpr extends tb_tests_vpark;
   localparam int BESIDE_SETTLE = 8192;
   // Doorbell to COMMAND target at p99 beside saturated functions
   localparam int LOADED_DISPATCH_TARGET = 400;
+
+  // MWr of the queue-depth-1 and the serial function on TX, by the cycle of their sop beat
+  longint probe_writes_tx[$];
+  longint serial_writes_tx[$];
 
   function new(tb_env env);
     super.new(env);
@@ -62,10 +66,9 @@ class tb_tests_vexpr extends tb_tests_vpark;
   // at most one transfer in the DMA engine. Its own back end limits it to its rate alone, which
   // is measured first. Beside the others it must get, less the 5% tolerance, at least the smaller
   // of that rate and each of two shares: its weighted share of the commands dispatched in the
-  // window, and its weighted share of the link payload rate. A round of the transfer order lasts
-  // at most 104 cycles (4 KiB at the link rate) per unit of active weight before a function
-  // waiting alone may end it, and the stalled function counts as active, so the second share
-  // holds even when the stalled function leaves the link idle.
+  // window, and its weighted share of the link payload rate. The second one holds even while the
+  // stalled function leaves the link idle, because a share round counts a cycle with nothing to
+  // move at about the link payload rate and the stalled function stays in the weight sum.
   task t_serial_beside_stalled();
     int nf = STALL_LAST + 1;
     int window = STALL_WINDOW;
@@ -88,6 +91,7 @@ class tb_tests_vexpr extends tb_tests_vpark;
     real want;
     real serial_rate;
     real link_share;
+    real alone_bytes;
 
     void'($value$plusargs("share_window=%d", window));
     knobs.be_latency = 0;
@@ -183,14 +187,14 @@ class tb_tests_vexpr extends tb_tests_vpark;
 
     // The serial function against its share of the link
     link_share = link / real'(nf);
-    want = alone_rate * real'(EXPR_BLOCKS * knobs.lba_size);
-    if (link_share < want) want = link_share;
+    alone_bytes = alone_rate * real'(EXPR_BLOCKS * knobs.lba_size);
+    want = (alone_bytes < link_share) ? alone_bytes : link_share;
     tb_info($sformatf(
             "serial_beside_stalled: f%0d moved %0.2f B/cycle, link share %0.2f B/cycle, %0.2f B/cycle at its rate alone",
-            STALL_SERIAL, serial_rate, link_share, alone_rate * real'(EXPR_BLOCKS * knobs.lba_size)));
+            STALL_SERIAL, serial_rate, link_share, alone_bytes));
     tb_check(serial_rate >= (1.0 - EXPR_TOLERANCE) * want, $sformatf(
              "serial_beside_stalled: f%0d, one XFER at a time, moved %0.2f B/cycle beside a stalled function, link share %0.2f B/cycle, %0.2f B/cycle at its rate alone, target within 5%% of the smaller",
-             STALL_SERIAL, serial_rate, link_share, alone_rate * real'(EXPR_BLOCKS * knobs.lba_size)));
+             STALL_SERIAL, serial_rate, link_share, alone_bytes));
 
     feeding = 0;
     env.ats.hold_of.delete(STALL_MISSING);
@@ -265,9 +269,26 @@ class tb_tests_vexpr extends tb_tests_vpark;
 
   // qd1_beside_serial
 
+  task mwr_watch();
+    bit [TLP_W-1:0] tx;
+    forever begin
+      @(posedge vif.clk);
+      tx = vif.pcie_tx_data;
+      if (vif.pcie_tx_valid && vif.pcie_tx_ready && vif.pcie_tx_sop &&
+          (tx[31:24] == TLP_MWR32 || tx[31:24] == TLP_MWR64)) begin
+        if (env.pcie.rid_of.exists(PROBE_FN) && tx[63:48] == env.pcie.rid_of[PROBE_FN])
+          probe_writes_tx.push_back(longint'(cyc));
+        if (env.pcie.rid_of.exists(BESIDE_SERIAL) && tx[63:48] == env.pcie.rid_of[BESIDE_SERIAL])
+          serial_writes_tx.push_back(longint'(cyc));
+      end
+    end
+  endtask
+
   // Function 4 alternates 4 KiB reads and writes at queue depth 1
   task serial_probe_phase(string what, int count, output longint reads[$],
                           output longint writes[$], output longint dispatch[$],
+                          output longint read_xfer[$], output longint write_xfer[$],
+                          output longint mwr_start[$], output longint serial_between[$],
                           output int open_at_probe[int]);
     for (int f = 0; f <= BESIDE_SERIAL; f++) open_at_probe[f] = 0;
     for (int i = 0; i < count; i++) begin
@@ -275,28 +296,51 @@ class tb_tests_vexpr extends tb_tests_vpark;
       host_cmd c = probe_cmd(to_host);
       cycles(int'(rng.range(50, 150)));
       for (int f = 0; f <= BESIDE_SERIAL; f++) if (open_transfers(f) > 0) open_at_probe[f]++;
+      probe_writes_tx.delete();
+      serial_writes_tx.delete();
       host.submit(c);
       host.wait_done(c, BESIDE_LIMIT);
       tb_check(c.status == ST_SUCCESS, $sformatf(
                "qd1_beside_serial %s: f%0d cid %0d %s ended with status 0x%0h", what, PROBE_FN,
                c.cid, to_host ? string'("read") : string'("write"), c.status));
       tb_check(c.db_cycle >= 0 && c.dispatch_cycle >= 0 && c.fetch_mrd_cycle >= 0 &&
-                   c.fetch_cpl_cycle >= 0 && c.cqe_sop_cycle >= 0,
+                   c.fetch_cpl_cycle >= 0 && c.xfer_cycle >= 0 && c.xfer_done_cycle >= 0 &&
+                   c.cqe_sop_cycle >= 0,
                $sformatf("qd1_beside_serial %s: latency probe points missing for f%0d cid %0d",
                          what, PROBE_FN, c.cid));
       dispatch.push_back(c.dispatch_cycle - c.db_cycle - (c.fetch_cpl_cycle - c.fetch_mrd_cycle));
-      if (to_host) reads.push_back(c.cqe_sop_cycle - c.dispatch_cycle);
-      else writes.push_back(c.cqe_sop_cycle - c.dispatch_cycle);
+      if (to_host) begin
+        longint data[$] = probe_writes_tx.find(t) with (t >= c.xfer_cycle && t < c.cqe_sop_cycle);
+        longint serial[$];
+        tb_check(data.size() > 0, $sformatf(
+                 "qd1_beside_serial %s: no data MWr seen for f%0d cid %0d", what, PROBE_FN, c.cid));
+        serial = serial_writes_tx.find(t) with (t >= c.xfer_cycle && t <= data[$]);
+        reads.push_back(c.cqe_sop_cycle - c.dispatch_cycle);
+        read_xfer.push_back(c.xfer_done_cycle - c.xfer_cycle);
+        mwr_start.push_back(data[0] - c.xfer_cycle);
+        serial_between.push_back(serial.size());
+      end else begin
+        writes.push_back(c.cqe_sop_cycle - c.dispatch_cycle);
+        write_xfer.push_back(c.xfer_done_cycle - c.xfer_cycle);
+      end
     end
   endtask
 
   function void report_serial_probe(string what, longint reads[$], longint writes[$],
-                                    longint dispatch[$]);
+                                    longint dispatch[$], longint read_xfer[$],
+                                    longint write_xfer[$], longint mwr_start[$],
+                                    longint serial_between[$]);
     tb_info($sformatf(
             "qd1_beside_serial %s: f%0d COMMAND to CQE p50 %0.0f p99 %0.0f for reads, p50 %0.0f p99 %0.0f for writes, doorbell to COMMAND p50 %0.0f p99 %0.0f, over %0d reads and %0d writes",
             what, PROBE_FN, percentile(reads, 0.5), percentile(reads, 0.99),
             percentile(writes, 0.5), percentile(writes, 0.99), percentile(dispatch, 0.5),
             percentile(dispatch, 0.99), reads.size(), writes.size()));
+    tb_info($sformatf(
+            "qd1_beside_serial %s: f%0d XFER to XFER_DONE p50 %0.0f p99 %0.0f for reads, p50 %0.0f p99 %0.0f for writes, read XFER to first MWr p50 %0.0f p99 %0.0f, f%0d MWr from a read XFER to its last MWr p50 %0.0f p99 %0.0f",
+            what, PROBE_FN, percentile(read_xfer, 0.5), percentile(read_xfer, 0.99),
+            percentile(write_xfer, 0.5), percentile(write_xfer, 0.99), percentile(mwr_start, 0.5),
+            percentile(mwr_start, 0.99), BESIDE_SERIAL, percentile(serial_between, 0.5),
+            percentile(serial_between, 0.99)));
   endfunction
 
   // Function 4 at queue depth 1 alone, then beside functions 0 to 2, which keep 64 reads each in
@@ -310,6 +354,14 @@ class tb_tests_vexpr extends tb_tests_vpark;
     longint beside_reads[$];
     longint beside_writes[$];
     longint beside_dispatch[$];
+    longint alone_read_xfer[$];
+    longint alone_write_xfer[$];
+    longint beside_read_xfer[$];
+    longint beside_write_xfer[$];
+    longint alone_mwr_start[$];
+    longint alone_between[$];
+    longint beside_mwr_start[$];
+    longint beside_between[$];
     int alone_open[int];
     int beside_open[int];
     longint unsigned cqes_before[int];
@@ -326,6 +378,9 @@ class tb_tests_vexpr extends tb_tests_vpark;
     setup_range(0, BESIDE_SERIAL, 1, 128, 128);
     setup_fn(PROBE_FN, 1);
     probe_base = host.fns[PROBE_FN].next_page + 64'h10_0000;
+    fork
+      mwr_watch();
+    join_none
 
     // Warm function 4's queues and data pages
     for (int i = 0; i < 64; i++) begin
@@ -335,8 +390,11 @@ class tb_tests_vexpr extends tb_tests_vpark;
     end
 
     // Function 4 alone
-    serial_probe_phase("alone", probes, alone_reads, alone_writes, alone_dispatch, alone_open);
-    report_serial_probe("alone", alone_reads, alone_writes, alone_dispatch);
+    serial_probe_phase("alone", probes, alone_reads, alone_writes, alone_dispatch,
+                       alone_read_xfer, alone_write_xfer, alone_mwr_start, alone_between,
+                       alone_open);
+    report_serial_probe("alone", alone_reads, alone_writes, alone_dispatch, alone_read_xfer,
+                        alone_write_xfer, alone_mwr_start, alone_between);
 
     // The load starts and every function of it gets a transfer open
     env.be.serial_xfer[BESIDE_SERIAL] = 1;
@@ -362,9 +420,11 @@ class tb_tests_vexpr extends tb_tests_vpark;
     for (int f = 0; f <= BESIDE_SERIAL; f++) cqes_before[f] = host.io_cqes(f);
     start = cyc;
     serial_probe_phase("beside", probes, beside_reads, beside_writes, beside_dispatch,
+                       beside_read_xfer, beside_write_xfer, beside_mwr_start, beside_between,
                        beside_open);
     span = cyc - start;
-    report_serial_probe("beside", beside_reads, beside_writes, beside_dispatch);
+    report_serial_probe("beside", beside_reads, beside_writes, beside_dispatch, beside_read_xfer,
+                        beside_write_xfer, beside_mwr_start, beside_between);
     for (int f = 0; f <= BESIDE_SERIAL; f++)
       tb_info($sformatf(
               "qd1_beside_serial: f%0d%s completed %0d reads in %0d cycles and had a transfer open at %0d of %0d f%0d doorbells",
