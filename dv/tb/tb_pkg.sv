@@ -39,5 +39,6 @@ package tb_pkg;
   `include "tb_tests_vpark.svh"
   `include "tb_tests_vshare.svh"
   `include "tb_tests_vshare2.svh"
+  `include "tb_tests_vexpr.svh"
   `include "tb_suite.svh"
 endpackage
