@@ -84,6 +84,7 @@ module bnv_dma
     output logic [FUNC_W-1:0] dma_arb_bytes_func,
     output logic [12:0] dma_arb_bytes_count,
     output logic [NUM_FUNC-1:0] dma_fn_busy,
+    input logic [NUM_FUNC-1:0] arb_dma_fn_drained,
     input logic [NUM_FUNC-1:0][GEN_W-1:0] life_fn_gen,
     input fn_state_e [NUM_FUNC-1:0] life_fn_state,
     input logic [NUM_FUNC-1:0] fn_bme,
@@ -145,6 +146,7 @@ module bnv_dma
   logic [NUM_FUNC-1:0] fn_single;
   logic [NUM_FUNC-1:0] fn_open;
   logic [NUM_FUNC-1:0] fn_express;
+  logic [NUM_FUNC-1:0] fn_drained_q;
   logic [NUM_FUNC-1:0] h2c_fn_busy;
 
   // Queue and allocation
@@ -313,6 +315,7 @@ module bnv_dma
       .fn_can_start(fn_can_start),
       .fn_can_express(fn_can_express),
       .fn_open(fn_open),
+      .fn_drained(fn_drained_q),
       .fn_flush(fn_flush),
       .pop_room(!dead_valid_q),
       .moved_valid(dma_arb_bytes_valid),
@@ -326,6 +329,16 @@ module bnv_dma
       .fn_queued(fn_queued),
       .fn_single(fn_single)
   );
+
+  // The drained flags come from the arbiter and are registered here to keep the path local. A
+  // cycle of lag only delays the switch between the two share rules.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fn_drained_q <= '0;
+    end else begin
+      fn_drained_q <= arb_dma_fn_drained;
+    end
+  end
 
   // Every queued XFER of a function in reset is of an old generation
   always_comb begin
@@ -365,9 +378,9 @@ module bnv_dma
   // without that pop is worked out from flops, and the popped function only selects between the
   // two, because pop_xfer comes late from the queue RAM and fans out widely.
   // The last RESERVE_CTX free contexts are kept for express XFERs, those of a function with no
-  // transfer in a context or parked and nothing else queued, which the queue starts outside the
-  // turns while the function's deficit is not negative. While a resume waits, an express XFER may
-  // still start when only the reserve is free, because the resume then cannot go.
+  // transfer in a context or parked and nothing else queued, which the queue may start outside the
+  // turns. While a resume waits, an express XFER may still start when only the reserve is free,
+  // because the resume then cannot go.
   always_comb begin
     logic free_one;
     logic free_two;

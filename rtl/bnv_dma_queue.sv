@@ -8,8 +8,9 @@
 // functions' quanta have been moved, so one that sends XFERs one at a time keeps to its share.
 // A function in reset is flushed ahead of the turns, one XFER every other cycle, because its
 // XFERs are all dead and must not wait for contexts that other functions hold. An express XFER
-// also starts outside the turns, but only while its function's debt is at most one quantum, and
-// it is charged like any other.
+// also starts outside the turns and is charged like any other. While the arbiter has a function
+// backlogged its express XFERs wait for its debt to come within one quantum, and a drained one
+// goes express in any debt.
 module bnv_dma_queue
   import bnv_pkg::*;
 #(
@@ -35,6 +36,7 @@ module bnv_dma_queue
     input logic [NUM_FUNC-1:0] fn_can_start,
     input logic [NUM_FUNC-1:0] fn_can_express,
     input logic [NUM_FUNC-1:0] fn_open,
+    input logic [NUM_FUNC-1:0] fn_drained,
     input logic [NUM_FUNC-1:0] fn_flush,
     input logic pop_room,
     input logic moved_valid,
@@ -100,6 +102,7 @@ module bnv_dma_queue
   deficit_t [NUM_FUNC-1:0] deficit_q;
   logic [NUM_FUNC-1:0] eligible;
   logic [NUM_FUNC-1:0] owed;
+  logic [NUM_FUNC-1:0] within_quantum;
   logic [NUM_FUNC-1:0] active;
   logic [NUM_FUNC-1:0] waiting_alone;
   logic others_active;
@@ -141,6 +144,7 @@ module bnv_dma_queue
   logic pop_s0;
   logic pop_s1_q;
   logic pop_s1_flush_q;
+  logic pop_s1_free_q;
   logic [FUNC_IDX_W-1:0] pop_s1_func_q;
   logic pop_s1_succ_q;
   logic [TAG_IDX_W-1:0] pop_s1_tag_q;
@@ -255,11 +259,12 @@ module bnv_dma_queue
   // searched a cycle ahead, registered and checked again when used, and so is the express
   // candidate. Turns stand still while a flush or an express XFER pops or a dead pop would find no
   // room.
-  // A function waiting alone (one XFER queued, nothing open, no positive deficit) is paid only at
-  // the end of a share round, once no other function is active or the data moved since the last
-  // share round covers the quanta of the functions active or in debt. Idle cycles count as moved
-  // at the link rate, so stalled neighbours do not hold it. Rounds that others end come far more
-  // often while they sit at their context limit, and it must not end a round itself before then.
+  // A function waiting alone (one XFER queued, nothing open, backlogged at the arbiter, no
+  // positive deficit) is paid only at the end of a share round, once no other function is active
+  // or the data moved since the last share round covers the quanta of the functions active or in
+  // debt. Idle cycles count as moved at the link rate, so stalled neighbours do not hold it.
+  // Rounds that others end come far more often while they sit at their context limit, and it must
+  // not end a round itself before then.
   always_comb begin
     for (int unsigned f = 0; f < NUM_FUNC; f++) begin
       quantum[f] = DEF_W'((fw_fn_cfg[f].weight == '0) ? 4'd1 : fw_fn_cfg[f].weight) <<
@@ -272,11 +277,13 @@ module bnv_dma_queue
       eligible[f] = (count_q[f] != '0) && fn_can_start[f] && !fn_flush[f];
       owed[f] = eligible[f] && (deficit_q[f] > 0);
       flush_want[f] = (count_q[f] != '0) && fn_flush[f];
-      express_want[f] = (count_q[f] != '0) && fn_can_express[f] && !fn_flush[f] &&
+      within_quantum[f] =
           (deficit_q[f] >= -quantum[f]);
+      express_want[f] = (count_q[f] != '0) && fn_can_express[f] && !fn_flush[f] &&
+          (fn_drained[f] || within_quantum[f]);
       active[f] = (count_q[f] != '0) || fn_open[f];
       waiting_alone[f] = (count_q[f] == CNT_W'(1'b1)) && !fn_open[f] && !fn_flush[f] &&
-          (deficit_q[f] <= 0);
+          !fn_drained[f] && (deficit_q[f] <= 0);
     end
     others_active = ((active & ~waiting_alone) != '0);
     share_round = !others_active || (round_moved_q >= round_quanta_q);
@@ -379,6 +386,7 @@ module bnv_dma_queue
       next_q <= '0;
       pop_s1_q <= 1'b0;
       pop_s1_flush_q <= 1'b0;
+      pop_s1_free_q <= 1'b0;
       pop_s1_func_q <= '0;
       pop_s1_succ_q <= 1'b0;
       pop_s1_tag_q <= '0;
@@ -409,10 +417,12 @@ module bnv_dma_queue
       if (pop_s0) begin
         pop_s1_func_q <= pick_func;
         pop_s1_succ_q <= (count_q[pick_func] > CNT_W'(1'b1));
+        pop_s1_free_q <= fn_drained[pick_func] && !within_quantum[pick_func];
         pop_s1_tag_q  <= pop_head;
       end
-      // An XFER that moves no data is not charged
-      if (pop_s1_q && !pop_s1_flush_q && !pop_aborted) begin
+      // An XFER that moves no data is not charged. Neither is one of a drained function already
+      // more than a quantum in debt, because nothing else bounds that debt.
+      if (pop_s1_q && !pop_s1_flush_q && !pop_aborted && !pop_s1_free_q) begin
         deficit_q[pop_s1_func_q] <= deficit_q[pop_s1_func_q] - charge;
       end
       if (refill_q) begin

@@ -167,6 +167,9 @@ module bnv_top
   logic [NUM_FUNC-1:0] dma_fn_busy;
   logic [NUM_FUNC-1:0] atc_fn_busy;
   logic [NUM_FUNC-1:0] cpl_fn_busy;
+
+  // Functions the DMA queue lets go express without a debt limit
+  logic [NUM_FUNC-1:0] arb_dma_fn_drained;
   logic fetch_life_fatal_valid;
   logic [FUNC_W-1:0] fetch_life_fatal_func;
   logic cpl_life_fatal_valid;
@@ -520,7 +523,8 @@ module bnv_top
       .fw_glb_cfg(fw_glb_cfg),
       .fw_arb_admit_window(fw_arb_admit_window),
       .fn_mrrs(fn_mrrs),
-      .arb_fn_busy(arb_fn_busy)
+      .arb_fn_busy(arb_fn_busy),
+      .arb_dma_fn_drained(arb_dma_fn_drained)
   );
 
   bnv_fetch #(
@@ -753,6 +757,7 @@ module bnv_top
       .dma_arb_bytes_func(dma_arb_bytes_func),
       .dma_arb_bytes_count(dma_arb_bytes_count),
       .dma_fn_busy(dma_fn_busy),
+      .arb_dma_fn_drained(arb_dma_fn_drained),
       .life_fn_gen(life_fn_gen),
       .life_fn_state(life_fn_state),
       .fn_bme(fn_bme),
