@@ -299,36 +299,45 @@ busy flags, less the pop that is being placed. A function with no context, nothi
 exactly one XFER queued (``fn_single`` from the queue) may start whenever a context is free, and any
 other function only while more than two are free and it is below its ``XCTX_LIMIT``. The queue picks
 an express XFER the way it picks a flush, from a candidate registered a cycle ahead and checked
-again, and the turn does not move for it. The pick also needs the function's debt to be at most
-one quantum, and the pop is charged like a turn pop. The allowance lets a queue-depth-1 function
+again, and the turn does not move for it. For a backlogged function the pick also needs the debt to
+be at most one quantum, and the pop is charged like a turn pop. The allowance lets such a function
 absorb a short burst without waiting for a share round. For example, with functions 0 to 3 at queue
 depth 64 holding 14 contexts, a 4 KiB XFER of function 4 finds two contexts free and is popped a
 few cycles after it reaches the queue, and its MWr then pass the bulk ring's.
 
-Charging alone does not hold a function to its share when its back end sends XFERs one at a
-time. The others sit at their context limit, so rounds end almost every time one of their
-transfers ends, and the cap of two quanta costs them nothing. A function waiting alone
-(``waiting_alone`` has one XFER queued, nothing open and no positive deficit) would be paid at each
-of those rounds and would start a transfer as soon as its last one finished. We therefore pay it
-only at the end of a share round, which is clocked by the data moved. The engine's line counts
-for the arbiter are summed from one share round to the next, and the share round ends once they
-reach the quanta of the functions that are active or in debt. A serial function is idle between
-its XFERs, and counting only active functions would shorten its share rounds by that fraction.
-With four weight-1 functions and 4 KiB transfers, one of them serial, the serial one gets 4 KiB in
-every 16 KiB. A scalar accumulator adds one function's weight per cycle
-and registers the sum after each sweep, so there is no adder tree over the 64 functions. A
-stalled neighbour moves no data, so a cycle in which no context offers a segment, no MWr is
-offered and no read completion is taken counts as moved at the link rate (10 sixteenths of a
-line). A slow link keeps
-MWr waiting at TX, and those cycles count only what leaves. A time floor would not tell the two
-apart. The share round also ends at once when nothing else is active.
+Charging alone does not hold a function to its share when its back end sends XFERs one at a time.
+The others sit at their context limit, so rounds end almost every time one of their transfers ends,
+and the cap of two quanta costs them nothing. A function waiting alone (``waiting_alone`` is
+backlogged and has one XFER queued, nothing open and no positive deficit) would be paid at each of
+those rounds and would start a transfer as soon as its last one finished. We therefore pay it only
+at the end of a share round, which is clocked by the data moved. The engine's line counts for the
+arbiter are summed from one share round to the next, and the share round ends once they reach the
+quanta of the functions that are active or in debt. A serial function is idle between its XFERs, and
+counting only active functions would shorten its share rounds by that fraction. With four weight-1
+functions and 4 KiB transfers, one of them serial, the serial one gets 4 KiB in every 16 KiB. A
+scalar accumulator adds one function's weight per cycle and registers the sum after each sweep, so
+there is no adder tree over the 64 functions. A stalled neighbour moves no data, so a cycle in which
+no context offers a segment, no MWr is offered and no read completion is taken counts as moved at
+the link rate (10 sixteenths of a line). A slow link keeps MWr waiting at TX, and those cycles count
+only what leaves. A time floor would not tell the two apart. The share round also ends at once when
+nothing else is active.
+
+The queue alone cannot tell a queue-depth-1 function from a serial one, because both show one XFER
+at a time. The arbiter can, so ``bnv_arb_fn`` exports its express-grant condition ``drained_q``
+as ``arb_dma_fn_drained``, and ``bnv_dma`` registers it once more before the queue uses it. A
+drained function goes express in any debt and is never waiting alone, so a queue-depth-1 function
+beside 63 saturated ones is not held to one transfer per share round. It is still charged for its
+pops, but only while its debt is at most one quantum (``pop_s1_free_q`` marks the rest). Nothing
+else pays off that debt while the function keeps going express, and without the limit it would
+grow until the deficit wrapped. A serial function whose SQ keeps commands waiting is not drained,
+so the share rounds still hold it.
 
 The movers need no rule of their own. ``bnv_dma`` registers ``fn_light`` (the function holds
 exactly one context and has nothing queued) per context as ``ctx_express_q``, which sends the
 transfer's first segments to the express ring of the controller-to-host mover and makes its host
-reads express reads. Since no XFER starts with more than one quantum of debt, by turn or as
-express, that priority goes only to transfers that the deficit round robin has admitted, and a
-serial function's transfers finish faster but do not start more often.
+reads express reads. A backlogged function starts no XFER with more than one quantum of debt, by
+turn or as express, so that priority goes only to its transfers that the deficit round robin has
+admitted, and a serial function's transfers finish faster but do not start more often.
 
 A resume from the park store needs the same room as an ordinary pop. The queue stops picking while
 a resume waits, so that no pop takes the context that the resume counts on, but an express XFER is

@@ -559,21 +559,28 @@ Transfer order
 The block has 16 transfer contexts, and a function may hold at most ``XCTX_LIMIT`` of them. Queued
 XFERs start by deficit round robin across functions, counted in 64-byte lines, with a quantum of
 ``ARB.WEIGHT`` x 4 KiB. Every XFER that moves data is charged its length in lines when it starts,
-whichever way it starts. The turn stays with a function while it can take a context and has
-deficit left. A function at its context limit is skipped and keeps its deficit, so it is served
-again in the same round once one of its own transfers ends. Inside a function, XFERs start in the
-order they arrived.
+whichever way it starts, with one exception given below for drained functions. The turn stays with a
+function while it can take a context and has deficit left. A function at its context limit is
+skipped and keeps its deficit, so it is served again in the same round once one of its own transfers
+ends. Inside a function, XFERs start in the order they arrived.
 
 A round ends when no function that can take a context has deficit left. Every function with
 queued XFERs then adds its quantum, up to two quanta, and keeps a debt, while a function with no
 queued XFER loses a positive deficit. Functions at their context limit keep their deficit, so
 rounds end about as often as their transfers do.
 
-A function is waiting alone while it has no transfer in a context or in the park store, exactly
-one XFER queued and no positive deficit. Its lone XFER does not end a round, and the function is
-paid its quantum only at the end of a share round. A function with nothing queued and a debt is
-also paid only then, and such a payment takes it no higher than zero. A share round ends at the
-first round end at which either no function is active other than those waiting alone, or the
+The DMA engine takes from the arbiter, per function, the SQ condition of an express grant (see
+Express grants). A function is drained while that condition holds, which means that no I/O SQ of the
+function has waited for a grant since its last I/O grant. The engine sees the flag one cycle after
+the arbiter does. A function at queue depth 1 is drained whenever it waits on its own command. Every
+other function is backlogged, for example one whose SQs keep commands waiting. Only a backlogged
+function is held to its share by the rules that follow.
+
+A function is waiting alone while it is backlogged, has no transfer in a context or in the park
+store, exactly one XFER queued and no positive deficit. Its lone XFER does not end a round, and the
+function is paid its quantum only at the end of a share round. A function with nothing queued and a
+debt is also paid only then, and such a payment takes it no higher than zero. A share round ends at
+the first round end at which either no function is active other than those waiting alone, or the
 data moved since the previous share round has reached the sum of the quanta of the functions that
 are active or in debt. A function waiting alone ends the round itself once either holds.
 
@@ -586,17 +593,18 @@ bytes per cycle, so a function beside stalled ones is paid as if they had used t
 example, with four active functions of weight 1 a share round ends once 16 KiB have been moved,
 which takes about 416 cycles on a busy link.
 
-Two of the contexts are kept for express XFERs. An XFER is express when its function has no
-transfer in a context or in the park store, no other XFER queued and a debt of at most one
-quantum, which is the case for a function at queue depth 1 within its share. Every other XFER,
-and every parked transfer that resumes, takes a context only while more than two are free, so a
-function holds at most 14 contexts whatever its ``XCTX_LIMIT``. An express XFER takes any free
-context. It starts outside the turns, after the flush of a function in reset and ahead of the turn
-holder, lowest function number first, and the turn stays where it was. An express XFER that its
-own function's turn reaches first starts as usual. For example, when functions 0 to 3 each keep 64
-XFERs queued with ``XCTX_LIMIT`` at 4, they hold 14 contexts between them, and a 4 KiB XFER of
-function 4 at queue depth 1 takes one of the two free contexts a few cycles after it arrives
-instead of waiting for one of their transfers to end.
+Two of the contexts are kept for express XFERs. An XFER is express when its function has no transfer
+in a context or in the park store and no other XFER queued, and the function is either drained or
+has a debt of at most one quantum. A drained function is charged for an XFER only when its debt is
+at most one quantum as the XFER starts, so it carries at most one quantum and one XFER of debt when
+it becomes backlogged. Every other XFER, and every parked transfer that resumes, takes a context
+only while more than two are free, so a function holds at most 14 contexts whatever its
+``XCTX_LIMIT``. An express XFER takes any free context. It starts outside the turns, after the flush
+of a function in reset and ahead of the turn holder, lowest function number first, and the turn
+stays where it was. An express XFER that its own function's turn reaches first starts as usual. For
+example, when functions 0 to 3 each keep 64 XFERs queued with ``XCTX_LIMIT`` at 4, they hold 14
+contexts between them, and a 4 KiB XFER of function 4 at queue depth 1 takes one of the two free
+contexts a few cycles after it arrives instead of waiting for one of their transfers to end.
 
 This order matters for the shares. The arbiter's per-function cap holds each function to about
 its weighted share of the admission window, so over time a function is granted no faster than its
@@ -607,11 +615,9 @@ A function whose back end sends its next XFER only after its previous command ha
 each XFER either express or waiting alone. At weight 1 its first two 4 KiB XFERs start as express
 and leave a debt of two quanta, and from then on each XFER waits for the end of a share round,
 which pays one quantum. Beside three backlogged functions of weight 1 it therefore moves 4 KiB in
-every 16 KiB, which is its share. A function at queue depth 1 is held in the same way when its
-next XFER arrives before the share round has ended. Beside 63 saturated functions whose weights
-sum to 288, a weight-1 function at queue depth 1 gets one 4 KiB transfer for each 1,156 KiB
-moved (about 30,000 cycles at the link rate). This holds back its transfers, not the grants of
-its commands.
+every 16 KiB, which is its share. This holds while its SQ keeps commands waiting for a grant. A
+function at queue depth 1 is drained instead, so each of its XFERs starts as express in any debt
+and never waits for a share round.
 
 A transfer that waits long for the translation of a data page gives up its context. This
 happens once the translation has been outstanding for 64 cycles, while the transfer has no PRP
@@ -1080,7 +1086,8 @@ its last I/O grant. An SQ waits for a grant while it has unfetched entries and i
 slot. The SQs are taken to have stopped waiting once no I/O SQ of the function has waited and no
 I/O grant of the function has been in the arbiter's pipeline for 16 cycles in a row, because an SQ
 is off its list for a few cycles while its grant resolves. This keeps express grants for functions
-that wait on their own commands. A backlogged function that the cap or the window holds back also
+that wait on their own commands. The DMA engine uses the same condition to tell a drained function
+from a backlogged one (see Transfer order). A backlogged function that the cap or the window holds back also
 comes down to no command in flight, again and again, and without the condition it would take one
 express grant each time whatever its weight. It is served by the deficit alone. A function that
 meets the condition takes its next command by an express grant even when it has deficit left and

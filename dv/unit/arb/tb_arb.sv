@@ -47,6 +47,7 @@ module tb_arb;
   logic [ADMIT_W-1:0] admit_window;
   logic [NUM_FUNC-1:0][2:0] fn_mrrs;
   logic [NUM_FUNC-1:0] arb_fn_busy;
+  logic [NUM_FUNC-1:0] arb_dma_fn_drained;
 
   bnv_arb #(
       .NUM_FUNC(NUM_FUNC),
@@ -88,7 +89,8 @@ module tb_arb;
       .fw_glb_cfg(fw_glb_cfg),
       .fw_arb_admit_window(admit_window),
       .fn_mrrs(fn_mrrs),
-      .arb_fn_busy(arb_fn_busy)
+      .arb_fn_busy(arb_fn_busy),
+      .arb_dma_fn_drained(arb_dma_fn_drained)
   );
 
   // Test control
@@ -1623,14 +1625,16 @@ module tb_arb;
     end
   endtask
 
-  // Busy from the grant pop until the fetch engine takes the grant
+  // Busy from the grant pop until the fetch engine takes the grant, and drained only after a
+  // quiet spell with no SQ of the function waiting
   task automatic test_fn_busy();
     int seen_busy_before;
     create_cq(NUM_FUNC, 3, 63);
     create_sq(NUM_FUNC + 1, 3, NUM_FUNC, 63, 2);
     grant_ready_pct = 0;
-    repeat (5) @(negedge clk);
+    repeat (20) @(negedge clk);
     if (arb_fn_busy != '0) fail("busy with nothing granted");
+    if (arb_dma_fn_drained != '1) fail("function not drained with nothing posted");
     post_sq(NUM_FUNC + 1, 3);
     seen_busy_before = 0;
     while (!arb_fetch_grant_valid) begin
@@ -1640,6 +1644,8 @@ module tb_arb;
     end
     // The grant spends two cycles in the pipeline before it reaches the grant queue
     if (seen_busy_before < 2) fail("grant in the pipeline not counted as busy");
+    if (arb_dma_fn_drained[3]) fail("function drained right after its grant");
+    if ((arb_dma_fn_drained | 8'h08) != '1) fail("another function's drained flag dropped");
     repeat (30) begin
       @(negedge clk);
       if (!arb_fn_busy[3]) fail("grant waiting for the fetch engine not counted as busy");
@@ -1651,6 +1657,7 @@ module tb_arb;
     if (arb_fn_busy != '0) fail("busy after the fetch engine took the grant");
     wait_idle(500);
     check_all_granted("busy test");
+    if (!arb_dma_fn_drained[3]) fail("function not drained again after its grants");
   endtask
 
   // Grant rate with every source busy: backlogged SQs, doorbells, fetch done and slot requests

@@ -111,6 +111,7 @@ module tb_dma;
   logic [FUNC_W-1:0] dma_arb_bytes_func;
   logic [12:0] dma_arb_bytes_count;
   logic [NUM_FUNC-1:0] dma_fn_busy;
+  logic [NUM_FUNC-1:0] arb_dma_fn_drained;
   logic [NUM_FUNC-1:0] prp_fn_busy;
   logic [NUM_FUNC-1:0][GEN_W-1:0] life_fn_gen;
   fn_state_e [NUM_FUNC-1:0] life_fn_state;
@@ -199,6 +200,7 @@ module tb_dma;
       .dma_arb_bytes_func(dma_arb_bytes_func),
       .dma_arb_bytes_count(dma_arb_bytes_count),
       .dma_fn_busy(dma_fn_busy),
+      .arb_dma_fn_drained(arb_dma_fn_drained),
       .life_fn_gen(life_fn_gen),
       .life_fn_state(life_fn_state),
       .fn_bme(fn_bme),
@@ -509,6 +511,7 @@ module tb_dma;
   localparam longint SERIAL_START = 256 * 1024;
   localparam longint SERIAL_END = SERIAL_START + 2048 * 1024;
   bit serial_test = 0;
+  bit serial_drained = 0;
   bit serial_open = 0;
   longint serial_moved = 0;
   longint serial_win[NUM_FUNC];
@@ -1896,6 +1899,7 @@ module tb_dma;
       bytes_moved[f] = 0;
     end
     regs_fn_cc[3][10:7] = 4'd1;
+    arb_dma_fn_drained = '0;
     fw_glb_cfg = '0;
     fw_glb_cfg.read_timeout = 24'd3000;
     fw_glb_cfg.quarantine_timeout = 24'd9000;
@@ -1968,11 +1972,14 @@ module tb_dma;
           end
         end
       end
-    end else if (test_name == "dma_express_share") begin
+    end else if (test_name == "dma_express_share" || test_name == "dma_express_drained") begin
       // Four functions of weight 1 send 4 KiB controller-to-host XFERs to a link near the Gen5 x4
       // rate. Every XFER of the serial function finds nothing else of its function in the engine,
-      // and each function must still move a quarter of the bytes.
+      // and each function must still move a quarter of the bytes. Marked drained at the arbiter,
+      // the serial function is exempt from the share gate and must take more than its share.
       serial_test = 1;
+      serial_drained = (test_name == "dma_express_drained");
+      arb_dma_fn_drained[SERIAL_FUNC] = serial_drained;
       ready_pct = 100;
       tx_wr_pct = 60;
       cpl_delay_pct = 0;
@@ -2331,8 +2338,10 @@ module tb_dma;
         if (serial_short[f]) fail($sformatf("function %0d ran out of work inside the window", f));
         // How the backlogged functions split the rest follows the movers' order, and over this
         // window of 512 transfers it spreads by up to 9% with no serial function at all
-        if (f == SERIAL_FUNC && (share < 0.25 * 0.95 || share > 0.25 * 1.05))
+        if (f == SERIAL_FUNC && !serial_drained && (share < 0.25 * 0.95 || share > 0.25 * 1.05))
           fail($sformatf("function %0d byte share %0.4f, weighted share 0.2500", f, share));
+        if (f == SERIAL_FUNC && serial_drained && share <= 0.25 * 1.05)
+          fail($sformatf("drained function %0d held to byte share %0.4f", f, share));
       end
     end
     if (test_name == "dma_axi_rd_err") begin
