@@ -289,18 +289,14 @@ Checks
 Weaknesses
 ----------
 
-* A function waiting alone in the DMA queue (one XFER queued, nothing in a context or parked, no
-  positive deficit) is paid only at the end of a share round, which the data moved by every
-  function clocks. A queue-depth-1 function whose XFERs come faster than its weighted share of
-  the data is therefore held to that share at the DMA engine, even though it is not backlogged.
-  Beside 63 saturated functions whose weights sum to 288, a weight-1 function gets one 4 KiB
-  transfer per share round of 1,156 KiB, about 30,000 cycles at the link rate. The arbiter's
-  grants are not held. In ``park_store_full`` the queue-depth-1 function 14 shares the link with
-  14 functions whose translations wait 2,000 cycles but which still keep the link busy, and its
-  COMMAND-to-CQE p99 is 831 cycles for reads (169 alone) and 1,920 for writes (653 alone), against
-  an allowance of 80, so that test fails on this design. Every XFER other than an express one, and every resume from the park
-  store, starts only while more than two contexts are free, so one function holds at most 14
-  contexts whatever its ``XCTX_LIMIT``.
+* A function waiting alone in the DMA queue (backlogged at the arbiter, one XFER queued, nothing in
+  a context or parked, no positive deficit) is paid only at the end of a share round, which the data
+  moved by every function clocks. The DMA engine takes "backlogged" from the arbiter's express-grant
+  condition, so a queue-depth-1 function is drained and exempt. A serial function whose commands
+  have all been granted, with none left waiting in its SQs, also counts as drained and goes express
+  in any debt, so it is not held to its share while that lasts. Every XFER other than an express
+  one, and every resume from the park store, starts only while more than two contexts are free, so
+  one function holds at most 14 contexts whatever its ``XCTX_LIMIT``.
 * Idle cycles count towards a share round at 0.625 lines per cycle, the Gen5 x4 payload rate. On a
   link slower than that whose MWr do not wait at TX, a function waiting alone is paid early and
   takes more than its share.
@@ -410,11 +406,11 @@ Weaknesses
   store fills and the transfers that do not fit keep their contexts for the round trip. A transfer
   that is stopped while it waits for its translation in a context is not parked, and it holds the
   context until the answer arrives. The DMA bench's ``dma_xlate_hold`` covers three missing
-  functions and a fourth function's transfers. In ``park_store_full`` 14 functions miss at once
-  with 16 reads and writes each, and the COMMAND-to-CQE p99 of a queue-depth-1 function beside
-  them grows by 51 cycles for reads and 24 for writes against its run alone. Answered parked
-  transfers resume ahead of every queued XFER while more than the two reserved contexts are free,
-  so a queue-depth-1 function's XFER can wait a few cycles behind them.
+  functions and a fourth function's transfers. In ``park_store_full`` 14 functions miss at once with
+  16 reads and writes each, and the COMMAND-to-CQE p99 of a queue-depth-1 function beside them grows
+  by 51 cycles for reads (p99 220) and 22 for writes (p99 675) against its run alone. Answered
+  parked transfers resume ahead of every queued XFER while more than the two reserved contexts are
+  free, so a queue-depth-1 function's XFER can wait a few cycles behind them.
 * Hardware admin commands wait while function resets or enables use the queue context store, so a
   stream of resets of other functions delays a Create or Delete by one queue clear per reset. The
   length of such a delay has not been measured.
