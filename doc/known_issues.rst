@@ -390,8 +390,10 @@ Weaknesses
 * A walk is not kept across the XFERs of a command, so when the back end splits a command, each
   XFER after the first reads its current list block again from the cursor. In ``backpressure``
   seed_gentle_rain, whose commands of 40 to 127 KiB are split into 2 KiB XFERs, this took 335 list
-  reads for 629 XFERs before the completion buffer was returned per read. The test now passes in
-  111,920 of its 130,000 cycles, and its list reads on this design have not been counted.
+  reads for 629 XFERs before the completion buffer was returned per read. Its list reads on this
+  design have not been counted. The test now needs 136,372 cycles, above its 130,000-cycle
+  watchdog, so seed_gentle_rain fails. It took 111,920 cycles with the queue that had no share
+  rounds, and the cause of the slowdown has not been found.
 * An XFER of a deleted SQ that is queued in the DMA engine still waits for its function's turn and
   a free transfer context before it is answered, because only a function in reset is flushed ahead
   of the turns. A deletion beside functions that hold every context with long transfers therefore
