@@ -119,6 +119,7 @@ module bnv_dma_queue
   logic [FUNC_IDX_W-1:0] pick_func;
   logic refill;
   logic refill_q;
+  logic [NUM_FUNC-1:0] held_owed;
   deficit_t [NUM_FUNC-1:0] refill_deficit;
   deficit_t [NUM_FUNC-1:0] quantum;
   deficit_t charge;
@@ -302,9 +303,17 @@ module bnv_dma_queue
       pick_func = hold_owed ? turn_q : next_q;
       pop_head  = hold_owed ? head_q[turn_q] : head_q[next_q];
     end
-    refill = !turn_hold && (owed == '0) &&
+    refill = !turn_hold && (owed == '0) && ((held_owed == '0) || share_round) &&
         (((eligible & ~waiting_alone) != '0) ||
          ((waiting_alone != '0) && share_round));
+  end
+
+  // Functions with deficit left that only wait for one of their own contexts to end
+  always_comb begin
+    for (int unsigned f = 0; f < NUM_FUNC; f++) begin
+      held_owed[f] = (count_q[f] != '0) && fn_open[f] && !fn_flush[f] && !eligible[f] &&
+          (deficit_q[f] > 0);
+    end
   end
 
   // New round, applied a cycle after it is seen. A function with queued XFERs adds its quantum up

@@ -402,7 +402,7 @@ module tb_dma;
   int hold_worst = 0;
 
   function automatic bit serial_release(int i);
-    if (!serial_test || cmds[i].func != SERIAL_FUNC) return 1;
+    if (!serial_test || cmds[i].func != serial_func) return 1;
     return !serial_open;
   endfunction
 
@@ -410,7 +410,7 @@ module tb_dma;
     if (serial_test && rst_n && dma_track_done_valid && dma_track_done_ready) begin
       int t;
       t = int'(dma_track_done.tag);
-      if (t < cmds.size() && cmds[t].func == SERIAL_FUNC) serial_open = 0;
+      if (t < cmds.size() && cmds[t].func == serial_func) serial_open = 0;
     end
   end
 
@@ -503,12 +503,13 @@ module tb_dma;
   localparam longint SHARE_START = 256 * 1024;
   localparam longint SHARE_END = SHARE_START + 1024 * 1024;
   // Serial share: one function sends its next XFER only after the XFER_DONE of the one before
-  localparam int SERIAL_FUNC = 3;
   localparam int SERIAL_CMDS = 32;
   localparam int SERIAL_XFERS = 8;
   localparam longint SERIAL_START = 256 * 1024;
   localparam longint SERIAL_END = SERIAL_START + 2048 * 1024;
   bit serial_test = 0;
+  bit serial_split = 0;
+  int serial_func = 3;
   bit serial_open = 0;
   longint serial_moved = 0;
   longint serial_win[NUM_FUNC];
@@ -1719,7 +1720,7 @@ module tb_dma;
           cmds[i].next_off += l;
           cmds[i].open = 1;
           if (express_test && cmds[i].func == 1) express_f1_open = 1;
-          if (serial_test && cmds[i].func == SERIAL_FUNC) serial_open = 1;
+          if (serial_test && cmds[i].func == serial_func) serial_open = 1;
           if (serial_test) serial_left[cmds[i].func]--;
           if (lost_test && cmds[i].func == 1) lost_f1_open = 1;
           if (hold_test && cmds[i].func == 3) begin
@@ -1968,11 +1969,14 @@ module tb_dma;
           end
         end
       end
-    end else if (test_name == "dma_express_share") begin
+    end else if (test_name == "dma_express_share" || test_name == "dma_serial_split") begin
       // Four functions of weight 1 send 4 KiB controller-to-host XFERs to a link near the Gen5 x4
       // rate. Every XFER of the serial function finds nothing else of its function in the engine,
-      // and each function must still move a quarter of the bytes.
+      // and each function must still move a quarter of the bytes. The split test makes function 0
+      // the serial one and holds the three backlogged functions to their share as well.
       serial_test = 1;
+      serial_split = (test_name == "dma_serial_split");
+      serial_func = serial_split ? 0 : 3;
       ready_pct = 100;
       tx_wr_pct = 60;
       cpl_delay_pct = 0;
@@ -2327,11 +2331,9 @@ module tb_dma;
         real share;
         share = real'(serial_win[f]) / real'(total);
         $display("SERIAL SHARE function %0d%s: %0.4f of the bytes, weighted share 0.2500", f,
-                 (f == SERIAL_FUNC) ? " (one XFER at a time)" : "", share);
+                 (f == serial_func) ? " (one XFER at a time)" : "", share);
         if (serial_short[f]) fail($sformatf("function %0d ran out of work inside the window", f));
-        // How the backlogged functions split the rest follows the movers' order, and over this
-        // window of 512 transfers it spreads by up to 9% with no serial function at all
-        if (f == SERIAL_FUNC && (share < 0.25 * 0.95 || share > 0.25 * 1.05))
+        if ((serial_split || f == serial_func) && (share < 0.25 * 0.95 || share > 0.25 * 1.05))
           fail($sformatf("function %0d byte share %0.4f, weighted share 0.2500", f, share));
       end
     end
