@@ -3,8 +3,9 @@
 // stalls, and is linked onto its function's list. Functions share the contexts by deficit round
 // robin in 64-byte lines: the turn stays with a function while it can start a transfer and has
 // deficit left, each pop charging the XFER's lines, so shares follow bytes and not XFER counts. A
-// round ends when no function that can start has deficit left, and each function with queued XFERs
-// then gets weight x 4 KiB. A function whose lone XFER waits in debt is paid only once the other
+// round ends when no function that can start has deficit left and none with deficit waits for its
+// own contexts, or at the end of a share round, and each function with queued XFERs then gets
+// weight x 4 KiB. A function whose lone XFER waits in debt is paid only once the other
 // functions' quanta have been moved, so one that sends XFERs one at a time keeps to its share.
 // A function in reset is flushed ahead of the turns, one XFER every other cycle, because its
 // XFERs are all dead and must not wait for contexts that other functions hold. An express XFER
@@ -308,11 +309,15 @@ module bnv_dma_queue
          ((waiting_alone != '0) && share_round));
   end
 
-  // Functions with deficit left that only wait for one of their own contexts to end
+  // Functions with deficit left that wait only for one of their own contexts to end. They hold the
+  // round until a share round ends, because the movers serve contexts and not functions, and
+  // without the wait the function whose contexts they favour ends every round at its context limit
+  // and takes the others' surplus. One whose XCTX_LIMIT is below the turn holder's is held back by
+  // its own limit and does not hold the round, to keep the link busy.
   always_comb begin
     for (int unsigned f = 0; f < NUM_FUNC; f++) begin
       held_owed[f] = (count_q[f] != '0) && fn_open[f] && !fn_flush[f] && !eligible[f] &&
-          (deficit_q[f] > 0);
+          (deficit_q[f] > 0) && (fw_fn_cfg[f].xctx_limit >= fw_fn_cfg[turn_q].xctx_limit);
     end
   end
 
