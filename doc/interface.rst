@@ -564,10 +564,19 @@ deficit left. A function at its context limit is skipped and keeps its deficit, 
 again in the same round once one of its own transfers ends. Inside a function, XFERs start in the
 order they arrived.
 
-A round ends when no function that can take a context has deficit left. Every function with
-queued XFERs then adds its quantum, up to two quanta, and keeps a debt, while a function with no
-queued XFER loses a positive deficit. Functions at their context limit keep their deficit, so
-rounds end about as often as their transfers do.
+A round ends when no function that can take a context has deficit left and no function holds the
+round. A function holds the round while it has XFERs queued, deficit left and a transfer in a
+context or in the park store, cannot take a context, and has an ``XCTX_LIMIT`` no lower than that
+of the turn holder. A held round also ends once the condition for a share round below is met.
+Every function with queued XFERs then adds its quantum, up to two quanta, and keeps a debt, while
+a function with no queued XFER loses a positive deficit. Functions at their context limit keep
+their deficit, so rounds end about as often as their transfers do.
+
+We hold the round because the movers serve transfers and not functions. For example, when
+functions 1 to 3 of weight 1 keep 4 KiB XFERs queued with ``XCTX_LIMIT`` at 4, each of them sits
+at its limit, and without the hold the one whose transfers happen to move fastest would end every
+round and start more than its share. A function below the turn holder's limit is kept under its
+share by its own limit, and waiting for it would only leave the link idle.
 
 A function is waiting alone while it has no transfer in a context or in the park store, exactly
 one XFER queued and no positive deficit. Its lone XFER does not end a round, and the function is

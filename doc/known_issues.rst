@@ -305,11 +305,11 @@ Weaknesses
   link slower than that whose MWr do not wait at TX, a function waiting alone is paid early and
   takes more than its share.
 * In the DMA bench's ``dma_express_share`` only the serial function's byte share is checked
-  (0.2499 and 0.2500 against 0.25 on the two seeds). The three backlogged functions split the rest
-  unevenly in that 512-transfer window (0.201 to 0.276), and with the serial function made
-  backlogged like the others the four spread by up to 8.6% on this design and 4.7% on the queue
-  without share rounds. The top-level ``express_share`` checks commands over 16,384-command
-  windows.
+  (0.2500 against 0.25 on both seeds). In that 512-transfer window the three backlogged functions
+  split the rest 0.237 to 0.267, against 0.201 to 0.276 before functions at their context limit
+  held the round. ``dma_serial_split`` makes function 0 the serial one and checks all four
+  functions, which come within 0.240 to 0.260. The top-level ``express_share`` checks commands
+  over 16,384-command windows.
 * A queue-depth-1 function's MWr go through an express staging ring of their own, so they no
   longer wait behind another function's planned MWr, but its buffer reads still wait for the bulk
   reads already issued (at most 32 lines and one burst), and a bulk MWr leaves whenever the express

@@ -2333,6 +2333,8 @@ module tb_dma;
         $display("SERIAL SHARE function %0d%s: %0.4f of the bytes, weighted share 0.2500", f,
                  (f == serial_func) ? " (one XFER at a time)" : "", share);
         if (serial_short[f]) fail($sformatf("function %0d ran out of work inside the window", f));
+        // The backlogged split over this window of 512 transfers still follows the movers' order
+        // by a few percent with the serial function last, so dma_express_share leaves it out
         if ((serial_split || f == serial_func) && (share < 0.25 * 0.95 || share > 0.25 * 1.05))
           fail($sformatf("function %0d byte share %0.4f, weighted share 0.2500", f, share));
       end
