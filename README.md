@@ -382,7 +382,7 @@ slack.
 | `bnv_prp` (with `bnv_prp_fetch`) | +47 ps with driven and buffered inputs, from the `dma_prp_ctx_live` input through the list fetcher's block pick to `calc_cap_qw_q` (+90 ps with ideal input drivers before a walk waited for its list read to leave the transmit unit) | 160,466 | 50,201 | 15,976 | 112 register files (917,504 bits) | Per-tag cursor RAM, 96 macros and 27,200 square microns, and the list fetcher's per-context state and list tags, 94,128 cells | `make synth-unit UNIT=bnv_prp` |
 | `bnv_life` | +794 ps, from the `qctx_life_done_valid` input to the generation count | 31,111 | 4,749 | 3,683 | 3 register files (24,576 bits) | Per-function sequencer state and its next-state logic | `make synth-unit UNIT=bnv_life` |
 | `bnv_fw_regs` | +585 ps | 109,909 | 14,383 | 16,958 | 1 register file (8,192 bits) | Per-function configuration flops, which every unit reads in parallel, and their APB read select | `make synth-unit UNIT=bnv_fw_regs` |
-| `bnv_dma_queue` | +525 ps, from `track_dma_abort_tag` to `pop_aborted` (+553 ps before its new order of transfer starts) | 72,347 (was 67,680) | 47,433 (was 47,013) | 7,813 | 140 register files (1,146,880 bits, was 192) | XFER RAM in four macro columns, 128 macros | `make synth-unit UNIT=bnv_dma_queue` |
+| `bnv_dma_queue` | +449 ps, from `track_dma_abort_tag` to `pop_aborted`, and +468 ps from `fw_fn_cfg` to the list counts (+525 ps before the share rounds and the round hold) | 77,943 (was 72,347) | 48,069 (was 47,433) | 7,876 (was 7,813) | 140 register files (1,146,880 bits, was 192) | XFER RAM in four macro columns, 128 macros | `make synth-unit UNIT=bnv_dma_queue` |
 | `bnv_fetch` (with `bnv_fetch_rel`) | +432 ps with the express SQE stream (+495 ps before it) | 73,793 (65,959 before the stream) | 22,961 (21,834 before the stream) | 10,300 (8,946 before the stream) | 48 register files (393,216 bits, was 59) | Slot table logic, 49,229 cells and 6,500 square microns, and the reassembly buffer, 32 macros and 9,160 square microns | `make synth-unit UNIT=bnv_fetch` |
 | `bnv_cpl_msix` | +410 ps | 104,825 | 26,910 | 11,742 | 50 register files (409,600 bits) | Per-vector arrays and their decodes, 12,736 square microns, then the MSI-X table (32 macros) and the coalescing stamps (16 macros, 17 of 64 bits used) | `make synth-unit UNIT=bnv_cpl_msix` |
 | `bnv_cpl` (with `bnv_cpl_hold` and `bnv_cpl_msix`) | -3 ps (TNS -3 ps), from the `life_fn_gen` input to the `cpl_track_free_tag` output, on the RTL before the tag free gained its flop, and +173 ps on its worst register path (`ring_head_q`) | 185,484 | 51,204 | 24,307 | 99 register files | `bnv_cpl_msix`, 104,291 cells and 26,758 square microns (50 macros) | `make synth-unit UNIT=bnv_cpl` |
