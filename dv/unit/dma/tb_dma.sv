@@ -1991,9 +1991,13 @@ module tb_dma;
         serial_left[f] = SERIAL_CMDS * SERIAL_XFERS;
         serial_short[f] = 0;
       end
-      for (int k = 0; k < SERIAL_CMDS; k++) begin
+      // An exempt serial function runs ahead of its share, so it gets twice the commands to stay
+      // busy to the end of the window
+      if (serial_drained) serial_left[SERIAL_FUNC] = 2 * SERIAL_CMDS * SERIAL_XFERS;
+      for (int k = 0; k < 2 * SERIAL_CMDS; k++) begin
         for (int f = 0; f < NUM_FUNC; f++) begin
           int ci;
+          if (k >= SERIAL_CMDS && !(serial_drained && f == SERIAL_FUNC)) continue;
           ci = cmds.size();
           // The buffer is only read, so every command reads the same region
           buf_next = 0;
