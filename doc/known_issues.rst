@@ -343,9 +343,7 @@ Weaknesses
   READ_TIMEOUT, and it keeps its own transfer waiting. Other reads, of any function, go on
   (``dma_lost_cpl``). In ``lost_cpl_isolation`` functions 1 to 4 (queue depth 4 and 8) reach a
   COMMAND-to-CQE p99 of 3,460 cycles beside a lost completion of function 0, against 2,622 with
-  every read answered, so the test fails its allowance of 80. Before functions drained at the
-  arbiter were exempt from the DMA share gate the two figures were 2,613 and 3,361, and whether
-  the change or the spread of a p99 over about 115 commands accounts for it has not been found.
+  every read answered, so the test fails its allowance of 80. The cause has not been found.
 * The translation cache closes an MSHR for an invalidation of its page that arrives after the ATS
   agent has taken its request, because the answer may still carry the old translation, and it
   closes every MSHR of a function whose ``fn_ats_en`` is cleared or that is reset. A later miss on
