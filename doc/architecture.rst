@@ -330,7 +330,8 @@ beside 63 saturated ones is not held to one transfer per share round. It is stil
 pops, but only while its debt is at most one quantum (``pop_s1_free_q`` marks the rest). Nothing
 else pays off that debt while the function keeps going express, and without the limit it would
 grow until the deficit wrapped. A serial function whose SQ keeps commands waiting is not drained,
-so the share rounds still hold it.
+so the share rounds still hold it. One whose commands are all granted soon after they are
+written is drained most of the time and is not held.
 
 The movers need no rule of their own. ``bnv_dma`` registers ``fn_light`` (the function holds
 exactly one context and has nothing queued) per context as ``ctx_express_q``, which sends the

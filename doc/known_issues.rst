@@ -294,9 +294,13 @@ Weaknesses
   moved by every function clocks. The DMA engine takes "backlogged" from the arbiter's express-grant
   condition, so a queue-depth-1 function is drained and exempt. A serial function whose commands
   have all been granted, with none left waiting in its SQs, also counts as drained and goes express
-  in any debt, so it is not held to its share while that lasts. Every XFER other than an express
-  one, and every resume from the park store, starts only while more than two contexts are free, so
-  one function holds at most 14 contexts whatever its ``XCTX_LIMIT``.
+  in any debt, so it is not held to its share while that lasts. In ``qd1_beside_serial`` functions 0
+  to 3 run at queue depth 64 and the serial function 3 completed 2,315 reads in 400,396 cycles
+  against 406 to 492 for functions 0 to 2. That test fails, because the 4 KiB reads of the
+  queue-depth-1 function 4 reach a COMMAND-to-CQE p99 of 346 cycles beside them against 175 alone
+  (allowance 80). Every XFER other than an express one, and every resume from the park store, starts
+  only while more than two contexts are free, so one function holds at most 14 contexts whatever its
+  ``XCTX_LIMIT``.
 * Idle cycles count towards a share round at 0.625 lines per cycle, the Gen5 x4 payload rate. On a
   link slower than that whose MWr do not wait at TX, a function waiting alone is paid early and
   takes more than its share.
