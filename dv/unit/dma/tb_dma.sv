@@ -1999,11 +1999,11 @@ module tb_dma;
       end
       // An exempt serial function runs ahead of its share, so it gets twice the commands to stay
       // busy to the end of the window
-      if (serial_drained) serial_left[SERIAL_FUNC] = 2 * SERIAL_CMDS * SERIAL_XFERS;
+      if (serial_drained) serial_left[serial_func] = 2 * SERIAL_CMDS * SERIAL_XFERS;
       for (int k = 0; k < 2 * SERIAL_CMDS; k++) begin
         for (int f = 0; f < NUM_FUNC; f++) begin
           int ci;
-          if (k >= SERIAL_CMDS && !(serial_drained && f == SERIAL_FUNC)) continue;
+          if (k >= SERIAL_CMDS && !(serial_drained && f == serial_func)) continue;
           ci = cmds.size();
           // The buffer is only read, so every command reads the same region
           buf_next = 0;
