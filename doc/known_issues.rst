@@ -58,6 +58,20 @@ Failing tests
   host reads are paced beside express ones (see the weaknesses). Before the express context reserve
   and express host reads, function 4 waited p99 10,306 cycles for a transfer context and its writes
   reached a p99 of 11,140.
+* ``top:top:qd1_beside_serial:seed_five_tenants`` expects ``f4 4 KiB read at queue depth 1, COMMAND
+  to CQE p99``: beside three functions reading 4 KiB at queue depth 64 and a fourth whose back end
+  sends one XFER at a time, the queue-depth-1 function's reads reach a COMMAND-to-CQE p99 of 346
+  against 175 alone (allowance 80). It fails in the same way on the design before the share rounds
+  (340). Its read XFER waits p99 163 cycles for its first MWr (37 alone), because the serial
+  function's XFERs are express too and its 4 KiB segments are ahead in the express ring. The
+  functions at queue depth 64 stay inside the admission window, so their SQs seldom keep a command
+  waiting and they count as drained for most of the run (see the weaknesses). With an ordinary back
+  end for the fourth function the p99 is 216. Writes and doorbell-to-COMMAND pass.
+* ``top:top:lost_cpl_isolation:seed_gentle_rain`` expects ``f1 to f4 COMMAND to CQE p99``:
+  functions 1 to 4 (queue depth 4 and 8) reach a COMMAND-to-CQE p99 of 3,074 cycles beside a lost
+  completion of function 0, against 2,781 with every read answered (allowance 80). The test passed
+  before drained functions were exempt from the DMA engine's share gate (2,613 beside, 3,361
+  answered), and with the exemption alone it gave 3,460 against 2,622. The cause has not been found.
 * ``top:top:latency_loaded_backend:seed_gentle_rain`` expects ``p99 1019 controller cycles, target
   400``: with the back end taking one COMMAND every 160 cycles beside 63 loaded functions, the
   queue-depth-1 function's doorbell-to-dispatch latency is above the 400-cycle p99 target: p99 1,019
@@ -301,6 +315,19 @@ Weaknesses
   (allowance 80). Every XFER other than an express one, and every resume from the park store, starts
   only while more than two contexts are free, so one function holds at most 14 contexts whatever its
   ``XCTX_LIMIT``.
+* A function with deficit left that waits only for one of its own contexts holds the DMA queue's
+  round until it has used its deficit or a share round ends. A function whose open transfers stop
+  moving (a translation wait, the park store, a cleared bus master enable) therefore slows the
+  others' rounds for up to one share round, about 30,000 cycles beside 64 functions whose weights
+  sum to 288. No test drives this case. Whether a round is held also depends on the turn holder's
+  ``XCTX_LIMIT``, because only functions whose limit is no lower than the turn holder's hold it.
+* The top-level share tests beside serial back ends (``share_serial_write``,
+  ``share_serial_weights``, ``share_serial_mixed``) hold a serial function to at most 5% over its
+  share and every backlogged function to at least 95% of its own, and to at most 105% only once
+  every serial function has reached its share, because a serial writer that waits for a 400-cycle
+  host read per command cannot reach its share beside faster functions. They do not bound a serial
+  function from below. ``share_serial_backend`` and ``express_share`` check every function within
+  5% either side. Each checks one window on one seed.
 * Idle cycles count towards a share round at 0.625 lines per cycle, the Gen5 x4 payload rate. On a
   link slower than that whose MWr do not wait at TX, a function waiting alone is paid early and
   takes more than its share.
@@ -345,9 +372,7 @@ Weaknesses
   At an MRRS of 128 bytes at most 128 reads (16 KiB) are in flight, where tags would allow 160.
 * A read whose completion is lost holds its tag and its own blocks (at most 4 KiB) until
   READ_TIMEOUT, and it keeps its own transfer waiting. Other reads, of any function, go on
-  (``dma_lost_cpl``). In ``lost_cpl_isolation`` functions 1 to 4 (queue depth 4 and 8) reach a
-  COMMAND-to-CQE p99 of 3,460 cycles beside a lost completion of function 0, against 2,622 with
-  every read answered, so the test fails its allowance of 80. The cause has not been found.
+  (``dma_lost_cpl``). ``lost_cpl_isolation`` fails on this design (see the failing tests).
 * The translation cache closes an MSHR for an invalidation of its page that arrives after the ATS
   agent has taken its request, because the answer may still carry the old translation, and it
   closes every MSHR of a function whose ``fn_ats_en`` is cleared or that is reset. A later miss on
@@ -396,9 +421,8 @@ Weaknesses
   XFER after the first reads its current list block again from the cursor. In ``backpressure``
   seed_gentle_rain, whose commands of 40 to 127 KiB are split into 2 KiB XFERs, this took 335 list
   reads for 629 XFERs before the completion buffer was returned per read. Its list reads on this
-  design have not been counted. The test now needs 136,372 cycles, above its 130,000-cycle
-  watchdog, so seed_gentle_rain fails. It took 111,920 cycles with the queue that had no share
-  rounds, and the cause of the slowdown has not been found.
+  design have not been counted. The test passes in 120,468 of its 130,000 cycles, against 111,920
+  with the DMA queue before its share rounds.
 * An XFER of a deleted SQ that is queued in the DMA engine still waits for its function's turn and
   a free transfer context before it is answered, because only a function in reset is flushed ahead
   of the turns. A deletion beside functions that hold every context with long transfers therefore
@@ -415,7 +439,7 @@ Weaknesses
   context until the answer arrives. The DMA bench's ``dma_xlate_hold`` covers three missing
   functions and a fourth function's transfers. In ``park_store_full`` 14 functions miss at once with
   16 reads and writes each, and the COMMAND-to-CQE p99 of a queue-depth-1 function beside them grows
-  by 51 cycles for reads (p99 220) and 22 for writes (p99 675) against its run alone. Answered
+  by 54 cycles for reads (p99 223) and 42 for writes (p99 695) against its run alone. Answered
   parked transfers resume ahead of every queued XFER while more than the two reserved contexts are
   free, so a queue-depth-1 function's XFER can wait a few cycles behind them.
 * Hardware admin commands wait while function resets or enables use the queue context store, so a
