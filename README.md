@@ -188,8 +188,11 @@ interface specification, the 20,000-cycle FLR bound with the loaded functions' s
 within 5%, and the 400-cycle p99. `make test-long` reuses the top-level binary when it is newer
 than every source, keeps its logs and results in `build/top/long`, and leaves the coverage data of
 the CI list alone. It also runs 24 more seeds of `random_err`, the full sweeps of
-`prp_read_after_fail` and `prp_read_after_stop` (`+full_sweep`), and `qd1_beside_flood_big`, the
-queue-depth-1 test of the CI list beside 128 KiB load commands.
+`prp_read_after_fail` and `prp_read_after_stop` (`+full_sweep`), `qd1_beside_flood_big`, the
+queue-depth-1 test of the CI list beside 128 KiB load commands, and the whole 16,384-command
+windows of `share_serial_backend`, `share_serial_write`, `share_serial_weights`,
+`share_serial_mixed` and `serial_beside_stalled`, whose CI twins count 4,096 or 2,048 commands
+(`+share_window`).
 
 A failing test does not fail the run when `doc/known_issues.rst` has a bullet that begins with
 its mode, bench, test and seed and the text it fails with, and that text is in the test's log.
@@ -284,7 +287,7 @@ afterwards, resets included. It asserts equal outputs in every cycle and a relat
 two copies' state that closes the induction, so the changed flop is never cut. At most two rows
 may be waived, and a third waiver fails `make mutants`.
 
-The table holds 30 rows and none is waived. M20 is killed by the arbiter bench's `fetch_limit_burst`.
+The table holds 32 rows and none is waived. M20 is killed by the arbiter bench's `fetch_limit_burst`.
 M18 is proved equivalent by a combinational check, and M25 and M27 by miters. M25's miter cuts out the data movers, the XFER queue and the park store, with stub flops that give both copies
 the same outputs and assertions that the inputs each copy feeds them are equal. M33 changes only
 the order in which DMA contexts get their PRP chunks, which the specification leaves free, so it
@@ -333,6 +336,12 @@ says otherwise. Every test that fails is in the known issues.
 | Same run, each weight class's summed COMMANDs against its weighted share | within 5% | within 1.58% | `make test` (`fairness_link`, twin) |
 | Same, every 16,384-command window | within 5% | within 2.73% (function 2, window 0) | `make test-long` (`fairness_link`) |
 | Throughput of 59 functions beside five guests whose commands the back end holds | within 5% of a run without them | 0.10% | `make test` (`share_slow_guests`) |
+| Shares of four backlogged functions of weight 1 reading 4 KiB, one of them with a back end that works on one command at a time, over 4,096 commands | within 5% | within 3.32%, the one-at-a-time function 0.00%, on the current design | `make test` (`share_serial_backend`, twin) |
+| Same with 1 KiB reads and a back end that sends that function's next XFER after the last XFER_DONE, over 16,384 commands | within 5% | within 0.05%, on the current design | `make test` (`express_share`) |
+| Same with 4 KiB writes, over 2,048 commands | within 5% | within 0.78%, on the current design | `make test` (`share_serial_write`, twin) |
+| Same with 4 KiB reads at weights 1, 2, 4 and 2, the serial function at weight 2, over 2,048 commands | within 5% | within 2.39%, on the current design | `make test` (`share_serial_weights`, twin) |
+| Serial function's link rate beside a function whose translations wait 2,000 cycles and two backlogged functions, all of weight 1, over 2,048 commands | at least 95% of its share | 9.62 B/cycle against a share of 9.84 (539 commands against 512), on the current design | `make test` (`serial_beside_stalled`, twin) |
+| Serial function alone, cycles per command against one XFER at queue depth 1 | none (the test allows 5%) | 130.0 against 129.0, on the current design | `make test` (`serial_alone`) |
 | Delete I/O SQ of every function with admin commands and all Asynchronous Event Requests held and the pool and window full | completes | all 64 in 264,208 cycles per phase, on the current design | `make test` (`admin_lane_full`) |
 | Admission window count with 8 functions of weights 1 to 8 and QSCALE 8 behind a window of 40 that the back end holds, after the fill, after each of 16 single frees and after bursts of 4, 12 and 24 frees | W to W + 7 | 47 at most (overrun 7), on the current design | `make test` (`window_overrun`) |
 | Others' dispatch after an FLR of the function that holds a window of 40, with its ABORT_ACK held for 12,000 cycles | window refilled within 1,500 cycles, and W to W + 7 after the sweep | refilled in 512 cycles, 40 after the FLR ended, on the current design | `make test` (`window_flr_return`) |
