@@ -245,10 +245,12 @@ Checks
 ------
 
 * ``.ci/run``'s own two-core estimate is above its limit of 75 minutes in the clean-clone run of
-  this release (9,752 CPU-seconds, 81 minutes). That run shared the machine with a ``make
-  test-long`` at low priority, and the previous release's run with the machine nearly to itself
-  gave 49 minutes, but the figure of this release on a quiet machine has not been measured. The
-  top-level list grew from 138 to 163 lines since then.
+  this release (9,358 CPU-seconds, 78 minutes, of which ``make test`` 7,341, ``make formal`` 475
+  and ``make mutants`` 1,441). That run shared the machine with two unit syntheses and a ``make
+  test-long`` at low priority, as the previous release's run (81 minutes) shared it with a ``make
+  test-long``. The run of the release before those, with the machine nearly to itself, gave 49
+  minutes. The figure of this release on a quiet machine has not been measured. The top-level
+  list grew from 138 to 169 lines since then.
 * ``formal:arb_share/arb_share.sby:cover_two_1_3``: the share harness now holds the window, the
   express rule and the cap, and its reach cover (a difference of 13 with weights 1 and 3, taken
   from the harness before those rules) is not reached within depth 30. The served, window-full and

@@ -120,12 +120,12 @@ Under that load three formal tasks that did not change reached their wall-clock 
 share covers at their clean-clone CPU time. The other 20 tasks took 349 CPU-seconds against 765.
 The M25 equivalence proof took 1,494 seconds of wall time against its limit of 1,500.
 
-The clean-clone `.ci/run` of this release took 9,752 CPU-seconds in all, which it estimates at
-81 minutes on two cores against the limit of 75. Its `make test` took 7,627 CPU-seconds (63
-minutes on two cores, with a top-level list of 163 lines, whose tests took 6,781), `make formal`
-500 and `make mutants` 1,539. That run shared the machine with a `make test-long` at low priority,
-which inflates the CPU-seconds of every test. The run of the previous release, with the machine
-nearly to itself and 138 top-level lines, took 5,902 CPU-seconds (49 minutes).
+The clean-clone `.ci/run` of this release took 9,358 CPU-seconds in all, which it estimates at
+78 minutes on two cores against the limit of 75. Its `make test` took 7,341 CPU-seconds (61
+minutes on two cores, with a top-level list of 169 lines), `make formal` 475 and `make mutants`
+1,441. That run shared the machine with two unit syntheses and a `make test-long` at low
+priority, which inflates the CPU-seconds of every test. The run of an earlier release, with the
+machine nearly to itself and 138 top-level lines, took 5,902 CPU-seconds (49 minutes).
 
 An earlier measurement of the top-level list on one build, three tests at a time on the
 shared machine (load average 15 to 24), found that its 106 tests took 6,382 CPU-seconds (`ats_miss_flood`
@@ -391,7 +391,7 @@ slack.
 | `bnv_prp` (with `bnv_prp_fetch`) | +47 ps with driven and buffered inputs, from the `dma_prp_ctx_live` input through the list fetcher's block pick to `calc_cap_qw_q` (+90 ps with ideal input drivers before a walk waited for its list read to leave the transmit unit) | 160,466 | 50,201 | 15,976 | 112 register files (917,504 bits) | Per-tag cursor RAM, 96 macros and 27,200 square microns, and the list fetcher's per-context state and list tags, 94,128 cells | `make synth-unit UNIT=bnv_prp` |
 | `bnv_life` | +794 ps, from the `qctx_life_done_valid` input to the generation count | 31,111 | 4,749 | 3,683 | 3 register files (24,576 bits) | Per-function sequencer state and its next-state logic | `make synth-unit UNIT=bnv_life` |
 | `bnv_fw_regs` | +585 ps | 109,909 | 14,383 | 16,958 | 1 register file (8,192 bits) | Per-function configuration flops, which every unit reads in parallel, and their APB read select | `make synth-unit UNIT=bnv_fw_regs` |
-| `bnv_dma_queue` | +449 ps, from `track_dma_abort_tag` to `pop_aborted`, and +468 ps from `fw_fn_cfg` to the list counts (+525 ps before the share rounds and the round hold) | 77,943 (was 72,347) | 48,069 (was 47,433) | 7,876 (was 7,813) | 140 register files (1,146,880 bits, was 192) | XFER RAM in four macro columns, 128 macros | `make synth-unit UNIT=bnv_dma_queue` |
+| `bnv_dma_queue` | +426 ps, from the `fw_fn_cfg` input to the list counts (+525 ps before the share rounds, the round hold and the drained exemption) | 78,672 (was 72,347) | 48,127 (was 47,433) | 7,877 (was 7,813) | 140 register files (1,146,880 bits, was 192) | XFER RAM in four macro columns, 128 macros | `make synth-unit UNIT=bnv_dma_queue` |
 | `bnv_fetch` (with `bnv_fetch_rel`) | +432 ps with the express SQE stream (+495 ps before it) | 73,793 (65,959 before the stream) | 22,961 (21,834 before the stream) | 10,300 (8,946 before the stream) | 48 register files (393,216 bits, was 59) | Slot table logic, 49,229 cells and 6,500 square microns, and the reassembly buffer, 32 macros and 9,160 square microns | `make synth-unit UNIT=bnv_fetch` |
 | `bnv_cpl_msix` | +410 ps | 104,825 | 26,910 | 11,742 | 50 register files (409,600 bits) | Per-vector arrays and their decodes, 12,736 square microns, then the MSI-X table (32 macros) and the coalescing stamps (16 macros, 17 of 64 bits used) | `make synth-unit UNIT=bnv_cpl_msix` |
 | `bnv_cpl` (with `bnv_cpl_hold` and `bnv_cpl_msix`) | -3 ps (TNS -3 ps), from the `life_fn_gen` input to the `cpl_track_free_tag` output, on the RTL before the tag free gained its flop, and +173 ps on its worst register path (`ring_head_q`) | 185,484 | 51,204 | 24,307 | 99 register files | `bnv_cpl_msix`, 104,291 cells and 26,758 square microns (50 macros) | `make synth-unit UNIT=bnv_cpl` |
