@@ -97,10 +97,17 @@ Failing tests
   COMMAND at once and meets the target. The queue-depth-1 function gets only one command per 33,333
   cycles in this test, against one per 769 in that one, and the cause of that and of the one slow
   SQE read (297 cycles) has not been analysed.
-* ``long:top:latency_loaded_backend:seed_gentle_rain`` expects ``p99 1019 controller cycles,
-  target 400``: the full-length run of the test above, p99 1,019
-  controller cycles over 57 commands (p50 628), with the doorbell-to-SQE-read time at p99 798 and
-  the SQE-to-COMMAND time at p99 310 (1,659 over 58 commands before the express SQE stream).
+* ``long:top:latency_loaded_backend:seed_gentle_rain`` expects ``p99 1338 controller cycles,
+  target 400``: the full-length run of the test above on this design, p99 1,338 controller cycles
+  over 60 commands (p50 600), with the doorbell-to-SQE-read time at p99 1,118 and the
+  SQE-to-COMMAND time at p99 320 (1,019 over 57 commands before the DMA queue's share rounds, and
+  1,659 over 58 before the express SQE stream).
+* ``long:top:fairness_link:seed_gentle_rain`` expects ``off its weighted share by 8.59% in window
+  0``: in the full-length run on this design, with 64 functions of weights 1 to 8 reading 4 KiB at
+  the link rate, function 1 (weight 2) dispatched 104 commands in the first 16,384-command window,
+  8.59% off its share against the target of 5%. The other windows stay within 1.95%. The run
+  before the DMA queue's share rounds and round hold gave 2.73% at worst. The CI twin, which
+  checks the pairwise bound and the weight classes' sums, passes. The cause has not been found.
 * ``top:top:share_drain_guest:seed_gentle_rain`` expects ``f0 off its weighted share by 263.87% in
   window 0``: every backlogged function stays within 2% of its share, but the guest (function 0,
   weight 1), which rings one command each time its in-flight count reaches zero, dispatched 207

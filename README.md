@@ -312,7 +312,7 @@ says otherwise. Every test that fails is in the known issues.
 | Doorbell to back-end dispatch at queue depth 1 beside 63 functions running 4 KiB reads, link-bound with the window full (511.0 of 512 in flight), p99 of 437 commands, controller cycles | 400 | 39 (p50 37, worst 44) | `make test` (`latency_loaded`, twin) |
 | Same, raw | none | p99 441, p50 439 | `make test` (`latency_loaded`, twin) |
 | Same over 1,000 commands (511.0 of 512 in flight, 99.5% of the link payload rate), controller cycles | 400 | 43 (p50 37, worst 43), raw p99 445 | `make test-long` (`latency_loaded`) |
-| Same at queue depth 1 with the back end taking one COMMAND every 160 cycles | 400 | missed, p99 1,019 over 5 commands in the twin and 1,019 over 57 commands at full length (see the known issues) | `make test` and `make test-long` (`latency_loaded_backend`) |
+| Same at queue depth 1 with the back end taking one COMMAND every 160 cycles | 400 | missed, p99 1,019 over 5 commands in the twin, and 1,338 over 60 commands at full length on the current design (see the known issues) | `make test` and `make test-long` (`latency_loaded_backend`) |
 | Doorbell to back-end dispatch at queue depth 1 beside the same link-bound load and 16 guests that each keep one admin command outstanding, p99 of 434 commands, controller cycles | 400 | 50 (p50 39, worst 53), raw p99 453 | `make test` (`latency_loaded_admin`, twin) |
 | Same over 1,000 commands, controller cycles | 400 | 50 (p50 39, worst 56), raw p99 452 | `make test-long` (`latency_loaded_admin`) |
 | Same with a back end that takes every COMMAND at once and starts one every 160 cycles (511.4 of 512 in flight), controller cycles | 400 | 35 (p50 34, worst 37) over 260 commands, raw p99 437 | `make test` (`latency_loaded_backend_hold`, twin) |
@@ -334,7 +334,7 @@ says otherwise. Every test that fails is in the known issues.
 | Same, with the back end taking one COMMAND every 8 cycles | within 5% | within 1.95% | `make test` (`fairness_backend`) |
 | Same, 4 KiB reads at the link's payload rate, one SQ per function, pairwise share bound of the specification over 800,000 cycles | the bound | worst pair at 32% of the bound (f4 and f15) | `make test` (`fairness_link`, twin) |
 | Same run, each weight class's summed COMMANDs against its weighted share | within 5% | within 1.58% | `make test` (`fairness_link`, twin) |
-| Same, every 16,384-command window | within 5% | within 2.73% (function 2, window 0) | `make test-long` (`fairness_link`) |
+| Same, every 16,384-command window | within 5% | missed, 8.59% (function 1, window 0), 1.95% at worst in the other windows, on the current design (see the known issues) | `make test-long` (`fairness_link`) |
 | Throughput of 59 functions beside five guests whose commands the back end holds | within 5% of a run without them | 0.10% | `make test` (`share_slow_guests`) |
 | Shares of four backlogged functions of weight 1 reading 4 KiB, one of them with a back end that works on one command at a time, over 4,096 commands | within 5% | within 3.32%, the one-at-a-time function 0.00%, on the current design | `make test` (`share_serial_backend`, twin) |
 | Same with 1 KiB reads and a back end that sends that function's next XFER after the last XFER_DONE, over 16,384 commands | within 5% | within 0.05%, on the current design | `make test` (`express_share`) |
