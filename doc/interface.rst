@@ -1262,9 +1262,12 @@ Controller fatal status
 
 CSTS.CFS is set when ``fn_bme`` is cleared while the function is enabled, when an SQ fetch or
 CQE write fails (translation failure or a completion error or timeout), or when an enable check
-fails. The function then fetches no more commands, its transfers end at the next TLP boundary
-with Data Transfer Error, and its CQEs and MSI-X messages are held inside the block until the host
-resets the function, which discards them. ``EV_FATAL`` is raised for firmware.
+fails. The function then fetches no more commands, and its transfers end at the next TLP
+boundary with Data Transfer Error. An XFER of the function that is still queued in the DMA engine
+is answered with that status, without a transfer context, when the transfer order reaches it, and
+it is charged its length as if it had moved data. The function's CQEs and MSI-X messages are held
+inside the block until the host resets the function, which discards them. ``EV_FATAL`` is raised
+for firmware.
 
 A function counts as enabled from the cycle in which the sop beat of its CC.EN = 1 write is taken
 on RX, so a fall of ``fn_bme`` after that cycle and before the admin queues are set up is fatal
@@ -1315,7 +1318,9 @@ Offset Name               Access Fields                                         
 0018h  TIMEOUT_UNIT       RW     [9:0] command timeout unit, cycles                  1,000
 0020h  EVQ_STATUS         RO     [15:0] events queued                                0
 0024h  EVQ_POP            RO     [31] valid, [21:16] function, [3:0] code.           0
-                                 A read removes the entry.
+                                 A read removes the entry. The read takes the queue
+                                 as it stands in its setup phase, and a read that
+                                 finds it empty removes nothing.
 0028h  EVQ_INFO           RO     Info of the entry last removed                      0
 002Ch  IRQ_EN             RW     [0] enables ``fw_irq``                              0
 0030h  RX_DROP_COUNT      RO     Dropped RX TLPs, saturating                         0
