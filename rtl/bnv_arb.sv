@@ -51,8 +51,7 @@ module bnv_arb
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [ADMIT_W-1:0] fw_arb_admit_window,
     input logic [NUM_FUNC-1:0][2:0] fn_mrrs,
-    output logic [NUM_FUNC-1:0] arb_fn_busy,
-    output logic [NUM_FUNC-1:0] arb_dma_fn_drained
+    output logic [NUM_FUNC-1:0] arb_fn_busy
 );
 
   localparam int unsigned NUM_LIST = NUM_FUNC * NUM_CLASS + 1;
@@ -470,7 +469,6 @@ module bnv_arb
       .del_valid(del_start_valid),
       .del_func(del_start_func),
       .fn_reset(fn_reset),
-      .fn_drained(arb_dma_fn_drained),
       .life_fn_state(life_fn_state),
       .life_fn_gen(life_fn_gen),
       .regs_fn_cc(regs_fn_cc),

@@ -49,9 +49,6 @@ module bnv_arb_fn
     // Function reset seen as a generation change
     output logic [NUM_FUNC-1:0] fn_reset,
 
-    // Functions with no I/O SQ waiting for a grant, the express-grant condition
-    output logic [NUM_FUNC-1:0] fn_drained,
-
     input fn_state_e [NUM_FUNC-1:0] life_fn_state,
     input logic [NUM_FUNC-1:0][GEN_W-1:0] life_fn_gen,
     input logic [NUM_FUNC-1:0][31:0] regs_fn_cc,
@@ -88,6 +85,7 @@ module bnv_arb_fn
   logic [NUM_FUNC-1:0] fn_run;
   logic [NUM_FUNC-1:0] fn_def_pos;
   logic [NUM_FUNC-1:0] fn_idle_io;
+  logic [NUM_FUNC-1:0] fn_drained;
   logic [NUM_FUNC-1:0] io_cand_q;
   logic [NUM_FUNC-1:0] adm_cand_q;
   logic [NUM_FUNC-1:0] blockable_q;

@@ -84,7 +84,7 @@ module bnv_dma
     output logic [FUNC_W-1:0] dma_arb_bytes_func,
     output logic [12:0] dma_arb_bytes_count,
     output logic [NUM_FUNC-1:0] dma_fn_busy,
-    input logic [NUM_FUNC-1:0] arb_dma_fn_drained,
+    input logic [NUM_FUNC-1:0] track_dma_fn_light,
     input logic [NUM_FUNC-1:0][GEN_W-1:0] life_fn_gen,
     input fn_state_e [NUM_FUNC-1:0] life_fn_state,
     input logic [NUM_FUNC-1:0] fn_bme,
@@ -146,7 +146,7 @@ module bnv_dma
   logic [NUM_FUNC-1:0] fn_single;
   logic [NUM_FUNC-1:0] fn_open;
   logic [NUM_FUNC-1:0] fn_express;
-  logic [NUM_FUNC-1:0] fn_drained_q;
+  logic [NUM_FUNC-1:0] fn_light_q;
   logic [NUM_FUNC-1:0] h2c_fn_busy;
 
   // Queue and allocation
@@ -315,7 +315,7 @@ module bnv_dma
       .fn_can_start(fn_can_start),
       .fn_can_express(fn_can_express),
       .fn_open(fn_open),
-      .fn_drained(fn_drained_q),
+      .fn_light(fn_light_q),
       .fn_flush(fn_flush),
       .pop_room(!dead_valid_q),
       .moved_valid(dma_arb_bytes_valid),
@@ -330,13 +330,13 @@ module bnv_dma
       .fn_single(fn_single)
   );
 
-  // The drained flags come from the arbiter and are registered here to keep the path local. A
+  // The light flags come from the tracker and are registered here to keep the path local. A
   // cycle of lag only delays the switch between the two share rules.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fn_drained_q <= '0;
+      fn_light_q <= '1;
     end else begin
-      fn_drained_q <= arb_dma_fn_drained;
+      fn_light_q <= track_dma_fn_light;
     end
   end
 

@@ -9,9 +9,9 @@
 // functions' quanta have been moved, so one that sends XFERs one at a time keeps to its share.
 // A function in reset is flushed ahead of the turns, one XFER every other cycle, because its
 // XFERs are all dead and must not wait for contexts that other functions hold. An express XFER
-// also starts outside the turns and is charged like any other. While the arbiter has a function
-// backlogged its express XFERs wait for its debt to come within one quantum, and a drained one
-// goes express in any debt.
+// also starts outside the turns and is charged like any other. A function with more than one
+// command in the tracker is backlogged, and its express XFERs wait for its debt to come within one
+// quantum. A light one, holding at most one command, goes express in any debt.
 module bnv_dma_queue
   import bnv_pkg::*;
 #(
@@ -37,7 +37,7 @@ module bnv_dma_queue
     input logic [NUM_FUNC-1:0] fn_can_start,
     input logic [NUM_FUNC-1:0] fn_can_express,
     input logic [NUM_FUNC-1:0] fn_open,
-    input logic [NUM_FUNC-1:0] fn_drained,
+    input logic [NUM_FUNC-1:0] fn_light,
     input logic [NUM_FUNC-1:0] fn_flush,
     input logic pop_room,
     input logic moved_valid,
@@ -261,7 +261,7 @@ module bnv_dma_queue
   // searched a cycle ahead, registered and checked again when used, and so is the express
   // candidate. Turns stand still while a flush or an express XFER pops or a dead pop would find no
   // room.
-  // A function waiting alone (one XFER queued, nothing open, backlogged at the arbiter, no
+  // A function waiting alone (one XFER queued, nothing open, backlogged in the tracker, no
   // positive deficit) is paid only at the end of a share round, once no other function is active
   // or the data moved since the last share round covers the quanta of the functions active or in
   // debt. Idle cycles count as moved at the link rate, so stalled neighbours do not hold it.
@@ -282,10 +282,10 @@ module bnv_dma_queue
       within_quantum[f] =
           (deficit_q[f] >= -quantum[f]);
       express_want[f] = (count_q[f] != '0) && fn_can_express[f] && !fn_flush[f] &&
-          (fn_drained[f] || within_quantum[f]);
+          (fn_light[f] || within_quantum[f]);
       active[f] = (count_q[f] != '0) || fn_open[f];
       waiting_alone[f] = (count_q[f] == CNT_W'(1'b1)) && !fn_open[f] && !fn_flush[f] &&
-          !fn_drained[f] && (deficit_q[f] <= 0);
+          !fn_light[f] && (deficit_q[f] <= 0);
     end
     others_active = ((active & ~waiting_alone) != '0);
     share_round = !others_active || (round_moved_q >= round_quanta_q);
@@ -431,10 +431,10 @@ module bnv_dma_queue
       if (pop_s0) begin
         pop_s1_func_q <= pick_func;
         pop_s1_succ_q <= (count_q[pick_func] > CNT_W'(1'b1));
-        pop_s1_free_q <= fn_drained[pick_func] && !within_quantum[pick_func];
+        pop_s1_free_q <= fn_light[pick_func] && !within_quantum[pick_func];
         pop_s1_tag_q  <= pop_head;
       end
-      // An XFER that moves no data is not charged. Neither is one of a drained function already
+      // An XFER that moves no data is not charged. Neither is one of a light function already
       // more than a quantum in debt, because nothing else bounds that debt.
       if (pop_s1_q && !pop_s1_flush_q && !pop_aborted && !pop_s1_free_q) begin
         deficit_q[pop_s1_func_q] <= deficit_q[pop_s1_func_q] - charge;

@@ -169,7 +169,7 @@ module bnv_top
   logic [NUM_FUNC-1:0] cpl_fn_busy;
 
   // Functions the DMA queue lets go express without a debt limit
-  logic [NUM_FUNC-1:0] arb_dma_fn_drained;
+  logic [NUM_FUNC-1:0] track_dma_fn_light;
   logic fetch_life_fatal_valid;
   logic [FUNC_W-1:0] fetch_life_fatal_func;
   logic cpl_life_fatal_valid;
@@ -523,8 +523,7 @@ module bnv_top
       .fw_glb_cfg(fw_glb_cfg),
       .fw_arb_admit_window(fw_arb_admit_window),
       .fn_mrrs(fn_mrrs),
-      .arb_fn_busy(arb_fn_busy),
-      .arb_dma_fn_drained(arb_dma_fn_drained)
+      .arb_fn_busy(arb_fn_busy)
   );
 
   bnv_fetch #(
@@ -635,6 +634,7 @@ module bnv_top
       .track_fw_event_ready(track_fw_event_ready),
       .track_fw_event(track_fw_event),
       .track_fn_busy(track_fn_busy),
+      .track_dma_fn_light(track_dma_fn_light),
       .life_fn_gen(life_fn_gen),
       .life_fn_state(life_fn_state),
       .fw_fn_cfg(fw_fn_cfg),
@@ -757,7 +757,7 @@ module bnv_top
       .dma_arb_bytes_func(dma_arb_bytes_func),
       .dma_arb_bytes_count(dma_arb_bytes_count),
       .dma_fn_busy(dma_fn_busy),
-      .arb_dma_fn_drained(arb_dma_fn_drained),
+      .track_dma_fn_light(track_dma_fn_light),
       .life_fn_gen(life_fn_gen),
       .life_fn_state(life_fn_state),
       .fn_bme(fn_bme),

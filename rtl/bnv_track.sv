@@ -65,6 +65,7 @@ module bnv_track
     input logic track_fw_event_ready,
     output fw_event_t track_fw_event,
     output logic [NUM_FUNC-1:0] track_fn_busy,
+    output logic [NUM_FUNC-1:0] track_dma_fn_light,
     input logic [NUM_FUNC-1:0][GEN_W-1:0] life_fn_gen,
     // Run state is not needed, since every reset also moves the generation
     /* verilator lint_off UNUSEDSIGNAL */
@@ -316,6 +317,7 @@ module bnv_track
 
   // Per-function entry counts
   logic [NUM_FUNC-1:0][COUNT_W-1:0] fn_count_q;
+  logic [NUM_FUNC-1:0] fn_light_q;
 
   // These FIFOs are pushed only against the room checked at entry
   /* verilator lint_off UNUSEDSIGNAL */
@@ -1162,10 +1164,23 @@ module bnv_track
     end
   end
 
+  // Functions holding at most one entry, set beside the count change
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fn_light_q <= '1;
+    end else if (count_inc) begin
+      fn_light_q[e1_sqe_q.func] <= (fn_count_q[e1_sqe_q.func] == '0);
+    end else if (count_dec) begin
+      fn_light_q[info_cur.func] <= (fn_count_q[info_cur.func] <= COUNT_W'(2));
+    end
+  end
+
   always_comb begin
     for (int f = 0; f < NUM_FUNC; f++) begin
       track_fn_busy[f] = (fn_count_q[f] != '0);
     end
   end
+
+  assign track_dma_fn_light = fn_light_q;
 
 endmodule

@@ -87,7 +87,7 @@ module bnv_dma_sva
     input logic [NUM_FUNC-1:0] fn_can_express,
     input logic queue_pick,
     input logic queue_pick_deep_debt,
-    input logic queue_pick_drained,
+    input logic queue_pick_light,
     input logic queue_free,
     input logic queue_charge,
     input logic [FUNC_IDX_W-1:0] queue_charge_func,
@@ -254,7 +254,7 @@ module bnv_dma_sva
 
   // Shares. No XFER of a backlogged function starts with more than one quantum of debt, by turn or
   // as express, and every XFER that moves data is charged its lines in the cycle after its length
-  // is read, except one of a drained function that was already that deep in debt.
+  // is read, except one of a light function that was already that deep in debt.
   logic free_allowed_q;
   logic charge_check_q;
   logic [FUNC_IDX_W-1:0] charge_func_q;
@@ -267,7 +267,7 @@ module bnv_dma_sva
       charge_func_q <= '0;
       charge_deficit_q <= '0;
     end else begin
-      free_allowed_q <= queue_pick && queue_pick_drained && queue_pick_deep_debt;
+      free_allowed_q <= queue_pick && queue_pick_light && queue_pick_deep_debt;
       charge_check_q <= queue_charge;
       charge_func_q <= queue_charge_func;
       charge_deficit_q <= queue_charged_deficit;
@@ -275,7 +275,7 @@ module bnv_dma_sva
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    queue_pick && !queue_pick_drained |-> !queue_pick_deep_debt);
+    queue_pick && !queue_pick_light |-> !queue_pick_deep_debt);
   assert property (@(posedge clk) disable iff (!rst_n) queue_free |-> free_allowed_q);
   assert property (@(posedge clk) disable iff (!rst_n)
     charge_check_q |-> (fn_deficit[charge_func_q] == charge_deficit_q));
@@ -368,7 +368,7 @@ bind bnv_dma bnv_dma_sva #(
     .queue_pick(u_queue.pop_s0 && !u_queue.flush_go),
     .queue_pick_deep_debt(u_queue.deficit_q[u_queue.pick_func] <
                           -u_queue.quantum[u_queue.pick_func]),
-    .queue_pick_drained(u_queue.fn_drained[u_queue.pick_func]),
+    .queue_pick_light(u_queue.fn_light[u_queue.pick_func]),
     .queue_free(u_queue.pop_s1_q && !u_queue.pop_s1_flush_q && u_queue.pop_s1_free_q),
     .queue_charge(u_queue.pop_s1_q && !u_queue.pop_s1_flush_q && !u_queue.pop_aborted &&
                   !u_queue.pop_s1_free_q),
