@@ -173,7 +173,7 @@ module bnv_dma
   logic [NUM_CTX-1:0][AXI_ADDR_W-1:0] ctx_buf;
   logic [NUM_CTX-1:0][XFER_LEN_W-1:0] ctx_pos;
   logic [NUM_CTX-1:0] ctx_to_ctrl;
-  logic [NUM_FUNC-1:0] fn_light;
+  logic [NUM_FUNC-1:0] fn_one_xfer;
   logic [NUM_CTX-1:0] ctx_express_q;
   logic [NUM_CTX-1:0] ctx_small;
 
@@ -956,7 +956,7 @@ module bnv_dma
   // Transfers of a function with no other transfer open or queued take either mover's express path
   always_comb begin
     for (int unsigned f = 0; f < NUM_FUNC; f++) begin
-      fn_light[f] = (fn_ctx_q[f] == (CTX_W + 1)'(1)) && !fn_queued[f];
+      fn_one_xfer[f] = (fn_ctx_q[f] == (CTX_W + 1)'(1)) && !fn_queued[f];
     end
   end
 
@@ -965,7 +965,7 @@ module bnv_dma
       ctx_express_q <= '0;
     end else begin
       for (int unsigned c = 0; c < NUM_CTX; c++) begin
-        ctx_express_q[c] <= fn_light[xfer_q[c].func[FUNC_IDX_W-1:0]];
+        ctx_express_q[c] <= fn_one_xfer[xfer_q[c].func[FUNC_IDX_W-1:0]];
       end
     end
   end
