@@ -73,7 +73,8 @@ module bnv_track_sva
     input logic sweep_lap_end,
     input logic free_now,
     input logic cqe_ok,
-    input logic slot_ok
+    input logic slot_ok,
+    input logic [NUM_FUNC-1:0] track_dma_fn_light
 );
 
   logic reset_seen;
@@ -284,6 +285,27 @@ module bnv_track_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     lap_close && lap_seen_q |-> lap_cycles_q <= LAP_W'(LAP_LIMIT) + lap_held_q);
 
+  // Light flags against our own count of entries held, admin and event requests included
+  localparam int unsigned HELD_W = $clog2(NUM_TAG + 1);
+  logic [NUM_FUNC-1:0][HELD_W-1:0] held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+    end else begin
+      for (int f = 0; f < NUM_FUNC; f++) begin
+        held_q[f] <= held_q[f] + HELD_W'(info_wr_en && (alloc_func == FUNC_W'(f))) -
+            HELD_W'(free_push && (credit_func == FUNC_W'(f)));
+      end
+    end
+  end
+
+  for (genvar f = 0; f < NUM_FUNC; f++) begin : g_light
+    a_light_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      track_dma_fn_light[f] == (held_q[f] <= HELD_W'(1)));
+  end
+
   // One SQ deletion at a time
   a_one_sq_scope :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -363,5 +385,6 @@ bind bnv_track bnv_track_sva #(
     .sweep_lap_end(sweep_lap_end),
     .free_now(free_now),
     .cqe_ok(cqe_ok),
-    .slot_ok(slot_ok)
+    .slot_ok(slot_ok),
+    .track_dma_fn_light(track_dma_fn_light)
 );
