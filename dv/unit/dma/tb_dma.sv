@@ -111,7 +111,8 @@ module tb_dma;
   logic [FUNC_W-1:0] dma_arb_bytes_func;
   logic [12:0] dma_arb_bytes_count;
   logic [NUM_FUNC-1:0] dma_fn_busy;
-  logic [NUM_FUNC-1:0] arb_dma_fn_drained;
+  logic [NUM_FUNC-1:0] track_dma_fn_light;
+  logic [NUM_FUNC-1:0] fn_light_run;
   logic [NUM_FUNC-1:0] prp_fn_busy;
   logic [NUM_FUNC-1:0][GEN_W-1:0] life_fn_gen;
   fn_state_e [NUM_FUNC-1:0] life_fn_state;
@@ -200,7 +201,7 @@ module tb_dma;
       .dma_arb_bytes_func(dma_arb_bytes_func),
       .dma_arb_bytes_count(dma_arb_bytes_count),
       .dma_fn_busy(dma_fn_busy),
-      .arb_dma_fn_drained(arb_dma_fn_drained),
+      .track_dma_fn_light(track_dma_fn_light),
       .life_fn_gen(life_fn_gen),
       .life_fn_state(life_fn_state),
       .fn_bme(fn_bme),
@@ -510,7 +511,7 @@ module tb_dma;
   localparam longint SERIAL_START = 256 * 1024;
   localparam longint SERIAL_END = SERIAL_START + 2048 * 1024;
   bit serial_test = 0;
-  bit serial_drained = 0;
+  bit serial_light = 0;
   bit serial_split = 0;
   int serial_func = 3;
   bit serial_open = 0;
@@ -1756,6 +1757,7 @@ module tb_dma;
     int first;
     int release_cycle;
     rst_n <= 1'b0;
+    track_dma_fn_light <= '1;
     @(posedge clk);
     if (track_dma_xfer_ready || axi_rready || axi_bready) fail("ready high during reset");
     xfer_q = {};
@@ -1812,6 +1814,7 @@ module tb_dma;
     // first cycle and taken at the end of the second
     release_cycle = cycle_count;
     rst_n <= 1'b1;
+    track_dma_fn_light <= fn_light_run;
     @(posedge clk);
     #0;
     if (track_dma_xfer_ready || axi_rready || axi_bready)
@@ -1900,7 +1903,10 @@ module tb_dma;
       bytes_moved[f] = 0;
     end
     regs_fn_cc[3][10:7] = 4'd1;
-    arb_dma_fn_drained = '0;
+    // The tracker holds every function light in reset. Out of reset each bench function has many
+    // commands outstanding, so it is backlogged unless the test says otherwise.
+    track_dma_fn_light = '1;
+    fn_light_run = '0;
     fw_glb_cfg = '0;
     fw_glb_cfg.read_timeout = 24'd3000;
     fw_glb_cfg.quarantine_timeout = 24'd9000;
@@ -1973,19 +1979,19 @@ module tb_dma;
           end
         end
       end
-    end else if (test_name == "dma_express_share" || test_name == "dma_express_drained" ||
+    end else if (test_name == "dma_express_share" || test_name == "dma_express_light" ||
                  test_name == "dma_serial_split") begin
       // Four functions of weight 1 send 4 KiB controller-to-host XFERs to a link near the Gen5 x4
       // rate. Every XFER of the serial function finds nothing else of its function in the engine,
       // and each function must still move a quarter of the bytes. The split test makes function 0
       // the serial one and holds the three backlogged functions to their share as well. Marked
-      // drained at the arbiter, the serial function is exempt from the share gate and must take
-      // more than its share.
+      // light by the tracker, as at queue depth 1, the serial function is exempt from the share gate
+      // and must take more than its share.
       serial_test = 1;
-      serial_drained = (test_name == "dma_express_drained");
+      serial_light = (test_name == "dma_express_light");
       serial_split = (test_name == "dma_serial_split");
       serial_func = serial_split ? 0 : 3;
-      arb_dma_fn_drained[serial_func] = serial_drained;
+      fn_light_run[serial_func] = serial_light;
       ready_pct = 100;
       tx_wr_pct = 60;
       cpl_delay_pct = 0;
@@ -1999,11 +2005,11 @@ module tb_dma;
       end
       // An exempt serial function runs ahead of its share, so it gets twice the commands to stay
       // busy to the end of the window
-      if (serial_drained) serial_left[serial_func] = 2 * SERIAL_CMDS * SERIAL_XFERS;
+      if (serial_light) serial_left[serial_func] = 2 * SERIAL_CMDS * SERIAL_XFERS;
       for (int k = 0; k < 2 * SERIAL_CMDS; k++) begin
         for (int f = 0; f < NUM_FUNC; f++) begin
           int ci;
-          if (k >= SERIAL_CMDS && !(serial_drained && f == serial_func)) continue;
+          if (k >= SERIAL_CMDS && !(serial_light && f == serial_func)) continue;
           ci = cmds.size();
           // The buffer is only read, so every command reads the same region
           buf_next = 0;
@@ -2192,6 +2198,7 @@ module tb_dma;
     hinit = hmem;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
+    track_dma_fn_light <= fn_light_run;
     if (tram_test) run_tag_ram();
 
     for (int cyc = 0; cyc < WATCHDOG; cyc++) begin
@@ -2348,11 +2355,11 @@ module tb_dma;
         if (serial_short[f]) fail($sformatf("function %0d ran out of work inside the window", f));
         // The backlogged split over this window of 512 transfers still follows the movers' order
         // by a few percent with the serial function last, so dma_express_share leaves it out
-        if (!serial_drained && (serial_split || f == serial_func) &&
+        if (!serial_light && (serial_split || f == serial_func) &&
             (share < 0.25 * 0.95 || share > 0.25 * 1.05))
           fail($sformatf("function %0d byte share %0.4f, weighted share 0.2500", f, share));
-        if (f == serial_func && serial_drained && share <= 0.25 * 1.05)
-          fail($sformatf("drained function %0d held to byte share %0.4f", f, share));
+        if (f == serial_func && serial_light && share <= 0.25 * 1.05)
+          fail($sformatf("light function %0d held to byte share %0.4f", f, share));
       end
     end
     if (test_name == "dma_axi_rd_err") begin
