@@ -323,17 +323,19 @@ only what leaves. A time floor would not tell the two apart. The share round als
 nothing else is active.
 
 The queue alone cannot tell a queue-depth-1 function from a serial one, because both show one XFER
-at a time. The arbiter can, so ``bnv_arb_fn`` exports its express-grant condition ``drained_q``
-as ``arb_dma_fn_drained``, and ``bnv_dma`` registers it once more before the queue uses it. A
-drained function goes express in any debt and is never waiting alone, so a queue-depth-1 function
-beside 63 saturated ones is not held to one transfer per share round. It is still charged for its
-pops, but only while its debt is at most one quantum (``pop_s1_free_q`` marks the rest). Nothing
-else pays off that debt while the function keeps going express, and without the limit it would
-grow until the deficit wrapped. A serial function whose SQ keeps commands waiting is not drained,
-so the share rounds still hold it. One whose commands are all granted soon after they are
-written is drained most of the time and is not held.
+at a time. The tracker can, because it holds each command from the SQE fetch until its entry is
+freed. ``bnv_track`` keeps ``fn_light_q``, which marks a function light while it holds at most one
+entry, admin commands included. It is written beside ``fn_count_q`` at the one index whose count
+changes, so it needs no compare per function. It leaves as ``track_dma_fn_light``, and ``bnv_dma``
+registers it once more before the queue uses it. A light function goes express in any debt and is
+never waiting alone, so a queue-depth-1 function beside 63 saturated ones is not held to one
+transfer per share round. It is still charged for its pops, but only while its debt is at most one
+quantum (``pop_s1_free_q`` marks the rest). Nothing else pays off that debt while the function keeps
+going express, and without the limit it would grow until the deficit wrapped. A serial function at
+queue depth 64 has its other commands in the tracker whether they wait for a grant, at the back end
+or for their transfers, so the share rounds hold it however soon the arbiter grants them.
 
-The movers need no rule of their own. ``bnv_dma`` registers ``fn_light`` (the function holds
+The movers need no rule of their own. ``bnv_dma`` registers ``fn_one_xfer`` (the function holds
 exactly one context and has nothing queued) per context as ``ctx_express_q``, which sends the
 transfer's first segments to the express ring of the controller-to-host mover and makes its host
 reads express reads. A backlogged function starts no XFER with more than one quantum of debt, by

@@ -559,7 +559,7 @@ Transfer order
 The block has 16 transfer contexts, and a function may hold at most ``XCTX_LIMIT`` of them. Queued
 XFERs start by deficit round robin across functions, counted in 64-byte lines, with a quantum of
 ``ARB.WEIGHT`` x 4 KiB. Every XFER that moves data is charged its length in lines when it starts,
-whichever way it starts, with one exception given below for drained functions. The turn stays with a
+whichever way it starts, with one exception given below for light functions. The turn stays with a
 function while it can take a context and has deficit left. A function at its context limit is
 skipped and keeps its deficit, so it is served again in the same round once one of its own transfers
 ends. Inside a function, XFERs start in the order they arrived.
@@ -578,12 +578,12 @@ at its limit, and without the hold the one whose transfers happen to move fastes
 round and start more than its share. A function below the turn holder's limit is kept under its
 share by its own limit, and waiting for it would only leave the link idle.
 
-The DMA engine takes from the arbiter, per function, the SQ condition of an express grant (see
-Express grants). A function is drained while that condition holds, which means that no I/O SQ of the
-function has waited for a grant since its last I/O grant. The engine sees the flag one cycle after
-the arbiter does. A function at queue depth 1 is drained whenever it waits on its own command. Every
-other function is backlogged, for example one whose SQs keep commands waiting. Only a backlogged
-function is held to its share by the rules that follow.
+A function is light while it holds at most one command in the controller. A command is held from the
+SQE fetch until its tracker entry is freed after its CQE. Admin commands count, and so does an
+outstanding Asynchronous Event Request. Every other function is backlogged and is held to its share
+by the rules that follow. The command tracker keeps the flag per function, and the DMA engine sees
+it one cycle after the tracker does. For example, a function at queue depth 1 is light, and one with
+64 commands outstanding is backlogged however soon each of them is granted.
 
 A function is waiting alone while it is backlogged, has no transfer in a context or in the park
 store, exactly one XFER queued and no positive deficit. Its lone XFER does not end a round, and the
@@ -603,8 +603,8 @@ example, with four active functions of weight 1 a share round ends once 16 KiB h
 which takes about 416 cycles on a busy link.
 
 Two of the contexts are kept for express XFERs. An XFER is express when its function has no transfer
-in a context or in the park store and no other XFER queued, and the function is either drained or
-has a debt of at most one quantum. A drained function is charged for an XFER only when its debt is
+in a context or in the park store and no other XFER queued, and the function is either light or
+has a debt of at most one quantum. A light function is charged for an XFER only when its debt is
 at most one quantum as the XFER starts, so it carries at most one quantum and one XFER of debt when
 it becomes backlogged. Every other XFER, and every parked transfer that resumes, takes a context
 only while more than two are free, so a function holds at most 14 contexts whatever its
@@ -624,9 +624,10 @@ A function whose back end sends its next XFER only after its previous command ha
 each XFER either express or waiting alone. At weight 1 its first two 4 KiB XFERs start as express
 and leave a debt of two quanta, and from then on each XFER waits for the end of a share round,
 which pays one quantum. Beside three backlogged functions of weight 1 it therefore moves 4 KiB in
-every 16 KiB, which is its share. This holds while its SQ keeps commands waiting for a grant. A
-function at queue depth 1 is drained instead, so each of its XFERs starts as express in any debt
-and never waits for a share round.
+every 16 KiB, which is its share. This holds whenever the function has a second command in the
+controller, whether that command waits in its SQ, at the back end or in the DMA engine. A function
+at queue depth 1 is light instead, so each of its XFERs starts as express in any debt and never
+waits for a share round.
 
 A transfer that waits long for the translation of a data page gives up its context. This
 happens once the translation has been outstanding for 64 cycles, while the transfer has no PRP
@@ -708,14 +709,14 @@ The block reads the buffer over AXI and writes host memory with MWr TLPs. An MWr
 the transfer has been taken by the TX port's arbiter.
 
 Planned MWr wait for TX in one of two staging rings of 8 KiB each, and each ring sends its MWr in
-the order they were planned. The express ring takes the segments that start in the first 4 KiB of
-a transfer whose function has no other transfer in a context or queued in the DMA engine, which is
-the case for a function at queue depth 1. Every other segment goes to the bulk ring. Such a
-transfer has started within its function's share of transfer starts (see `Transfer order`_), so
-the express ring speeds up a function's transfers but does not let it start more of them. Transfer
-contexts with a translated segment are planned in turn, and a context keeps the turn until its
-whole segment (at most 4 KiB) is planned, unless its ring is full while a context bound for the
-other ring waits.
+the order they were planned. The express ring takes the segments that start in the first 4 KiB of a
+transfer whose function has no other transfer in a context or queued in the DMA engine, which is the
+case for a function at queue depth 1 and for one whose back end sends one XFER at a time. Every
+other segment goes to the bulk ring. The transfer has already started under the rules of
+`Transfer order`_, which hold every backlogged function to its share, so the express ring speeds up
+a function's transfers but does not let it start more of them. Transfer contexts with a translated
+segment are planned in turn, and a context keeps the turn until its whole segment (at most 4 KiB) is
+planned, unless its ring is full while a context bound for the other ring waits.
 
 When both rings have an MWr whose data is in, the express ring sends four MWr for each one of the
 bulk ring. Buffer reads for the express ring are issued first. The bulk ring keeps at most 32
@@ -741,12 +742,12 @@ after the last AXI write response of the transfer.
 The completion buffer holds 128 blocks of 256 bytes, each four 64-byte lines, and data reads use
 tags 96 to 255. A read takes the blocks that cover its lines at the buffer address, so a 512-byte
 read at a line-aligned address takes two blocks and a read of 4 KiB takes sixteen. A read is an
-express read when it starts in the first 4 KiB of a transfer whose function has no other transfer
-in a context or queued in the DMA engine, which is the rule of the express ring for
-controller-to-host transfers, and it is bounded by the function's share of transfer starts in the
-same way. Every other read is a bulk read. Contexts with an express read are
-planned first, and a context with a bulk read waiting gets one turn after every four express
-turns. Reads whose data has all arrived are written to the buffer express reads first.
+express read when it starts in the first 4 KiB of a transfer whose function has no other transfer in
+a context or queued in the DMA engine, which is the rule of the express ring for controller-to-host
+transfers. As there, the transfer has already started under the rules of `Transfer order`_. Every
+other read is a bulk read. Contexts with an express read are planned first, and a context with a
+bulk read waiting gets one turn after every four express turns. Reads whose data has all arrived are
+written to the buffer express reads first.
 
 An express read takes one of the tags 248 to 255 while one is free, else any free tag, and it may
 use every free block. Bulk reads never take tags 248 to 255, and a bulk read is issued only while
@@ -1095,8 +1096,7 @@ its last I/O grant. An SQ waits for a grant while it has unfetched entries and i
 slot. The SQs are taken to have stopped waiting once no I/O SQ of the function has waited and no
 I/O grant of the function has been in the arbiter's pipeline for 16 cycles in a row, because an SQ
 is off its list for a few cycles while its grant resolves. This keeps express grants for functions
-that wait on their own commands. The DMA engine uses the same condition to tell a drained function
-from a backlogged one (see Transfer order). A backlogged function that the cap or the window holds back also
+that wait on their own commands. A backlogged function that the cap or the window holds back also
 comes down to no command in flight, again and again, and without the condition it would take one
 express grant each time whatever its weight. It is served by the deficit alone. A function that
 meets the condition takes its next command by an express grant even when it has deficit left and
