@@ -47,7 +47,6 @@ module tb_arb;
   logic [ADMIT_W-1:0] admit_window;
   logic [NUM_FUNC-1:0][2:0] fn_mrrs;
   logic [NUM_FUNC-1:0] arb_fn_busy;
-  logic [NUM_FUNC-1:0] arb_dma_fn_drained;
 
   bnv_arb #(
       .NUM_FUNC(NUM_FUNC),
@@ -89,9 +88,12 @@ module tb_arb;
       .fw_glb_cfg(fw_glb_cfg),
       .fw_arb_admit_window(admit_window),
       .fn_mrrs(fn_mrrs),
-      .arb_fn_busy(arb_fn_busy),
-      .arb_dma_fn_drained(arb_dma_fn_drained)
+      .arb_fn_busy(arb_fn_busy)
   );
+
+  // The drained condition of the express grant is internal to the function stage
+  logic [NUM_FUNC-1:0] fn_drained;
+  assign fn_drained = dut.u_fn.fn_drained;
 
   // Test control
   string test_name;
@@ -1634,7 +1636,7 @@ module tb_arb;
     grant_ready_pct = 0;
     repeat (20) @(negedge clk);
     if (arb_fn_busy != '0) fail("busy with nothing granted");
-    if (arb_dma_fn_drained != '1) fail("function not drained with nothing posted");
+    if (fn_drained != '1) fail("function not drained with nothing posted");
     post_sq(NUM_FUNC + 1, 3);
     seen_busy_before = 0;
     while (!arb_fetch_grant_valid) begin
@@ -1644,8 +1646,8 @@ module tb_arb;
     end
     // The grant spends two cycles in the pipeline before it reaches the grant queue
     if (seen_busy_before < 2) fail("grant in the pipeline not counted as busy");
-    if (arb_dma_fn_drained[3]) fail("function drained right after its grant");
-    if ((arb_dma_fn_drained | 8'h08) != '1) fail("another function's drained flag dropped");
+    if (fn_drained[3]) fail("function drained right after its grant");
+    if ((fn_drained | 8'h08) != '1) fail("another function's drained flag dropped");
     repeat (30) begin
       @(negedge clk);
       if (!arb_fn_busy[3]) fail("grant waiting for the fetch engine not counted as busy");
@@ -1657,7 +1659,17 @@ module tb_arb;
     if (arb_fn_busy != '0) fail("busy after the fetch engine took the grant");
     wait_idle(500);
     check_all_granted("busy test");
-    if (!arb_dma_fn_drained[3]) fail("function not drained again after its grants");
+    if (!fn_drained[3]) fail("function not drained again after its grants");
+
+    // Seen at the ports, a drained function with nothing in flight gets an express grant
+    begin
+      longint express_before;
+      express_before = fn_express_grants[3];
+      post_sq(NUM_FUNC + 1, 1);
+      wait_idle(500);
+      check_all_granted("busy test, last command");
+      if (fn_express_grants[3] != express_before + 1) fail("drained function took a normal grant");
+    end
   endtask
 
   // Grant rate with every source busy: backlogged SQs, doorbells, fetch done and slot requests
