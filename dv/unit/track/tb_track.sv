@@ -60,6 +60,7 @@ module tb_track;
   logic track_fw_event_ready;
   fw_event_t track_fw_event;
   logic [NUM_FUNC-1:0] track_fn_busy;
+  logic [NUM_FUNC-1:0] track_dma_fn_light;
   logic [NUM_FUNC-1:0][GEN_W-1:0] life_fn_gen;
   fn_state_e [NUM_FUNC-1:0] life_fn_state;
   fn_cfg_t [NUM_FUNC-1:0] fw_fn_cfg;
@@ -121,6 +122,7 @@ module tb_track;
       .track_fw_event_ready(track_fw_event_ready),
       .track_fw_event(track_fw_event),
       .track_fn_busy(track_fn_busy),
+      .track_dma_fn_light(track_dma_fn_light),
       .life_fn_gen(life_fn_gen),
       .life_fn_state(life_fn_state),
       .fw_fn_cfg(fw_fn_cfg),
@@ -810,6 +812,98 @@ module tb_track;
     end
   end
 
+  // Entries per function as the bench counts them, checked against the light flag every cycle.
+  // An SQE counts from the second cycle after its handshake, which is when the flag first shows
+  // it, and its entry leaves with the credit release. A stale SQE is released in that same cycle,
+  // so it never shows.
+  localparam int unsigned LIGHT_LAG = 2;
+  int light_count[NUM_FUNC];
+  bit [LIGHT_LAG-1:0] light_pipe_valid;
+  int unsigned light_pipe_func[LIGHT_LAG];
+  logic [NUM_FUNC-1:0] light_last;
+  int unsigned light_tick;
+  int unsigned light_change_tick[NUM_FUNC];
+  int unsigned light_heavy_cycles[NUM_FUNC];
+  int unsigned light_rises[NUM_FUNC];
+  int unsigned light_falls[NUM_FUNC];
+  int unsigned light_peak[NUM_FUNC];
+  int unsigned light_near;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int f = 0; f < NUM_FUNC; f++) light_count[f] = 0;
+      light_pipe_valid = '0;
+      light_last = '1;
+    end else begin
+      light_tick++;
+
+      // Allocations due now, then frees
+      if (light_pipe_valid[LIGHT_LAG-1]) light_count[light_pipe_func[LIGHT_LAG-1]]++;
+      if (track_arb_credit_valid) light_count[track_arb_credit.func]--;
+
+      // Flag against the count
+      for (int f = 0; f < NUM_FUNC; f++) begin
+        bit expected;
+        expected = (light_count[f] <= 1);
+        if (light_count[f] < 0)
+          fail($sformatf("function %0d released more entries than it took", f));
+        if (track_dma_fn_light[f] !== expected) begin
+          fail($sformatf("function %0d light flag %b with %0d entries", f, track_dma_fn_light[f],
+                         light_count[f]));
+        end
+        if (light_count[f] > int'(light_peak[f])) light_peak[f] = light_count[f];
+        if (!track_dma_fn_light[f]) light_heavy_cycles[f]++;
+        if (track_dma_fn_light[f] != light_last[f]) begin
+          if (track_dma_fn_light[f]) light_rises[f]++;
+          else light_falls[f]++;
+          for (int g = 0; g < NUM_FUNC; g++) begin
+            if (g != f && light_change_tick[g] != 0 && light_tick - light_change_tick[g] <= 2)
+              light_near++;
+          end
+          light_change_tick[f] = light_tick;
+        end
+      end
+      light_last = track_dma_fn_light;
+
+      // New SQE at the fetch port
+      for (int i = LIGHT_LAG - 1; i > 0; i--) begin
+        light_pipe_valid[i] = light_pipe_valid[i-1];
+        light_pipe_func[i]  = light_pipe_func[i-1];
+      end
+      light_pipe_valid[0] = 1'b0;
+      if (fetch_track_sqe_valid && fetch_track_sqe_ready) begin
+        light_pipe_valid[0] = 1'b1;
+        light_pipe_func[0]  = fetch_track_sqe.func;
+      end else if (fetch_track_express_valid && fetch_track_express_ready) begin
+        light_pipe_valid[0] = 1'b1;
+        light_pipe_func[0]  = fetch_track_express.func;
+      end
+    end
+  end
+
+  task automatic expect_light(input int unsigned func, input int entries);
+    if (light_count[func] != entries || track_dma_fn_light[func] !== (entries <= 1)) begin
+      fail($sformatf("function %0d has %0d entries and light %b, expected %0d entries", func,
+                     light_count[func], track_dma_fn_light[func], entries));
+    end
+  endtask
+
+  task automatic wait_entries(input int unsigned func, input int entries);
+    int unsigned start;
+    start = cycle;
+    while (light_count[func] != entries && cycle - start < 5000) @(posedge clk);
+    repeat (3) @(posedge clk);
+    expect_light(func, entries);
+  endtask
+
+  task automatic wait_commands(input int unsigned total);
+    int unsigned start;
+    start = cycle;
+    while (commands_seen < total && cycle - start < 5000) @(posedge clk);
+    if (commands_seen != total) fail($sformatf("%0d COMMANDs, expected %0d", commands_seen, total));
+    repeat (3) @(posedge clk);
+  endtask
+
   // Firmware events and done pulses
   always @(posedge clk) begin
     if (rst_n) begin
@@ -1224,6 +1318,131 @@ module tb_track;
         end
         for (int t = 0; t < NUM_TAG; t++) tags[t].held = 0;
         drain(100000);
+      end
+      "track_light": begin
+        // Each function's light flag follows the entries it holds: one function through 0, 1, 2,
+        // 1 and 0 entries with an admin command among them, two functions changing in nearby
+        // cycles, a function reset freeing entries without CQEs, then sparse random traffic with
+        // admin, queue and express commands that keeps every function around one or two entries.
+        int unsigned base;
+        int unsigned admin_tag;
+        int unsigned near_before;
+        int unsigned cqes_before;
+        ready_pct = 100;
+        xfer_max = 0;
+        drain(2000);
+        wait_entries(0, 0);
+        if (track_dma_fn_light != '1)
+          fail($sformatf("light %b with nothing in flight", track_dma_fn_light));
+        for (int f = 0; f < NUM_FUNC; f++) expect_light(f, 0);
+
+        // One function up to two entries and down again
+        base = commands_seen;
+        be_quiet = 1;
+        sqe_pend.push_back(make_sqe(2, 1, 8'h02));
+        wait_commands(base + 1);
+        expect_light(2, 1);
+        sqe_pend.push_back(make_sqe(2, 0, 8'h06));
+        wait_commands(base + 2);
+        expect_light(2, 2);
+        admin_tag = NUM_TAG;
+        for (int t = 0; t < NUM_TAG; t++) begin
+          if (tags[t].live && tags[t].msg.func == 2 && tags[t].msg.sqid < NUM_FUNC) admin_tag = t;
+        end
+        if (admin_tag == NUM_TAG) fail("admin command of function 2 not seen");
+        else tags[admin_tag].held = 1;
+        be_quiet = 0;
+        wait_entries(2, 1);
+        if (admin_tag < NUM_TAG) tags[admin_tag].held = 0;
+        wait_entries(2, 0);
+
+        // Two functions cross the limit in adjacent cycles, both ways. Their frees are held and
+        // then let go one per cycle.
+        base = commands_seen;
+        cqes_before = cqes_seen;
+        near_before = light_near;
+        be_quiet = 1;
+        sqe_pend.push_back(make_sqe(0, 1, 8'h02));
+        sqe_pend.push_back(make_sqe(1, 2, 8'h02));
+        wait_commands(base + 2);
+        expect_light(0, 1);
+        expect_light(1, 1);
+        sqe_pend.push_back(make_sqe(0, 3, 8'h02));
+        sqe_pend.push_back(make_sqe(1, 0, 8'h06));
+        wait_commands(base + 4);
+        expect_light(0, 2);
+        expect_light(1, 2);
+        room_hold[1:0] = 2'b11;
+        be_quiet = 0;
+        while (cqes_seen < cqes_before + 4 && cycle < WATCHDOG - 1000) @(posedge clk);
+        repeat (3) @(posedge clk);
+        expect_light(0, 2);
+        expect_light(1, 2);
+        room_hold = '0;
+        wait_entries(0, 0);
+        wait_entries(1, 0);
+        $display("track: %0d light changes within two cycles of another function's",
+                 light_near - near_before);
+        if (light_near - near_before < 2) fail("the two functions did not change in nearby cycles");
+
+        // Reset of function 3 frees its three entries without CQEs while function 0 holds one
+        base = commands_seen;
+        cqes_before = cqes_seen;
+        be_quiet = 1;
+        for (int i = 0; i < 3; i++) sqe_pend.push_back(make_sqe(3, 1 + i, 8'h02));
+        sqe_pend.push_back(make_sqe(0, 1, 8'h02));
+        wait_commands(base + 4);
+        expect_light(3, 3);
+        expect_light(0, 1);
+        life_fn_gen[3] = life_fn_gen[3] + 1'b1;
+        gen_change_cycle[3] = cycle;
+        @(posedge clk);
+        life_track_abort_valid <= 1'b1;
+        life_track_abort_func  <= FUNC_W'(3);
+        @(posedge clk);
+        life_track_abort_valid <= 1'b0;
+        while (abort_done_seen[3] == 0 && cycle < WATCHDOG - 1000) @(posedge clk);
+        repeat (3) @(posedge clk);
+        expect_light(3, 0);
+        expect_light(0, 1);
+        if (cqes_seen != cqes_before) fail("CQE during the reset with only held commands");
+        sqe_pend.push_back(make_sqe(3, 2, 8'h02));
+        wait_commands(base + 5);
+        expect_light(3, 1);
+        be_quiet = 0;
+        drain(20000);
+        for (int f = 0; f < NUM_FUNC; f++) expect_light(f, 0);
+
+        // Sparse random traffic
+        ready_pct = 85;
+        xfer_max = 2;
+        express_pct = 20;
+        express_stream = 1;
+        for (int i = 0; i < 800; i++) begin
+          int unsigned f;
+          int unsigned kind;
+          f = $urandom_range(NUM_FUNC - 1);
+          kind = $urandom_range(99);
+          if (kind < 8) sqe_pend.push_back(make_sqe(f, 0, 8'h06));
+          else if (kind < 12) sqe_pend.push_back(make_sqe(f, 0, 8'h05));
+          else if (kind < 14) sqe_pend.push_back(make_sqe(f, 0, OPC_ASYNC_EVENT));
+          else begin
+            sqe_pend.push_back(make_sqe(f, $urandom_range(4, 1), 8'h02));
+            sqe_pend[$].express = ($urandom_range(99) < express_pct);
+            if (sqe_pend[$].express) express_pend.push_back(sqe_pend.pop_back());
+          end
+          repeat ($urandom_range(30)) @(posedge clk);
+        end
+        drain(100000);
+        for (int f = 0; f < NUM_FUNC; f++) begin
+          expect_light(f, 0);
+          $display("track: function %0d peak %0d entries, %0d falls and %0d rises of light, %0d cycles low",
+                   f, light_peak[f], light_falls[f], light_rises[f], light_heavy_cycles[f]);
+          if (light_falls[f] < 20 || light_rises[f] != light_falls[f])
+            fail($sformatf("function %0d crossed one entry too seldom", f));
+        end
+        $display("track: %0d light changes within two cycles of another function's", light_near);
+        if (light_near < 20) fail("functions seldom changed in nearby cycles");
       end
       "track_xfer": begin
         err_pct = 25;
