@@ -324,9 +324,11 @@ nothing else is active.
 
 The queue alone cannot tell a queue-depth-1 function from a serial one, because both show one XFER
 at a time. The tracker can, because it holds each command from the SQE fetch until its entry is
-freed. ``bnv_track`` keeps ``fn_light_q``, which marks a function light while it holds at most one
-entry, admin commands included. It is written beside ``fn_count_q`` at the one index whose count
-changes, so it needs no compare per function. It leaves as ``track_dma_fn_light``, and ``bnv_dma``
+freed. ``bnv_track`` keeps a count of I/O entries per function (``fn_io_count_q``) and
+``fn_light_q``, which marks a function light while it holds at most one of them. Admin entries are
+left out, because a guest keeps an Asynchronous Event Request outstanding all the time and would
+otherwise never be light. Both are written at the one index whose count changes, so the flag needs
+no compare per function. It leaves as ``track_dma_fn_light``, and ``bnv_dma``
 registers it once more before the queue uses it. A light function goes express in any debt and is
 never waiting alone, so a queue-depth-1 function beside 63 saturated ones is not held to one
 transfer per share round. It is still charged for its pops, but only while its debt is at most one

@@ -578,10 +578,10 @@ at its limit, and without the hold the one whose transfers happen to move fastes
 round and start more than its share. A function below the turn holder's limit is kept under its
 share by its own limit, and waiting for it would only leave the link idle.
 
-A function is light while it holds at most one command in the controller. A command is held from the
-SQE fetch until its tracker entry is freed after its CQE. Admin commands count, and so does an
-outstanding Asynchronous Event Request. Every other function is backlogged and is held to its share
-by the rules that follow. The command tracker keeps the flag per function, and the DMA engine sees
+A function is light while it holds at most one I/O command in the controller. A command is held
+from the SQE fetch until its tracker entry is freed after its CQE. Admin commands, an outstanding
+Asynchronous Event Request among them, do not count. Every other function is backlogged and is held
+to its share by the rules that follow. The command tracker keeps the flag per function, and the DMA engine sees
 it one cycle after the tracker does. For example, a function at queue depth 1 is light, and one with
 64 commands outstanding is backlogged however soon each of them is granted.
 

@@ -9,9 +9,9 @@
 // functions' quanta have been moved, so one that sends XFERs one at a time keeps to its share.
 // A function in reset is flushed ahead of the turns, one XFER every other cycle, because its
 // XFERs are all dead and must not wait for contexts that other functions hold. An express XFER
-// also starts outside the turns and is charged like any other. A function with more than one
+// also starts outside the turns and is charged like any other. A function with more than one I/O
 // command in the tracker is backlogged, and its express XFERs wait for its debt to come within one
-// quantum. A light one, holding at most one command, goes express in any debt.
+// quantum. A light one, holding at most one, goes express in any debt.
 module bnv_dma_queue
   import bnv_pkg::*;
 #(

@@ -317,7 +317,10 @@ module bnv_track
 
   // Per-function entry counts
   logic [NUM_FUNC-1:0][COUNT_W-1:0] fn_count_q;
+  logic [NUM_FUNC-1:0][COUNT_W-1:0] fn_io_count_q;
   logic [NUM_FUNC-1:0] fn_light_q;
+  logic io_inc;
+  logic io_dec;
 
   // These FIFOs are pushed only against the room checked at entry
   /* verilator lint_off UNUSEDSIGNAL */
@@ -1164,14 +1167,21 @@ module bnv_track
     end
   end
 
-  // Functions holding at most one entry, set beside the count change
+  // I/O entries per function and the light flags, at most one I/O entry. Admin commands are left
+  // out because a guest keeps an Asynchronous Event Request outstanding for good.
+  assign io_inc = count_inc && !alloc_admin;
+  assign io_dec = count_dec && (info_cur.sqid >= QID_W'(NUM_FUNC));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      fn_io_count_q <= '0;
       fn_light_q <= '1;
-    end else if (count_inc) begin
-      fn_light_q[e1_sqe_q.func] <= (fn_count_q[e1_sqe_q.func] == '0);
-    end else if (count_dec) begin
-      fn_light_q[info_cur.func] <= (fn_count_q[info_cur.func] <= COUNT_W'(2));
+    end else if (io_inc) begin
+      fn_io_count_q[e1_sqe_q.func] <= fn_io_count_q[e1_sqe_q.func] + 1'b1;
+      fn_light_q[e1_sqe_q.func] <= (fn_io_count_q[e1_sqe_q.func] == '0);
+    end else if (io_dec) begin
+      fn_io_count_q[info_cur.func] <= fn_io_count_q[info_cur.func] - 1'b1;
+      fn_light_q[info_cur.func] <= (fn_io_count_q[info_cur.func] <= COUNT_W'(2));
     end
   end
 

@@ -285,7 +285,7 @@ module bnv_track_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     lap_close && lap_seen_q |-> lap_cycles_q <= LAP_W'(LAP_LIMIT) + lap_held_q);
 
-  // Light flags against our own count of entries held, admin and event requests included
+  // Light flags against our own count of I/O entries held
   localparam int unsigned HELD_W = $clog2(NUM_TAG + 1);
   logic [NUM_FUNC-1:0][HELD_W-1:0] held_q;
 
@@ -294,8 +294,8 @@ module bnv_track_sva
       held_q <= '0;
     end else begin
       for (int f = 0; f < NUM_FUNC; f++) begin
-        held_q[f] <= held_q[f] + HELD_W'(info_wr_en && (alloc_func == FUNC_W'(f))) -
-            HELD_W'(free_push && (credit_func == FUNC_W'(f)));
+        held_q[f] <= held_q[f] + HELD_W'(info_wr_en && !alloc_admin && (alloc_func == FUNC_W'(f))) -
+            HELD_W'(free_push && !credit_admin && (credit_func == FUNC_W'(f)));
       end
     end
   end

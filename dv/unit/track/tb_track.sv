@@ -812,10 +812,10 @@ module tb_track;
     end
   end
 
-  // Entries per function as the bench counts them, checked against the light flag every cycle.
-  // An SQE counts from the second cycle after its handshake, which is when the flag first shows
-  // it, and its entry leaves with the credit release. A stale SQE is released in that same cycle,
-  // so it never shows.
+  // I/O entries per function as the bench counts them, checked against the light flag every
+  // cycle. An I/O SQE counts from the second cycle after its handshake, which is when the flag
+  // first shows it, and its entry leaves with the credit release. A stale SQE is released in that
+  // same cycle, so it never shows. Admin commands do not count.
   localparam int unsigned LIGHT_LAG = 2;
   int light_count[NUM_FUNC];
   bit [LIGHT_LAG-1:0] light_pipe_valid;
@@ -839,7 +839,7 @@ module tb_track;
 
       // Allocations due now, then frees
       if (light_pipe_valid[LIGHT_LAG-1]) light_count[light_pipe_func[LIGHT_LAG-1]]++;
-      if (track_arb_credit_valid) light_count[track_arb_credit.func]--;
+      if (track_arb_credit_valid && !track_arb_credit.admin) light_count[track_arb_credit.func]--;
 
       // Flag against the count
       for (int f = 0; f < NUM_FUNC; f++) begin
@@ -872,10 +872,10 @@ module tb_track;
       end
       light_pipe_valid[0] = 1'b0;
       if (fetch_track_sqe_valid && fetch_track_sqe_ready) begin
-        light_pipe_valid[0] = 1'b1;
+        light_pipe_valid[0] = (fetch_track_sqe.sqid >= NUM_FUNC);
         light_pipe_func[0]  = fetch_track_sqe.func;
       end else if (fetch_track_express_valid && fetch_track_express_ready) begin
-        light_pipe_valid[0] = 1'b1;
+        light_pipe_valid[0] = (fetch_track_express.sqid >= NUM_FUNC);
         light_pipe_func[0]  = fetch_track_express.func;
       end
     end
@@ -1320,12 +1320,13 @@ module tb_track;
         drain(100000);
       end
       "track_light": begin
-        // Each function's light flag follows the entries it holds: one function through 0, 1, 2,
-        // 1 and 0 entries with an admin command among them, two functions changing in nearby
+        // Each function's light flag follows the I/O entries it holds: one function through 0, 1,
+        // 2, 1 and 0 of them with a held admin command beside them, two functions changing in nearby
         // cycles, a function reset freeing entries without CQEs, then sparse random traffic with
         // admin, queue and express commands that keeps every function around one or two entries.
         int unsigned base;
         int unsigned admin_tag;
+        int unsigned io_tag;
         int unsigned near_before;
         int unsigned cqes_before;
         ready_pct = 100;
@@ -1336,7 +1337,8 @@ module tb_track;
           fail($sformatf("light %b with nothing in flight", track_dma_fn_light));
         for (int f = 0; f < NUM_FUNC; f++) expect_light(f, 0);
 
-        // One function up to two entries and down again
+        // One function up to two I/O entries and down again. Its admin command is held
+        // throughout, so with one I/O entry left it holds two entries and must still be light.
         base = commands_seen;
         be_quiet = 1;
         sqe_pend.push_back(make_sqe(2, 1, 8'h02));
@@ -1344,17 +1346,28 @@ module tb_track;
         expect_light(2, 1);
         sqe_pend.push_back(make_sqe(2, 0, 8'h06));
         wait_commands(base + 2);
+        expect_light(2, 1);
+        sqe_pend.push_back(make_sqe(2, 1, 8'h02));
+        wait_commands(base + 3);
         expect_light(2, 2);
         admin_tag = NUM_TAG;
+        io_tag = NUM_TAG;
         for (int t = 0; t < NUM_TAG; t++) begin
           if (tags[t].live && tags[t].msg.func == 2 && tags[t].msg.sqid < NUM_FUNC) admin_tag = t;
+          if (tags[t].live && tags[t].msg.func == 2 && tags[t].msg.sqid >= NUM_FUNC) io_tag = t;
         end
         if (admin_tag == NUM_TAG) fail("admin command of function 2 not seen");
         else tags[admin_tag].held = 1;
+        if (io_tag == NUM_TAG) fail("I/O command of function 2 not seen");
+        else tags[io_tag].held = 1;
         be_quiet = 0;
         wait_entries(2, 1);
-        if (admin_tag < NUM_TAG) tags[admin_tag].held = 0;
+        if (!track_dma_fn_light[2]) fail("function 2 not light with one I/O and one admin entry");
+        if (io_tag < NUM_TAG) tags[io_tag].held = 0;
         wait_entries(2, 0);
+        if (admin_tag < NUM_TAG) tags[admin_tag].held = 0;
+        repeat (200) @(posedge clk);
+        expect_light(2, 0);
 
         // Two functions cross the limit in adjacent cycles, both ways. Their frees are held and
         // then let go one per cycle.
@@ -1368,7 +1381,7 @@ module tb_track;
         expect_light(0, 1);
         expect_light(1, 1);
         sqe_pend.push_back(make_sqe(0, 3, 8'h02));
-        sqe_pend.push_back(make_sqe(1, 0, 8'h06));
+        sqe_pend.push_back(make_sqe(1, 2, 8'h02));
         wait_commands(base + 4);
         expect_light(0, 2);
         expect_light(1, 2);
