@@ -718,6 +718,14 @@ a function's transfers but does not let it start more of them. Transfer contexts
 segment are planned in turn, and a context keeps the turn until its whole segment (at most 4 KiB) is
 planned, unless its ring is full while a context bound for the other ring waits.
 
+A backlogged function (see `Transfer order`_), such as one whose back end sends one XFER at a time,
+has its express MWr planned only while fewer than 16 lines (1 KiB) of the express ring are in use. A
+context bound for the express ring whose function is light takes the turn from any other context,
+unless the context that has the turn is such a context too. For example, when a function at queue
+depth 1 offers a 4 KiB segment just after the serial function's 4 KiB segment has taken the turn,
+its MWr are planned next and wait behind at most 15 lines and one more MWr of the serial function,
+instead of the whole segment.
+
 When both rings have an MWr whose data is in, the express ring sends four MWr for each one of the
 bulk ring. Buffer reads for the express ring are issued first. The bulk ring keeps at most 32
 lines (2 KiB) of reads outstanding, plus the burst that crosses the limit. While express reads are

@@ -175,6 +175,7 @@ module bnv_dma
   logic [NUM_CTX-1:0] ctx_to_ctrl;
   logic [NUM_FUNC-1:0] fn_one_xfer;
   logic [NUM_CTX-1:0] ctx_express_q;
+  logic [NUM_CTX-1:0] ctx_light_q;
   logic [NUM_CTX-1:0] ctx_small;
 
   // Mover events
@@ -331,7 +332,7 @@ module bnv_dma
   );
 
   // The light flags come from the tracker and are registered here to keep the path local. A
-  // cycle of lag only delays the switch between the two share rules.
+  // cycle of lag only delays the switch between the two share rules and the express ring's cap.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fn_light_q <= '1;
@@ -963,9 +964,11 @@ module bnv_dma
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctx_express_q <= '0;
+      ctx_light_q   <= '0;
     end else begin
       for (int unsigned c = 0; c < NUM_CTX; c++) begin
         ctx_express_q[c] <= fn_one_xfer[xfer_q[c].func[FUNC_IDX_W-1:0]];
+        ctx_light_q[c]   <= fn_light_q[xfer_q[c].func[FUNC_IDX_W-1:0]];
       end
     end
   end
@@ -977,6 +980,7 @@ module bnv_dma
       .rst_n(rst_n),
       .offer(offer & ~ctx_to_ctrl),
       .ctx_express(ctx_express_q),
+      .ctx_light(ctx_light_q),
       .ctx_func(ctx_func),
       .ctx_buf(ctx_buf),
       .ctx_pos(ctx_pos),

@@ -3,8 +3,10 @@
 // lines in one of two 128-line staging rings, so read data always has a place. Each ring sends in
 // plan order, and the express ring, which takes the first 4 KiB of a lone transfer of a function,
 // goes ahead of the bulk ring four MWr to one, so a light function never waits behind another
-// function's whole plan. An MWr leaves only with all its lines in, and one with a line read in
-// error, or of a function without bus mastering, is dropped whole.
+// function's whole plan. A lone transfer of a function with more commands waiting is planned into
+// the express ring only while it holds few lines, and a light one is planned ahead of it. An MWr
+// leaves only with all its lines in, and one with a line read in error, or of a function without
+// bus mastering, is dropped whole.
 module bnv_dma_c2h
   import bnv_pkg::*;
 #(
@@ -18,6 +20,7 @@ module bnv_dma_c2h
     // Segments offered by the contexts
     input logic [NUM_CTX-1:0] offer,
     input logic [NUM_CTX-1:0] ctx_express,
+    input logic [NUM_CTX-1:0] ctx_light,
     input logic [NUM_CTX-1:0][FUNC_W-1:0] ctx_func,
     input logic [NUM_CTX-1:0][AXI_ADDR_W-1:0] ctx_buf,
     input logic [NUM_CTX-1:0][XFER_LEN_W-1:0] ctx_pos,
@@ -78,6 +81,9 @@ module bnv_dma_c2h
   localparam int unsigned BULK_READ_LINES = 32;
   localparam int unsigned BULK_READ_LINES_BESIDE = 8;
   localparam int unsigned BULK_READY_LINES = 16;
+  // A function that is not light plans into the express ring only below this many lines in use,
+  // so a queue-depth-1 function's MWr wait behind at most about 1 KiB of its MWr
+  localparam int unsigned HEAVY_EXPRESS_LINES = 16;
   // Enough planned 128-byte MWr to cover a ring, because a TLP leaves only with all its lines in
   localparam int unsigned TX_DEPTH = 48;
   localparam int unsigned RQ_DEPTH = 16;
@@ -128,12 +134,14 @@ module bnv_dma_c2h
   logic [12:0] p1_len;
   logic [LINE_W:0] p1_lines;
   logic p1_fit;
+  logic p1_heavy;
   logic p1_take;
   logic p1_share;
   logic [LINE_W:0] p1_new_lines;
   logic blocked_q;
   logic blocked_ring_q;
   logic stick_q;
+  logic stick_light_q;
   logic [CTX_W-1:0] stick_ctx_q;
   logic [NUM_RING-1:0][CTX_W-1:0] last_ctx_q;
   logic [NUM_RING-1:0][XFER_LEN_W-1:0] last_end_q;
@@ -293,7 +301,9 @@ module bnv_dma_c2h
 
   // Planner stage 0. A context stays picked until its segment is planned, so its MWr share the
   // buffer line between them and each buffer line is read once. While stage 1 waits for room in
-  // one ring, a context bound for the other ring is picked ahead of the one that sticks. Stage 0
+  // one ring, a context bound for the other ring is picked ahead of the one that sticks. A light
+  // context bound for the express ring is picked ahead of any other, unless a light one sticks,
+  // and the MWr it plans in between cost the other context only a shared first line. Stage 0
   // copies the picked context's segment for stage 1, and when it picks the context that stage 1
   // takes in the same cycle, it copies the segment as that take leaves it.
   always_comb begin
@@ -306,7 +316,8 @@ module bnv_dma_c2h
       req[p1_ctx_q] = 1'b0;
     end
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
-      other[c] = blocked_q && req[c] && (ctx_ring_q[c] != blocked_ring_q);
+      other[c] = req[c] && ((blocked_q && (ctx_ring_q[c] != blocked_ring_q)) ||
+          ((ctx_ring_q[c] == RING_EXPRESS) && ctx_light[c] && !(stick_q && stick_light_q)));
     end
     other_ctx = rr_pick(other, plan_rr_q, other_found);
     plan_ctx  = rr_pick(req, plan_rr_q, plan_found);
@@ -333,6 +344,7 @@ module bnv_dma_c2h
       stick_ctx_q <= '0;
       blocked_q <= 1'b0;
       blocked_ring_q <= RING_BULK;
+      stick_light_q <= 1'b0;
       seg_open_q <= '0;
       seg_ring_q <= '0;
       last_ctx_q <= '0;
@@ -344,6 +356,7 @@ module bnv_dma_c2h
       if (p1_take) begin
         stick_q <= !p1_desc.rel;
         stick_ctx_q <= p1_ctx_q;
+        stick_light_q <= (p1_ring_q == RING_EXPRESS) && !p1_heavy;
         seg_open_q[p1_ctx_q] <= !p1_desc.rel;
         seg_ring_q[p1_ctx_q] <= p1_ring_q;
         last_ctx_q[p1_ring_q] <= p1_ctx_q;
@@ -380,8 +393,10 @@ module bnv_dma_c2h
     p1_share = (used_q[p1_ring_q] != '0) && (last_ctx_q[p1_ring_q] == p1_ctx_q) &&
         (last_end_q[p1_ring_q] == p1_pos_q) && (p1_pos_q[5:0] != 6'd0);
     p1_new_lines = p1_lines - (p1_share ? (LINE_W + 1)'(1) : '0);
+    p1_heavy = (p1_ring_q == RING_EXPRESS) && !ctx_light[p1_ctx_q];
     p1_fit = (p1_new_lines <= free_lines[p1_ring_q]) &&
-        ((p1_new_lines == '0) || arq_push_ready[p1_ring_q]) && txq_push_ready[p1_ring_q];
+        ((p1_new_lines == '0) || arq_push_ready[p1_ring_q]) && txq_push_ready[p1_ring_q] &&
+        !(p1_heavy && (used_q[RING_EXPRESS] >= (LINE_W + 1)'(HEAVY_EXPRESS_LINES)));
     p1_take = p1_valid_q && offer[p1_ctx_q] && p1_fit;
 
     p1_desc.ctx = p1_ctx_q;

@@ -112,7 +112,6 @@ module tb_dma;
   logic [12:0] dma_arb_bytes_count;
   logic [NUM_FUNC-1:0] dma_fn_busy;
   logic [NUM_FUNC-1:0] track_dma_fn_light;
-  logic [NUM_FUNC-1:0] fn_light_run;
   logic [NUM_FUNC-1:0] prp_fn_busy;
   logic [NUM_FUNC-1:0][GEN_W-1:0] life_fn_gen;
   fn_state_e [NUM_FUNC-1:0] life_fn_state;
@@ -977,7 +976,11 @@ module tb_dma;
   localparam int EXPRESS_ALONE = 8;
   localparam int EXPRESS_BESIDE = 24;
   localparam int EXPRESS_MARGIN = 48;
+  // In the serial case function 0 sends one 4 KiB XFER at a time instead, so its transfers are lone
+  // and take the express ring too, while its other commands keep it from being light
+  localparam int EXPRESS_SERIAL_CMDS = 96;
   bit express_test = 0;
+  bit express_serial = 0;
   bit express_f1_open = 0;
   int express_f1_next = 0;
   int express_f1_start = 0;
@@ -990,7 +993,11 @@ module tb_dma;
   // 1's runs alone, and function 1 sends its next XFER 20 to 100 cycles after the last one ended
   function automatic bit express_release(int i);
     if (!express_test) return 1;
-    if (cmds[i].func == 0) return express_f1_done >= EXPRESS_ALONE;
+    if (cmds[i].func == 0) begin
+      if (express_serial)
+        foreach (cmds[k]) if (cmds[k].func == 0 && cmds[k].open) return 0;
+      return express_f1_done >= EXPRESS_ALONE;
+    end
     return !express_f1_open && cycle_count >= express_f1_next;
   endfunction
 
@@ -1000,7 +1007,7 @@ module tb_dma;
         int busy0;
         busy0 = 0;
         foreach (cmds[i]) if (cmds[i].func == 0 && cmds[i].open) busy0++;
-        if (busy0 >= 3) express_loaded++;
+        if (busy0 >= (express_serial ? 1 : 3)) express_loaded++;
         express_f1_start = cycle_count;
       end
       if (dma_track_done_valid && dma_track_done_ready && express_f1_open &&
@@ -1431,6 +1438,25 @@ module tb_dma;
   } cmd_t;
 
   cmd_t cmds[$];
+
+  // Tracker light flags. A function holds every listed command that has not finished, except
+  // one that the bench runs at queue depth 1, which holds only the command it has open.
+  function automatic bit runs_qd1(int f);
+    return (express_test && f == 1) || (lost_test && f == 1) || (hold_test && f == 3);
+  endfunction
+
+  always @(posedge clk) begin
+    int held[NUM_FUNC];
+    for (int f = 0; f < NUM_FUNC; f++) held[f] = 0;
+    foreach (cmds[i]) begin
+      if (runs_qd1(cmds[i].func) ? cmds[i].open :
+          (cmds[i].open || cmds[i].xfer_lens.size() > 0))
+        held[cmds[i].func]++;
+    end
+    for (int f = 0; f < NUM_FUNC; f++)
+      track_dma_fn_light[f] <= (held[f] <= 1) || (serial_light && f == serial_func);
+  end
+
   int xfers_sent = 0;
   int xfers_done = 0;
   int xfers_total = 0;
@@ -1757,7 +1783,6 @@ module tb_dma;
     int first;
     int release_cycle;
     rst_n <= 1'b0;
-    track_dma_fn_light <= '1;
     @(posedge clk);
     if (track_dma_xfer_ready || axi_rready || axi_bready) fail("ready high during reset");
     xfer_q = {};
@@ -1814,7 +1839,6 @@ module tb_dma;
     // first cycle and taken at the end of the second
     release_cycle = cycle_count;
     rst_n <= 1'b1;
-    track_dma_fn_light <= fn_light_run;
     @(posedge clk);
     #0;
     if (track_dma_xfer_ready || axi_rready || axi_bready)
@@ -1903,10 +1927,6 @@ module tb_dma;
       bytes_moved[f] = 0;
     end
     regs_fn_cc[3][10:7] = 4'd1;
-    // The tracker holds every function light in reset. Out of reset each bench function has many
-    // commands outstanding, so it is backlogged unless the test says otherwise.
-    track_dma_fn_light = '1;
-    fn_light_run = '0;
     fw_glb_cfg = '0;
     fw_glb_cfg.read_timeout = 24'd3000;
     fw_glb_cfg.quarantine_timeout = 24'd9000;
@@ -1985,13 +2005,12 @@ module tb_dma;
       // rate. Every XFER of the serial function finds nothing else of its function in the engine,
       // and each function must still move a quarter of the bytes. The split test makes function 0
       // the serial one and holds the three backlogged functions to their share as well. Marked
-      // light by the tracker, as at queue depth 1, the serial function is exempt from the share gate
-      // and must take more than its share.
+      // light, as if the tracker held only its open command, the serial function is exempt from
+      // the share gate and must take more than its share.
       serial_test = 1;
       serial_light = (test_name == "dma_express_light");
       serial_split = (test_name == "dma_serial_split");
       serial_func = serial_split ? 0 : 3;
-      fn_light_run[serial_func] = serial_light;
       ready_pct = 100;
       tx_wr_pct = 60;
       cpl_delay_pct = 0;
@@ -2171,11 +2190,13 @@ module tb_dma;
       add_cmd(0, 1, 36864, 0, 'h40, 1);
       if (stop_kind inside {STOP_ABORT_XLATE, STOP_ERROR_ABORT})
         refuse_page = cmds[0].ptrs[0] >> 12;
-    end else if (test_name == "dma_express" || test_name == "dma_express_stall") begin
+    end else if (test_name == "dma_express" || test_name == "dma_express_stall" ||
+                 test_name == "dma_express_serial") begin
       // The link is slower than the buffer, so MWr wait in the rings as they do behind PCIe. The
       // stall case also holds back the AXI ports, so offered read bursts wait while the other
       // ring gets new reads.
       express_test = 1;
+      express_serial = (test_name == "dma_express_serial");
       ready_pct = (test_name == "dma_express_stall") ? 85 : 100;
       tx_wr_pct = 60;
       cpl_delay_pct = 0;
@@ -2183,7 +2204,9 @@ module tb_dma;
       fw_fn_cfg[0].xctx_limit = 5'd4;
       for (int i = 0; i < EXPRESS_ALONE + EXPRESS_BESIDE; i++)
         add_cmd(1, 0, 4096, 4 * rnd(1024), 0, 1);
-      for (int i = 0; i < 40; i++) add_cmd(0, 0, 16384, 4 * rnd(16), 'h40, 1);
+      if (express_serial)
+        for (int i = 0; i < EXPRESS_SERIAL_CMDS; i++) add_cmd(0, 0, 4096, 0, 0, 1);
+      else for (int i = 0; i < 40; i++) add_cmd(0, 0, 16384, 4 * rnd(16), 'h40, 1);
     end else if (test_name == "dma_abort") begin
       add_cmd(0, 0, 131072, 'h8, 'h40, 2);
       cmds[0].abort_at_xfer = 0;
@@ -2198,7 +2221,6 @@ module tb_dma;
     hinit = hmem;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
-    track_dma_fn_light <= fn_light_run;
     if (tram_test) run_tag_ram();
 
     for (int cyc = 0; cyc < WATCHDOG; cyc++) begin
