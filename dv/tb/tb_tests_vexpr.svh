@@ -456,8 +456,10 @@ class tb_tests_vexpr extends tb_tests_vpark;
              "qd1_beside_serial: serial f%0d completed no command beside f%0d", BESIDE_SERIAL,
              PROBE_FN));
 
+    // The serial back end stays on for the drain, because the XFERs it holds back are released
+    // only by the XFER_DONE of the one before
     feeding = 0;
-    env.be.serial_xfer.delete();
     env.drain(400000, "qd1_beside_serial");
+    env.be.serial_xfer.delete();
   endtask
 endclass
