@@ -337,12 +337,19 @@ going express, and without the limit it would grow until the deficit wrapped. A 
 queue depth 64 has its other commands in the tracker whether they wait for a grant, at the back end
 or for their transfers, so the share rounds hold it however soon the arbiter grants them.
 
-The movers need no rule of their own. ``bnv_dma`` registers ``fn_one_xfer`` (the function holds
-exactly one context and has nothing queued) per context as ``ctx_express_q``, which sends the
-transfer's first segments to the express ring of the controller-to-host mover and makes its host
-reads express reads. A backlogged function starts no XFER with more than one quantum of debt, by
-turn or as express, so that priority goes only to its transfers that the deficit round robin has
-admitted, and a serial function's transfers finish faster but do not start more often.
+``bnv_dma`` registers ``fn_one_xfer`` (the function holds exactly one context and has nothing
+queued) per context as ``ctx_express_q``, which sends the transfer's first segments to the express
+ring of the controller-to-host mover and makes its host reads express reads. A backlogged function
+starts no XFER with more than one quantum of debt, by turn or as express, so that priority goes only
+to its transfers that the deficit round robin has admitted, and a serial function's transfers
+finish faster but do not start more often. The serial function needs the express ring to reach its
+share at all, since on the bulk ring it is one context among up to 14 that are planned in turn. Its
+4 KiB segment in the express ring would then sit ahead of a queue-depth-1 function's, so
+``bnv_dma`` also passes the light flag per context (``ctx_light_q``) to ``bnv_dma_c2h``. The
+planner adds a backlogged context's MWr to the express ring only while fewer than 16 lines are in
+use there, and a light context bound for the express ring takes the planning turn from any context
+except another light one. The queue-depth-1 function then waits behind at most about 1 KiB of the
+serial function's MWr.
 
 A resume from the park store needs the same room as an ordinary pop. The queue stops picking while
 a resume waits, so that no pop takes the context that the resume counts on, but an express XFER is
