@@ -27,28 +27,16 @@ Failing tests
 * ``unit:arb:qd1_load:seed_gentle_rain`` expects ``queue-depth-1 latency 28 cycles``: the same two
   cycles take the queue-depth-1 grant latency beside seven saturated functions to 28 cycles
   against the bench's limit of 24.
-* ``unit:dma:dma_express_stall:seed_gentle_rain`` expects ``function 1 waited behind function 0's
-  MWr``: with the AXI ports and the TX write port stalled, the queue-depth-1 function's worst XFER to
-  XFER_DONE is 238 cycles beside the function that fills the bulk ring against 177 alone, 61 cycles
-  of growth against the bench's allowance of 48 (226 against 176 before the host-to-controller
-  mover's buffer blocks, whose change moved the bench's random stream). The registered PRP request adds one cycle to every transfer alone and beside,
-  and with it taken out the seed grew by 62. Beside function 0, function
-  1's buffer reads take longer, because the bench's AXI model hands out read beats of different IDs
-  in random order, as AXI4 allows, and function 0's bulk bursts take beats in the middle of function
-  1's reads. About 40 such beats fall inside function 1's read phase, which grows from 91 to 125
-  cycles on average. Over 40 other seeds the growth is above 48 in 15 on this design and in 11 on the
-  mover's own branch, at most 60 and 66. seed_quiet_harbor passes (221 against 179). The allowance
-  has not been changed.
 * ``top:top:qd1_beside_flood:seed_five_tenants`` expects ``f4 4 KiB write at queue depth 1, COMMAND
   to CQE p99``: beside two functions reading and two writing 4 KiB at queue depth 64, with no ATS and
   the link at its Gen5 x4 rate, the queue-depth-1 function's 4 KiB writes reach a COMMAND-to-CQE p99
-  of 1,098 against 648 alone (allowance 80). Its reads pass. The function takes a reserved transfer
-  context at once and its first MRd leaves within about 36 cycles of the XFER. The tail is the wait
+  of 1,122 against 648 alone (allowance 80). Its reads pass. The function takes a reserved transfer
+  context at once and its first MRd leaves within about 37 cycles of the XFER. The tail is the wait
   from its last MRd to its last completion, while many KB of the other functions' reads are
   outstanding at the host model, which answers due reads in random order. With the completion
   buffer returned in issue order the p99 was 1,021, and with 512-byte blocks returned per read
   1,217, so freeing buffer space sooner lets more bulk reads wait at the host beside the
-  express ones. Beside it the load moved 18.80 B/cycle from the host, 47.8% of the link payload
+  express ones. Beside it the load moved 18.89 B/cycle from the host, 48.0% of the link payload
   rate, so the test's own floor of 50% would fail next, because bulk host reads are paced beside
   express ones (see the weaknesses).
 * ``long:top:qd1_beside_flood_big:seed_five_tenants`` expects ``below half the link payload
@@ -58,20 +46,6 @@ Failing tests
   host reads are paced beside express ones (see the weaknesses). Before the express context reserve
   and express host reads, function 4 waited p99 10,306 cycles for a transfer context and its writes
   reached a p99 of 11,140.
-* ``top:top:qd1_beside_serial:seed_five_tenants`` expects ``f4 4 KiB read at queue depth 1, COMMAND
-  to CQE p99``: beside three functions reading 4 KiB at queue depth 64 and a fourth whose back end
-  sends one XFER at a time, the queue-depth-1 function's reads reach a COMMAND-to-CQE p99 of 346
-  against 175 alone (allowance 80). It fails in the same way on the design before the share rounds
-  (340). Its read XFER waits p99 163 cycles for its first MWr (37 alone), because the serial
-  function's XFERs are express too and its 4 KiB segments are ahead in the express ring. The
-  functions at queue depth 64 stay inside the admission window, so their SQs seldom keep a command
-  waiting and they count as drained for most of the run (see the weaknesses). With an ordinary back
-  end for the fourth function the p99 is 216. Writes and doorbell-to-COMMAND pass.
-* ``top:top:lost_cpl_isolation:seed_gentle_rain`` expects ``f1 to f4 COMMAND to CQE p99``:
-  functions 1 to 4 (queue depth 4 and 8) reach a COMMAND-to-CQE p99 of 3,074 cycles beside a lost
-  completion of function 0, against 2,781 with every read answered (allowance 80). The test passed
-  before drained functions were exempt from the DMA engine's share gate (2,613 beside, 3,361
-  answered), and with the exemption alone it gave 3,460 against 2,622. The cause has not been found.
 * ``top:top:latency_loaded_backend:seed_gentle_rain`` expects ``p99 1019 controller cycles, target
   400``: with the back end taking one COMMAND every 160 cycles beside 63 loaded functions, the
   queue-depth-1 function's doorbell-to-dispatch latency is above the 400-cycle p99 target: p99 1,019
@@ -312,18 +286,29 @@ Checks
 Weaknesses
 ----------
 
-* A function waiting alone in the DMA queue (backlogged at the arbiter, one XFER queued, nothing in
-  a context or parked, no positive deficit) is paid only at the end of a share round, which the data
-  moved by every function clocks. The DMA engine takes "backlogged" from the arbiter's express-grant
-  condition, so a queue-depth-1 function is drained and exempt. A serial function whose commands
-  have all been granted, with none left waiting in its SQs, also counts as drained and goes express
-  in any debt, so it is not held to its share while that lasts. In ``qd1_beside_serial`` functions 0
-  to 3 run at queue depth 64 and the serial function 3 completed 2,315 reads in 400,396 cycles
-  against 406 to 492 for functions 0 to 2. That test fails, because the 4 KiB reads of the
-  queue-depth-1 function 4 reach a COMMAND-to-CQE p99 of 346 cycles beside them against 175 alone
-  (allowance 80). Every XFER other than an express one, and every resume from the park store, starts
-  only while more than two contexts are free, so one function holds at most 14 contexts whatever its
-  ``XCTX_LIMIT``.
+* A function waiting alone in the DMA queue (more than one command in the block, one XFER queued,
+  nothing in a context or parked, no positive deficit) is paid only at the end of a share round,
+  which the data moved by every function clocks. A light function, which holds at most one command
+  in the block, is exempt, so a queue-depth-1 function goes express in any debt. A serial function
+  with more commands waiting at its back end still takes the express ring for its lone transfers,
+  because on the bulk ring it would be served as one context among up to 14 and fall well below its
+  share. Its express MWr are therefore planned only while fewer than 16 lines of the express ring
+  are in use, and a light function's express segments go ahead of them. In ``qd1_beside_serial`` the
+  queue-depth-1 function's 4 KiB reads then reach a COMMAND-to-CQE p99 of 235 cycles beside it
+  against 175 alone, 20 cycles inside the allowance of 80, and its read XFER waits p99 66 cycles for
+  its first MWr against 37 alone. Every XFER other than an express one, and every resume from the
+  park store, starts only while more than two contexts are free, so one function holds at most 14
+  contexts whatever its ``XCTX_LIMIT``.
+* In the DMA bench's ``dma_express_stall``, with the AXI ports and the TX write port stalled, the
+  queue-depth-1 function's worst XFER to XFER_DONE is 211 cycles beside the function that fills the
+  bulk ring against 177 alone on seed_gentle_rain, and 210 against 174 on seed_quiet_harbor, within
+  the bench's allowance of 48 cycles of growth. Over 20 other seeds the growth is 28 to 69 cycles,
+  above 48 in 10 of them. Beside function 0, function 1's buffer reads take longer, because the
+  bench's AXI model hands out read beats of different IDs in random order, as AXI4 allows, and
+  function 0's bulk bursts take beats in the middle of function 1's reads.
+* A serial function's lone host-to-controller transfers still take express reads, with the
+  reserved tags and the pacing of bulk reads that these bring, and no cap like the one of the
+  express ring applies to them. No test runs a queue-depth-1 writer beside a serial writer.
 * A function with deficit left that waits only for one of its own contexts holds the DMA queue's
   round until it has used its deficit or a share round ends. A function whose open transfers stop
   moving (a translation wait, the park store, a cleared bus master enable) therefore slows the
@@ -381,7 +366,7 @@ Weaknesses
   At an MRRS of 128 bytes at most 128 reads (16 KiB) are in flight, where tags would allow 160.
 * A read whose completion is lost holds its tag and its own blocks (at most 4 KiB) until
   READ_TIMEOUT, and it keeps its own transfer waiting. Other reads, of any function, go on
-  (``dma_lost_cpl``). ``lost_cpl_isolation`` fails on this design (see the failing tests).
+  (``dma_lost_cpl``, ``lost_cpl_isolation``).
 * The translation cache closes an MSHR for an invalidation of its page that arrives after the ATS
   agent has taken its request, because the answer may still carry the old translation, and it
   closes every MSHR of a function whose ``fn_ats_en`` is cleared or that is reset. A later miss on
@@ -426,11 +411,11 @@ Weaknesses
   reset needs up to two laps, so in the worst case 3,616 cycles of the 20,000-cycle budget are
   left for the queue clear, the host round trip and those lost cycles. The budget is asserted in
   every top-level test (``bnv_top_reset_sva``), but no test drives the sweep to its worst case.
-* A walk is not kept across the XFERs of a command, so when the back end splits a command, each
-  XFER after the first reads its current list block again from the cursor. In ``backpressure``
+* A walk is not kept across the XFERs of a command, so when the back end splits a command, each XFER
+  after the first reads its current list block again from the cursor. In ``backpressure``
   seed_gentle_rain, whose commands of 40 to 127 KiB are split into 2 KiB XFERs, this took 335 list
   reads for 629 XFERs before the completion buffer was returned per read. Its list reads on this
-  design have not been counted. The test passes in 120,468 of its 130,000 cycles, against 111,920
+  design have not been counted. The test passes in 113,703 of its 130,000 cycles, against 111,920
   with the DMA queue before its share rounds.
 * An XFER of a deleted SQ that is queued in the DMA engine still waits for its function's turn and
   a free transfer context before it is answered, because only a function in reset is flushed ahead
@@ -448,7 +433,7 @@ Weaknesses
   context until the answer arrives. The DMA bench's ``dma_xlate_hold`` covers three missing
   functions and a fourth function's transfers. In ``park_store_full`` 14 functions miss at once with
   16 reads and writes each, and the COMMAND-to-CQE p99 of a queue-depth-1 function beside them grows
-  by 54 cycles for reads (p99 223) and 42 for writes (p99 695) against its run alone. Answered
+  by 45 cycles for reads (p99 214) and 41 for writes (p99 694) against its run alone. Answered
   parked transfers resume ahead of every queued XFER while more than the two reserved contexts are
   free, so a queue-depth-1 function's XFER can wait a few cycles behind them.
 * Hardware admin commands wait while function resets or enables use the queue context store, so a

@@ -309,8 +309,8 @@ says otherwise. Every test that fails is in the known issues.
 | 128 KiB writes, 64 functions at queue depth 4, same window | none | 30.63 B/cycle, 77.8% of the link payload rate, from the clean-clone CI run of this design | `make test` (`throughput_write_128k`) |
 | Doorbell to back-end dispatch, idle, controller cycles | 80 | 34 | `make test` (`latency_idle`) |
 | Same, raw, with the host model's SQE read included | none | 437 to 475 | `make test` (`latency_idle`) |
-| Doorbell to back-end dispatch at queue depth 1 beside 63 functions running 4 KiB reads, link-bound with the window full (511.0 of 512 in flight), p99 of 437 commands, controller cycles | 400 | 39 (p50 37, worst 44) | `make test` (`latency_loaded`, twin) |
-| Same, raw | none | p99 441, p50 439 | `make test` (`latency_loaded`, twin) |
+| Doorbell to back-end dispatch at queue depth 1 beside 63 functions running 4 KiB reads, link-bound with the window full (511.0 of 512 in flight), p99 of 437 commands, controller cycles | 400 | 42 (p50 37, worst 43) | `make test` (`latency_loaded`, twin) |
+| Same, raw | none | p99 444, p50 439 | `make test` (`latency_loaded`, twin) |
 | Same over 1,000 commands (511.0 of 512 in flight, 99.5% of the link payload rate), controller cycles | 400 | 43 (p50 37, worst 43), raw p99 445 | `make test-long` (`latency_loaded`) |
 | Same at queue depth 1 with the back end taking one COMMAND every 160 cycles | 400 | missed, p99 1,019 over 5 commands in the twin, and 1,338 over 60 commands at full length on the current design (see the known issues) | `make test` and `make test-long` (`latency_loaded_backend`) |
 | Doorbell to back-end dispatch at queue depth 1 beside the same link-bound load and 16 guests that each keep one admin command outstanding, p99 of 434 commands, controller cycles | 400 | 50 (p50 39, worst 53), raw p99 453 | `make test` (`latency_loaded_admin`, twin) |
@@ -337,7 +337,7 @@ says otherwise. Every test that fails is in the known issues.
 | Same, every 16,384-command window | within 5% | missed, 8.59% (function 1, window 0), 1.95% at worst in the other windows, on the current design (see the known issues) | `make test-long` (`fairness_link`) |
 | Throughput of 59 functions beside five guests whose commands the back end holds | within 5% of a run without them | 0.10% | `make test` (`share_slow_guests`) |
 | Shares of four backlogged functions of weight 1 reading 4 KiB, one of them with a back end that works on one command at a time, over 4,096 commands | within 5% | within 3.32%, the one-at-a-time function 0.00%, on the current design | `make test` (`share_serial_backend`, twin) |
-| Same with 1 KiB reads and a back end that sends that function's next XFER after the last XFER_DONE, over 16,384 commands | within 5% | within 0.05%, on the current design | `make test` (`express_share`) |
+| Same with 1 KiB reads and a back end that sends that function's next XFER after the last XFER_DONE, over 16,384 commands | within 5% | within 0.07%, on the current design | `make test` (`express_share`) |
 | Same with 4 KiB writes, over 2,048 commands | within 5% | within 0.78%, on the current design | `make test` (`share_serial_write`, twin) |
 | Same with 4 KiB reads at weights 1, 2, 4 and 2, the serial function at weight 2, over 2,048 commands | within 5% | within 2.39%, on the current design | `make test` (`share_serial_weights`, twin) |
 | Serial function's link rate beside a function whose translations wait 2,000 cycles and two backlogged functions, all of weight 1, over 2,048 commands | at least 95% of its share | 9.62 B/cycle against a share of 9.84 (539 commands against 512), on the current design | `make test` (`serial_beside_stalled`, twin) |
@@ -359,7 +359,8 @@ says otherwise. Every test that fails is in the known issues.
 | Arbiter grant rate under full load | 1 every 2 cycles | 0.50 per cycle | `make test` (`arb:grant_rate`) |
 | Queue-depth-1 doorbell to grant beside 7 saturated functions | none | 28 cycles (above the bench's own limit of 24, see the known issues) | `make test` (`arb:qd1_load`) |
 | DMA controller-to-host, beats per cycle at the TX port | none | 0.997, 0.991 with a PRP1 offset | `make test` (`dma:dma_rate_c2h`) |
-| DMA queue-depth-1 function's worst XFER to XFER_DONE, alone and beside a function that fills the bulk ring, write port ready 60% of cycles (cycles) | none (the bench allows 48 cycles of growth) | 161 to 170 alone and 190 to 197 beside it, and 180 to 182 and 229 to 231 with the other ports ready 85% of cycles (one seed past the allowance, see the known issues) | `make test` (`dma:dma_express`, `dma:dma_express_stall`) |
+| DMA queue-depth-1 function's worst XFER to XFER_DONE, alone and beside a function that fills the bulk ring, write port ready 60% of cycles (cycles) | none (the bench allows 48 cycles of growth) | 159 to 164 alone and 192 to 207 beside it, and 174 to 177 and 210 to 211 with the other ports ready 85% of cycles (10 of 20 other seeds past the allowance, see the known issues) | `make test` (`dma:dma_express`, `dma:dma_express_stall`) |
+| Same beside a function whose back end sends one 4 KiB XFER at a time, whose lone transfers also take the express ring | none (the bench allows 48 cycles of growth) | 160 to 161 alone and 173 to 186 beside it | `make test` (`dma:dma_express_serial`) |
 | DMA host-to-controller, beats per cycle at the AXI port | none | 0.955 | `make test` (`dma:dma_rate_h2c`) |
 | RTL lines and branches covered by the top-level list | 90% each | 98.4% and 97.1%, in the clean-clone `.ci/run` | `make coverage` |
 | Test plan cover points hit | all | 100 of 100, in the clean-clone `.ci/run` | `make coverage` |
