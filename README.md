@@ -332,9 +332,9 @@ says otherwise. Every test that fails is in the known issues.
 | Delete I/O SQ of a function holding 64 commands in the back end | none | 4,585 cycles | `make test` (`delete_at_cap`) |
 | Shares of 64 functions, weights 1 to 8, no data, every 16,384-command window sliding by 1,024, at reset settings | within 5% | within 3.32% | `make test` (`fairness`) |
 | Same, with the back end taking one COMMAND every 8 cycles | within 5% | within 1.95% | `make test` (`fairness_backend`) |
-| Same, 4 KiB reads at the link's payload rate, one SQ per function, pairwise share bound of the specification over 800,000 cycles | the bound | worst pair at 32% of the bound (f4 and f15) | `make test` (`fairness_link`, twin) |
-| Same run, each weight class's summed COMMANDs against its weighted share | within 5% | within 1.58% | `make test` (`fairness_link`, twin) |
-| Same, every 16,384-command window | within 5% | missed, 8.59% (function 1, window 0), 1.95% at worst in the other windows, on the current design (see the known issues) | `make test-long` (`fairness_link`) |
+| Same, 4 KiB reads at the link's payload rate, one SQ per function, pairwise share bound of the specification over 800,000 cycles | the bound | worst pair at 35% of the bound (f7 and f14) | `make test` (`fairness_link`, twin) |
+| Same run, each weight class's summed COMMANDs against its weighted share | within 5% | within 1.72% | `make test` (`fairness_link`, twin) |
+| Same, every 16,384-command window | within 5% | missed, 5.08% (function 1, window 0), 2.73% at worst in the other windows (see the known issues) | `make test-long` (`fairness_link`) |
 | Throughput of 59 functions beside five guests whose commands the back end holds | within 5% of a run without them | 0.10% | `make test` (`share_slow_guests`) |
 | Shares of four backlogged functions of weight 1 reading 4 KiB, one of them with a back end that works on one command at a time, over 4,096 commands | within 5% | within 3.32%, the one-at-a-time function 0.00%, on the current design | `make test` (`share_serial_backend`, twin) |
 | Same with 1 KiB reads and a back end that sends that function's next XFER after the last XFER_DONE, over 16,384 commands | within 5% | within 0.07%, on the current design | `make test` (`express_share`) |
