@@ -303,19 +303,26 @@ Checks
 Weaknesses
 ----------
 
-* A function waiting alone in the DMA queue (more than one command in the block, one XFER queued,
-  nothing in a context or parked, no positive deficit) is paid only at the end of a share round,
-  which the data moved by every function clocks. A light function, which holds at most one command
-  in the block, is exempt, so a queue-depth-1 function goes express in any debt. A serial function
-  with more commands waiting at its back end still takes the express ring for its lone transfers,
-  because on the bulk ring it would be served as one context among up to 14 and fall well below its
-  share. Its express MWr are therefore planned only while fewer than 16 lines of the express ring
-  are in use, and a light function's express segments go ahead of them. In ``qd1_beside_serial`` the
-  queue-depth-1 function's 4 KiB reads then reach a COMMAND-to-CQE p99 of 235 cycles beside it
-  against 175 alone, 20 cycles inside the allowance of 80, and its read XFER waits p99 66 cycles for
-  its first MWr against 37 alone. Every XFER other than an express one, and every resume from the
-  park store, starts only while more than two contexts are free, so one function holds at most 14
-  contexts whatever its ``XCTX_LIMIT``.
+* A function waiting alone in the DMA queue (more than one I/O command in the block, one XFER
+  queued, nothing in a context or parked, no positive deficit) is paid only at the end of a share
+  round, which the data moved by every function clocks. A light function, which holds at most one
+  I/O command in the block, is exempt, so a queue-depth-1 function goes express in any debt. A
+  serial function with more commands waiting at its back end still takes the express ring for its
+  lone transfers, because on the bulk ring it would be served as one context among up to 14 and
+  fall well below its share. Its express MWr are therefore planned only while fewer than 16 lines
+  of the express ring are in use, and a light function's express segments go ahead of them. In
+  ``qd1_beside_serial`` the queue-depth-1 function's 4 KiB reads then reach a COMMAND-to-CQE p99 of
+  235 cycles beside it against 175 alone, 20 cycles inside the allowance of 80, and its read XFER
+  waits p99 66 cycles for its first MWr against 37 alone. Every XFER other than an express one, and
+  every resume from the park store, starts only while more than two contexts are free, so one
+  function holds at most 14 contexts whatever its ``XCTX_LIMIT``.
+* A light function's XFER that starts more than a quantum in debt is not charged. A guest at queue
+  depth 1 whose commands are large, and whose back end splits each of them into XFERs sent one at
+  a time, therefore moves data beyond its share while the others are backlogged. The requirement's
+  fair share is for backlogged functions, and no test runs this case.
+* A function at queue depth 1 on each of two I/O SQs holds two I/O commands, so it is backlogged
+  and waits for share rounds, about 30,000 cycles per 4 KiB transfer beside 63 saturated functions
+  of weight sum 287. No test runs it.
 * In the DMA bench's ``dma_express_stall``, with the AXI ports and the TX write port stalled, the
   queue-depth-1 function's worst XFER to XFER_DONE is 211 cycles beside the function that fills the
   bulk ring against 177 alone on seed_gentle_rain, and 210 against 174 on seed_quiet_harbor, within
