@@ -383,7 +383,7 @@ slack.
 
 | Unit | Worst slack | Cells | Area (square microns) | Flop bits | Macros | Largest part | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `bnv_track` | +68 ps with the express SQE stream, from the entry RAM read row to the list pointer (+133 ps before it) | 127,043 | 68,490 | 15,702 | 190 register files | Entry RAM, 45,500 square microns of macros | `make synth-unit UNIT=bnv_track` |
+| `bnv_track` | +147 ps with the per-function I/O counts and light flags, from the entry RAM read row to the list pointer (+68 ps before them) | 133,448 (was 127,043) | 69,373 (was 68,490) | 16,598 (was 15,702) | 190 register files | Entry RAM, 45,500 square microns of macros | `make synth-unit UNIT=bnv_track` |
 | `bnv_dma_h2c` | +136 ps, from the `offer` input through the planner's express pick to `p1_buf_line_q` (+268 ps with 512-byte blocks, +109 ps with the buffer returned in issue order, +243 ps before the express reads) | 76,922 | 31,741 | 7,833 | 82 register files | Completion buffer and read tag copies in macros | `make synth-unit UNIT=bnv_dma_h2c` |
 | `bnv_regs` (with `bnv_regs_db`) | +679 ps, from the `fw_fn_cfg` input to the SQ size RAM of `bnv_regs_db` | 92,018 | 17,181 | 15,322 | 18 | Register arrays and the per-function select, 68,571 cells | `make synth-unit UNIT=bnv_regs` |
 | `bnv_regs_db` | +567 ps | 8,140 | 5,905 | 843 | 18 | Two size-and-valid RAMs | `make synth-unit UNIT=bnv_regs_db` |
@@ -392,13 +392,13 @@ slack.
 | `bnv_prp` (with `bnv_prp_fetch`) | +47 ps with driven and buffered inputs, from the `dma_prp_ctx_live` input through the list fetcher's block pick to `calc_cap_qw_q` (+90 ps with ideal input drivers before a walk waited for its list read to leave the transmit unit) | 160,466 | 50,201 | 15,976 | 112 register files (917,504 bits) | Per-tag cursor RAM, 96 macros and 27,200 square microns, and the list fetcher's per-context state and list tags, 94,128 cells | `make synth-unit UNIT=bnv_prp` |
 | `bnv_life` | +794 ps, from the `qctx_life_done_valid` input to the generation count | 31,111 | 4,749 | 3,683 | 3 register files (24,576 bits) | Per-function sequencer state and its next-state logic | `make synth-unit UNIT=bnv_life` |
 | `bnv_fw_regs` | +585 ps | 109,909 | 14,383 | 16,958 | 1 register file (8,192 bits) | Per-function configuration flops, which every unit reads in parallel, and their APB read select | `make synth-unit UNIT=bnv_fw_regs` |
-| `bnv_dma_queue` | +426 ps, from the `fw_fn_cfg` input to the list counts (+525 ps before the share rounds, the round hold and the drained exemption) | 78,672 (was 72,347) | 48,127 (was 47,433) | 7,877 (was 7,813) | 140 register files (1,146,880 bits, was 192) | XFER RAM in four macro columns, 128 macros | `make synth-unit UNIT=bnv_dma_queue` |
+| `bnv_dma_queue` | +426 ps, from the `fw_fn_cfg` input to the list counts (+525 ps before the share rounds, the round hold and the light exemption) | 78,672 (was 72,347) | 48,127 (was 47,433) | 7,877 (was 7,813) | 140 register files (1,146,880 bits, was 192) | XFER RAM in four macro columns, 128 macros | `make synth-unit UNIT=bnv_dma_queue` |
 | `bnv_fetch` (with `bnv_fetch_rel`) | +432 ps with the express SQE stream (+495 ps before it) | 73,793 (65,959 before the stream) | 22,961 (21,834 before the stream) | 10,300 (8,946 before the stream) | 48 register files (393,216 bits, was 59) | Slot table logic, 49,229 cells and 6,500 square microns, and the reassembly buffer, 32 macros and 9,160 square microns | `make synth-unit UNIT=bnv_fetch` |
 | `bnv_cpl_msix` | +410 ps | 104,825 | 26,910 | 11,742 | 50 register files (409,600 bits) | Per-vector arrays and their decodes, 12,736 square microns, then the MSI-X table (32 macros) and the coalescing stamps (16 macros, 17 of 64 bits used) | `make synth-unit UNIT=bnv_cpl_msix` |
 | `bnv_cpl` (with `bnv_cpl_hold` and `bnv_cpl_msix`) | -3 ps (TNS -3 ps), from the `life_fn_gen` input to the `cpl_track_free_tag` output, on the RTL before the tag free gained its flop, and +173 ps on its worst register path (`ring_head_q`) | 185,484 | 51,204 | 24,307 | 99 register files | `bnv_cpl_msix`, 104,291 cells and 26,758 square microns (50 macros) | `make synth-unit UNIT=bnv_cpl` |
 | `bnv_cpl` (with `bnv_cpl_hold`, `bnv_cpl_msix` left out) | +345 ps, from the `atc_cpl_rsp` input to the `cpl_life_fatal_valid` output | 80,357 | 24,264 | 12,574 | 49 register files | The 49 macros of the CQ context, CQE ring, tail and phase, and held-tag links, 13,485 square microns | The flow's synthesis with `bnv_cpl_msix` as a black box and the unit timing script, not a make target, because the whole unit did not finish in time |
 | `bnv_dma` (with `bnv_dma_c2h`, `bnv_dma_h2c`, `bnv_dma_queue` and `bnv_dma_park`) | +140 ps (TNS 0) with driven inputs and loaded outputs, from the `fw_fn_cfg` input through the DMA queue's express and share terms to its list counts. The RTL before the share rounds gave +234 ps in the same flow | 401,565 (395,587 before the share rounds) | 117,840 (117,280 before) | not counted | 242 register files | XFER queue (140 macros), the host-to-controller mover (70 macros), the park store (10 macros) and the 16 transfer contexts | `make synth-unit UNIT=bnv_dma` |
-| `bnv_dma_c2h` | +103 ps with driven inputs and loaded outputs, from the `offer` input through the planner's pick to `p1_mps_q` (-112 ps from `ctx_pos` before each context's ring was registered, and -65 ps at `axi_araddr` before each ring's read burst was worked out ahead of the ring pick) | 59,263 | 13,206 | 6,302 | 22 register files | The two staging rings in two banks of 8 macros, a transmit queue of 3 macros for each ring, and the planner and stream logic | `make synth-unit UNIT=bnv_dma_c2h` |
+| `bnv_dma_c2h` | +171 ps with driven inputs and loaded outputs, from the `ctx_light` input through the planner's pick to `p1_mps_q` (+103 ps before the express ring's cap and light-first turn) | 60,148 (was 59,263) | 13,321 (was 13,206) | 6,303 | 22 register files | The two staging rings in two banks of 8 macros, a transmit queue of 3 macros for each ring, and the planner and stream logic | `make synth-unit UNIT=bnv_dma_c2h` |
 | `bnv_pcie_tx` | +476 ps with driven and buffered inputs, from `dma_tx_wr_valid` to `cpl_tx_ready` (+449 ps before the PRP read report) | 12,239 | 1,471 | 1,280 | 0 | The six-way select of 512-bit client beats into the hold register and the header and beat registers | `make synth-unit UNIT=bnv_pcie_tx` |
 | `bnv_arb_sq` | +416 ps, from the pointer RAM through stage B to `c_ptr_q` (-272 ps before the fetch done was registered and its counts moved into RAM) | 26,306 (was 116,691) | 14,764 (was 23,576) | 2,904 | 42 register files | Pointer, CQ and configuration RAMs and three count RAMs of 16 lanes, with the 1,088 SQ valid bits left in flops | `make synth-unit UNIT=bnv_arb_sq` |
 | `bnv_arb_db` | +490 ps, from `push_data` through the bypass to `pop_data` (+618 ps before) | 14,661 (was 27,029) | 11,952 (was 13,855) | 2,433 | 36 register files | The two FIFO RAMs and the two value RAMs of 1,088 entries (9 macros each), each value word with its live bit, and the two queued-flag vectors (2 x 1,088 flop bits) | `make synth-unit UNIT=bnv_arb_db` |
