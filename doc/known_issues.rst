@@ -80,24 +80,18 @@ Failing tests
   0``: in the full-length run, with 64 functions of weights 1 to 8 reading 4 KiB at the link rate,
   function 1 (weight 2) dispatched 108 commands in the first 16,384-command window against a share
   of 113.8, where 109 would pass. Windows 1 to 4 stay within 2.73%. The shortfall comes from the
-  start of the run. The arbiter fills the first 512 places before it has seen every function's
-  doorbell, and the cap's weight sum counts only the functions that have rung, so the first
-  functions take up to four times their share of them (function 1 took 24 of the first 1,024
-  COMMANDs against a share of 7.1, and function 9 of the same weight took 10). The DMA queue starts
-  every backlogged function's transfers at its weighted rate, two per round of about 30,000 cycles
-  for function 1, so its excess is worked off only by about cycle 260,000. The cap holds it until
-  then, and it dispatched no command between COMMANDs 1,024 and 2,047. The measurement starts at
-  COMMAND 1,537 (cycle 112,796), inside that stretch. Once released, function 1 takes its commands
-  in grants of 4, so its count in a window moves in steps of 3.5% of its share. With the cap's
-  weight sum taken over every running function the same run passes within 1.95% in every window
-  (function 1 dispatched 114), which shows that the start-up excess is the whole cause. That rule
-  was not adopted, because it holds a function busy beside idle running ones to its share of the
-  window. With it the VF of ``flr_containment`` can no longer hold 64 commands and
-  ``admin_lane_full`` can no longer fill the window. The DMA queue before its share rounds and round
-  hold passed this run within 3.32% (function 2, window 0), because it started low-weight functions'
-  transfers a little above their share while the weight-8 functions sat at their context limit, and
-  those fell 3.32% short in windows 1 and 2. The CI twin, which checks the pairwise bound and the
-  weight classes' sums, passes.
+  start of the run. The arbiter fills the 512 places of the window before it has seen every
+  function's doorbell, and the cap's weight sum counts only the functions that have rung, so the
+  first functions to ring take up to four times their share of those places (function 1 took 24 of
+  the first 1,024 COMMANDs against a share of 7.1, and function 9 of the same weight took 10). The
+  DMA queue then starts function 1's transfers at its weighted rate, two per share round of about
+  30,000 cycles, so the cap holds function 1 until about cycle 260,000 and it dispatches nothing
+  between COMMANDs 1,024 and 2,047. The measurement starts at COMMAND 1,537 (cycle 112,796), inside
+  that stretch, and every window that starts at COMMAND 2,561 or later is within 2.73%. A cap whose
+  weight sum counts every running function passes the run within 1.95%, but it holds a function
+  that is busy beside idle running ones to its share of the window, so the VF of
+  ``flr_containment`` could no longer hold 64 commands and ``admin_lane_full`` could no longer fill
+  the window. The CI twin, which checks the pairwise bound and the weight classes' sums, passes.
 * ``top:top:share_drain_guest:seed_gentle_rain`` expects ``f0 off its weighted share by 263.87% in
   window 0``: every backlogged function stays within 2% of its share, but the guest (function 0,
   weight 1), which rings one command each time its in-flight count reaches zero, dispatched 207
