@@ -323,22 +323,33 @@ only what leaves. A time floor would not tell the two apart. The share round als
 nothing else is active.
 
 The queue alone cannot tell a queue-depth-1 function from a serial one, because both show one XFER
-at a time. The arbiter can, so ``bnv_arb_fn`` exports its express-grant condition ``drained_q``
-as ``arb_dma_fn_drained``, and ``bnv_dma`` registers it once more before the queue uses it. A
-drained function goes express in any debt and is never waiting alone, so a queue-depth-1 function
-beside 63 saturated ones is not held to one transfer per share round. It is still charged for its
-pops, but only while its debt is at most one quantum (``pop_s1_free_q`` marks the rest). Nothing
-else pays off that debt while the function keeps going express, and without the limit it would
-grow until the deficit wrapped. A serial function whose SQ keeps commands waiting is not drained,
-so the share rounds still hold it. One whose commands are all granted soon after they are
-written is drained most of the time and is not held.
+at a time. The tracker can, because it holds each command from the SQE fetch until its entry is
+freed. ``bnv_track`` keeps a count of I/O entries per function (``fn_io_count_q``) and
+``fn_light_q``, which marks a function light while it holds at most one of them. Admin entries are
+left out, because a guest keeps an Asynchronous Event Request outstanding all the time and would
+otherwise never be light. Both are written at the one index whose count changes, so the flag needs
+no compare per function. It leaves as ``track_dma_fn_light``, and ``bnv_dma``
+registers it once more before the queue uses it. A light function goes express in any debt and is
+never waiting alone, so a queue-depth-1 function beside 63 saturated ones is not held to one
+transfer per share round. It is still charged for its pops, but only while its debt is at most one
+quantum (``pop_s1_free_q`` marks the rest). Nothing else pays off that debt while the function keeps
+going express, and without the limit it would grow until the deficit wrapped. A serial function at
+queue depth 64 has its other commands in the tracker whether they wait for a grant, at the back end
+or for their transfers, so the share rounds hold it however soon the arbiter grants them.
 
-The movers need no rule of their own. ``bnv_dma`` registers ``fn_light`` (the function holds
-exactly one context and has nothing queued) per context as ``ctx_express_q``, which sends the
-transfer's first segments to the express ring of the controller-to-host mover and makes its host
-reads express reads. A backlogged function starts no XFER with more than one quantum of debt, by
-turn or as express, so that priority goes only to its transfers that the deficit round robin has
-admitted, and a serial function's transfers finish faster but do not start more often.
+``bnv_dma`` registers ``fn_one_xfer`` (the function holds exactly one context and has nothing
+queued) per context as ``ctx_express_q``, which sends the transfer's first segments to the express
+ring of the controller-to-host mover and makes its host reads express reads. A backlogged function
+starts no XFER with more than one quantum of debt, by turn or as express, so that priority goes only
+to its transfers that the deficit round robin has admitted, and a serial function's transfers
+finish faster but do not start more often. The serial function needs the express ring to reach its
+share at all, since on the bulk ring it is one context among up to 14 that are planned in turn. Its
+4 KiB segment in the express ring would then sit ahead of a queue-depth-1 function's, so
+``bnv_dma`` also passes the light flag per context (``ctx_light_q``) to ``bnv_dma_c2h``. The
+planner adds a backlogged context's MWr to the express ring only while fewer than 16 lines are in
+use there, and a light context bound for the express ring takes the planning turn from any context
+except another light one. The queue-depth-1 function then waits behind at most about 1 KiB of the
+serial function's MWr.
 
 A resume from the park store needs the same room as an ordinary pop. The queue stops picking while
 a resume waits, so that no pop takes the context that the resume counts on, but an express XFER is

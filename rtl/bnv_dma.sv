@@ -84,7 +84,7 @@ module bnv_dma
     output logic [FUNC_W-1:0] dma_arb_bytes_func,
     output logic [12:0] dma_arb_bytes_count,
     output logic [NUM_FUNC-1:0] dma_fn_busy,
-    input logic [NUM_FUNC-1:0] arb_dma_fn_drained,
+    input logic [NUM_FUNC-1:0] track_dma_fn_light,
     input logic [NUM_FUNC-1:0][GEN_W-1:0] life_fn_gen,
     input fn_state_e [NUM_FUNC-1:0] life_fn_state,
     input logic [NUM_FUNC-1:0] fn_bme,
@@ -146,7 +146,7 @@ module bnv_dma
   logic [NUM_FUNC-1:0] fn_single;
   logic [NUM_FUNC-1:0] fn_open;
   logic [NUM_FUNC-1:0] fn_express;
-  logic [NUM_FUNC-1:0] fn_drained_q;
+  logic [NUM_FUNC-1:0] fn_light_q;
   logic [NUM_FUNC-1:0] h2c_fn_busy;
 
   // Queue and allocation
@@ -173,8 +173,9 @@ module bnv_dma
   logic [NUM_CTX-1:0][AXI_ADDR_W-1:0] ctx_buf;
   logic [NUM_CTX-1:0][XFER_LEN_W-1:0] ctx_pos;
   logic [NUM_CTX-1:0] ctx_to_ctrl;
-  logic [NUM_FUNC-1:0] fn_light;
+  logic [NUM_FUNC-1:0] fn_one_xfer;
   logic [NUM_CTX-1:0] ctx_express_q;
+  logic [NUM_CTX-1:0] ctx_light_q;
   logic [NUM_CTX-1:0] ctx_small;
 
   // Mover events
@@ -315,7 +316,7 @@ module bnv_dma
       .fn_can_start(fn_can_start),
       .fn_can_express(fn_can_express),
       .fn_open(fn_open),
-      .fn_drained(fn_drained_q),
+      .fn_light(fn_light_q),
       .fn_flush(fn_flush),
       .pop_room(!dead_valid_q),
       .moved_valid(dma_arb_bytes_valid),
@@ -330,13 +331,13 @@ module bnv_dma
       .fn_single(fn_single)
   );
 
-  // The drained flags come from the arbiter and are registered here to keep the path local. A
-  // cycle of lag only delays the switch between the two share rules.
+  // The light flags come from the tracker and are registered here to keep the path local. A
+  // cycle of lag only delays the switch between the two share rules and the express ring's cap.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fn_drained_q <= '0;
+      fn_light_q <= '1;
     end else begin
-      fn_drained_q <= arb_dma_fn_drained;
+      fn_light_q <= track_dma_fn_light;
     end
   end
 
@@ -956,16 +957,18 @@ module bnv_dma
   // Transfers of a function with no other transfer open or queued take either mover's express path
   always_comb begin
     for (int unsigned f = 0; f < NUM_FUNC; f++) begin
-      fn_light[f] = (fn_ctx_q[f] == (CTX_W + 1)'(1)) && !fn_queued[f];
+      fn_one_xfer[f] = (fn_ctx_q[f] == (CTX_W + 1)'(1)) && !fn_queued[f];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctx_express_q <= '0;
+      ctx_light_q   <= '0;
     end else begin
       for (int unsigned c = 0; c < NUM_CTX; c++) begin
-        ctx_express_q[c] <= fn_light[xfer_q[c].func[FUNC_IDX_W-1:0]];
+        ctx_express_q[c] <= fn_one_xfer[xfer_q[c].func[FUNC_IDX_W-1:0]];
+        ctx_light_q[c]   <= fn_light_q[xfer_q[c].func[FUNC_IDX_W-1:0]];
       end
     end
   end
@@ -977,6 +980,7 @@ module bnv_dma
       .rst_n(rst_n),
       .offer(offer & ~ctx_to_ctrl),
       .ctx_express(ctx_express_q),
+      .ctx_light(ctx_light_q),
       .ctx_func(ctx_func),
       .ctx_buf(ctx_buf),
       .ctx_pos(ctx_pos),

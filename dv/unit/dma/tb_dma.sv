@@ -111,7 +111,7 @@ module tb_dma;
   logic [FUNC_W-1:0] dma_arb_bytes_func;
   logic [12:0] dma_arb_bytes_count;
   logic [NUM_FUNC-1:0] dma_fn_busy;
-  logic [NUM_FUNC-1:0] arb_dma_fn_drained;
+  logic [NUM_FUNC-1:0] track_dma_fn_light;
   logic [NUM_FUNC-1:0] prp_fn_busy;
   logic [NUM_FUNC-1:0][GEN_W-1:0] life_fn_gen;
   fn_state_e [NUM_FUNC-1:0] life_fn_state;
@@ -200,7 +200,7 @@ module tb_dma;
       .dma_arb_bytes_func(dma_arb_bytes_func),
       .dma_arb_bytes_count(dma_arb_bytes_count),
       .dma_fn_busy(dma_fn_busy),
-      .arb_dma_fn_drained(arb_dma_fn_drained),
+      .track_dma_fn_light(track_dma_fn_light),
       .life_fn_gen(life_fn_gen),
       .life_fn_state(life_fn_state),
       .fn_bme(fn_bme),
@@ -510,7 +510,7 @@ module tb_dma;
   localparam longint SERIAL_START = 256 * 1024;
   localparam longint SERIAL_END = SERIAL_START + 2048 * 1024;
   bit serial_test = 0;
-  bit serial_drained = 0;
+  bit serial_light = 0;
   bit serial_split = 0;
   int serial_func = 3;
   bit serial_open = 0;
@@ -976,7 +976,11 @@ module tb_dma;
   localparam int EXPRESS_ALONE = 8;
   localparam int EXPRESS_BESIDE = 24;
   localparam int EXPRESS_MARGIN = 48;
+  // In the serial case function 0 sends one 4 KiB XFER at a time instead, so its transfers are lone
+  // and take the express ring too, while its other commands keep it from being light
+  localparam int EXPRESS_SERIAL_CMDS = 96;
   bit express_test = 0;
+  bit express_serial = 0;
   bit express_f1_open = 0;
   int express_f1_next = 0;
   int express_f1_start = 0;
@@ -989,7 +993,11 @@ module tb_dma;
   // 1's runs alone, and function 1 sends its next XFER 20 to 100 cycles after the last one ended
   function automatic bit express_release(int i);
     if (!express_test) return 1;
-    if (cmds[i].func == 0) return express_f1_done >= EXPRESS_ALONE;
+    if (cmds[i].func == 0) begin
+      if (express_serial)
+        foreach (cmds[k]) if (cmds[k].func == 0 && cmds[k].open) return 0;
+      return express_f1_done >= EXPRESS_ALONE;
+    end
     return !express_f1_open && cycle_count >= express_f1_next;
   endfunction
 
@@ -999,7 +1007,7 @@ module tb_dma;
         int busy0;
         busy0 = 0;
         foreach (cmds[i]) if (cmds[i].func == 0 && cmds[i].open) busy0++;
-        if (busy0 >= 3) express_loaded++;
+        if (busy0 >= (express_serial ? 1 : 3)) express_loaded++;
         express_f1_start = cycle_count;
       end
       if (dma_track_done_valid && dma_track_done_ready && express_f1_open &&
@@ -1430,6 +1438,25 @@ module tb_dma;
   } cmd_t;
 
   cmd_t cmds[$];
+
+  // Tracker light flags. A function holds every listed command that has not finished, except
+  // one that the bench runs at queue depth 1, which holds only the command it has open.
+  function automatic bit runs_qd1(int f);
+    return (express_test && f == 1) || (lost_test && f == 1) || (hold_test && f == 3);
+  endfunction
+
+  always @(posedge clk) begin
+    int held[NUM_FUNC];
+    for (int f = 0; f < NUM_FUNC; f++) held[f] = 0;
+    foreach (cmds[i]) begin
+      if (runs_qd1(cmds[i].func) ? cmds[i].open :
+          (cmds[i].open || cmds[i].xfer_lens.size() > 0))
+        held[cmds[i].func]++;
+    end
+    for (int f = 0; f < NUM_FUNC; f++)
+      track_dma_fn_light[f] <= (held[f] <= 1) || (serial_light && f == serial_func);
+  end
+
   int xfers_sent = 0;
   int xfers_done = 0;
   int xfers_total = 0;
@@ -1900,7 +1927,6 @@ module tb_dma;
       bytes_moved[f] = 0;
     end
     regs_fn_cc[3][10:7] = 4'd1;
-    arb_dma_fn_drained = '0;
     fw_glb_cfg = '0;
     fw_glb_cfg.read_timeout = 24'd3000;
     fw_glb_cfg.quarantine_timeout = 24'd9000;
@@ -1973,19 +1999,18 @@ module tb_dma;
           end
         end
       end
-    end else if (test_name == "dma_express_share" || test_name == "dma_express_drained" ||
+    end else if (test_name == "dma_express_share" || test_name == "dma_express_light" ||
                  test_name == "dma_serial_split") begin
       // Four functions of weight 1 send 4 KiB controller-to-host XFERs to a link near the Gen5 x4
       // rate. Every XFER of the serial function finds nothing else of its function in the engine,
       // and each function must still move a quarter of the bytes. The split test makes function 0
       // the serial one and holds the three backlogged functions to their share as well. Marked
-      // drained at the arbiter, the serial function is exempt from the share gate and must take
-      // more than its share.
+      // light, as if the tracker held only its open command, the serial function is exempt from
+      // the share gate and must take more than its share.
       serial_test = 1;
-      serial_drained = (test_name == "dma_express_drained");
+      serial_light = (test_name == "dma_express_light");
       serial_split = (test_name == "dma_serial_split");
       serial_func = serial_split ? 0 : 3;
-      arb_dma_fn_drained[serial_func] = serial_drained;
       ready_pct = 100;
       tx_wr_pct = 60;
       cpl_delay_pct = 0;
@@ -1999,11 +2024,11 @@ module tb_dma;
       end
       // An exempt serial function runs ahead of its share, so it gets twice the commands to stay
       // busy to the end of the window
-      if (serial_drained) serial_left[serial_func] = 2 * SERIAL_CMDS * SERIAL_XFERS;
+      if (serial_light) serial_left[serial_func] = 2 * SERIAL_CMDS * SERIAL_XFERS;
       for (int k = 0; k < 2 * SERIAL_CMDS; k++) begin
         for (int f = 0; f < NUM_FUNC; f++) begin
           int ci;
-          if (k >= SERIAL_CMDS && !(serial_drained && f == serial_func)) continue;
+          if (k >= SERIAL_CMDS && !(serial_light && f == serial_func)) continue;
           ci = cmds.size();
           // The buffer is only read, so every command reads the same region
           buf_next = 0;
@@ -2165,11 +2190,13 @@ module tb_dma;
       add_cmd(0, 1, 36864, 0, 'h40, 1);
       if (stop_kind inside {STOP_ABORT_XLATE, STOP_ERROR_ABORT})
         refuse_page = cmds[0].ptrs[0] >> 12;
-    end else if (test_name == "dma_express" || test_name == "dma_express_stall") begin
+    end else if (test_name == "dma_express" || test_name == "dma_express_stall" ||
+                 test_name == "dma_express_serial") begin
       // The link is slower than the buffer, so MWr wait in the rings as they do behind PCIe. The
       // stall case also holds back the AXI ports, so offered read bursts wait while the other
       // ring gets new reads.
       express_test = 1;
+      express_serial = (test_name == "dma_express_serial");
       ready_pct = (test_name == "dma_express_stall") ? 85 : 100;
       tx_wr_pct = 60;
       cpl_delay_pct = 0;
@@ -2177,7 +2204,9 @@ module tb_dma;
       fw_fn_cfg[0].xctx_limit = 5'd4;
       for (int i = 0; i < EXPRESS_ALONE + EXPRESS_BESIDE; i++)
         add_cmd(1, 0, 4096, 4 * rnd(1024), 0, 1);
-      for (int i = 0; i < 40; i++) add_cmd(0, 0, 16384, 4 * rnd(16), 'h40, 1);
+      if (express_serial)
+        for (int i = 0; i < EXPRESS_SERIAL_CMDS; i++) add_cmd(0, 0, 4096, 0, 0, 1);
+      else for (int i = 0; i < 40; i++) add_cmd(0, 0, 16384, 4 * rnd(16), 'h40, 1);
     end else if (test_name == "dma_abort") begin
       add_cmd(0, 0, 131072, 'h8, 'h40, 2);
       cmds[0].abort_at_xfer = 0;
@@ -2348,11 +2377,11 @@ module tb_dma;
         if (serial_short[f]) fail($sformatf("function %0d ran out of work inside the window", f));
         // The backlogged split over this window of 512 transfers still follows the movers' order
         // by a few percent with the serial function last, so dma_express_share leaves it out
-        if (!serial_drained && (serial_split || f == serial_func) &&
+        if (!serial_light && (serial_split || f == serial_func) &&
             (share < 0.25 * 0.95 || share > 0.25 * 1.05))
           fail($sformatf("function %0d byte share %0.4f, weighted share 0.2500", f, share));
-        if (f == serial_func && serial_drained && share <= 0.25 * 1.05)
-          fail($sformatf("drained function %0d held to byte share %0.4f", f, share));
+        if (f == serial_func && serial_light && share <= 0.25 * 1.05)
+          fail($sformatf("light function %0d held to byte share %0.4f", f, share));
       end
     end
     if (test_name == "dma_axi_rd_err") begin
