@@ -399,7 +399,7 @@ slack.
 | `bnv_cpl_msix` | +410 ps | 104,825 | 26,910 | 11,742 | 50 register files (409,600 bits) | Per-vector arrays and their decodes, 12,736 square microns, then the MSI-X table (32 macros) and the coalescing stamps (16 macros, 17 of 64 bits used) | `make synth-unit UNIT=bnv_cpl_msix` |
 | `bnv_cpl` (with `bnv_cpl_hold` and `bnv_cpl_msix`) | -3 ps (TNS -3 ps), from the `life_fn_gen` input to the `cpl_track_free_tag` output, on the RTL before the tag free gained its flop, and +173 ps on its worst register path (`ring_head_q`) | 185,484 | 51,204 | 24,307 | 99 register files | `bnv_cpl_msix`, 104,291 cells and 26,758 square microns (50 macros) | `make synth-unit UNIT=bnv_cpl` |
 | `bnv_cpl` (with `bnv_cpl_hold`, `bnv_cpl_msix` left out) | +345 ps, from the `atc_cpl_rsp` input to the `cpl_life_fatal_valid` output | 80,357 | 24,264 | 12,574 | 49 register files | The 49 macros of the CQ context, CQE ring, tail and phase, and held-tag links, 13,485 square microns | The flow's synthesis with `bnv_cpl_msix` as a black box and the unit timing script, not a make target, because the whole unit did not finish in time |
-| `bnv_dma` (with `bnv_dma_c2h`, `bnv_dma_h2c`, `bnv_dma_queue` and `bnv_dma_park`) | +140 ps (TNS 0) with driven inputs and loaded outputs, from the `fw_fn_cfg` input through the DMA queue's express and share terms to its list counts. The RTL before the share rounds gave +234 ps in the same flow | 401,565 (395,587 before the share rounds) | 117,840 (117,280 before) | not counted | 242 register files | XFER queue (140 macros), the host-to-controller mover (70 macros), the park store (10 macros) and the 16 transfer contexts | `make synth-unit UNIT=bnv_dma` |
+| `bnv_dma` (with `bnv_dma_c2h`, `bnv_dma_h2c`, `bnv_dma_queue` and `bnv_dma_park`) | +41 ps (TNS 0) with driven inputs and loaded outputs, from the controller-to-host planner's `p1_addr_q` through its take to the context position `ctx_pos`, with the express ring's cap and light-first turn. The RTL before them gave +140 ps in the same flow | 403,506 (401,565 before) | 118,071 (117,840 before) | not counted | 242 register files | XFER queue (140 macros), the host-to-controller mover (70 macros), the park store (10 macros) and the 16 transfer contexts | `make synth-unit UNIT=bnv_dma` |
 | `bnv_dma_c2h` | +171 ps with driven inputs and loaded outputs, from the `ctx_light` input through the planner's pick to `p1_mps_q` (+103 ps before the express ring's cap and light-first turn) | 60,148 (was 59,263) | 13,321 (was 13,206) | 6,303 | 22 register files | The two staging rings in two banks of 8 macros, a transmit queue of 3 macros for each ring, and the planner and stream logic | `make synth-unit UNIT=bnv_dma_c2h` |
 | `bnv_pcie_tx` | +476 ps with driven and buffered inputs, from `dma_tx_wr_valid` to `cpl_tx_ready` (+449 ps before the PRP read report) | 12,239 | 1,471 | 1,280 | 0 | The six-way select of 512-bit client beats into the hold register and the header and beat registers | `make synth-unit UNIT=bnv_pcie_tx` |
 | `bnv_arb_sq` | +416 ps, from the pointer RAM through stage B to `c_ptr_q` (-272 ps before the fetch done was registered and its counts moved into RAM) | 26,306 (was 116,691) | 14,764 (was 23,576) | 2,904 | 42 register files | Pointer, CQ and configuration RAMs and three count RAMs of 16 lanes, with the 1,088 SQ valid bits left in flops | `make synth-unit UNIT=bnv_arb_sq` |
