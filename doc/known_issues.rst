@@ -71,11 +71,10 @@ Failing tests
   COMMAND at once and meets the target. The queue-depth-1 function gets only one command per 33,333
   cycles in this test, against one per 769 in that one, and the cause of that and of the one slow
   SQE read (297 cycles) has not been analysed.
-* ``long:top:latency_loaded_backend:seed_gentle_rain`` expects ``p99 1338 controller cycles,
-  target 400``: the full-length run of the test above on this design, p99 1,338 controller cycles
-  over 60 commands (p50 600), with the doorbell-to-SQE-read time at p99 1,118 and the
-  SQE-to-COMMAND time at p99 320 (1,019 over 57 commands before the DMA queue's share rounds, and
-  1,659 over 58 before the express SQE stream).
+* ``long:top:latency_loaded_backend:seed_gentle_rain`` expects ``p99 1339 controller cycles,
+  target 400``: the full-length run of the test above on this design, p99 1,339 controller cycles
+  over 60 commands (p50 524), with the doorbell-to-SQE-read time at p99 1,125 and the
+  SQE-to-COMMAND time at p99 325.
 * ``long:top:fairness_link:seed_gentle_rain`` expects ``off its weighted share by 5.08% in window
   0``: in the full-length run, with 64 functions of weights 1 to 8 reading 4 KiB at the link rate,
   function 1 (weight 2) dispatched 108 commands in the first 16,384-command window against a share
@@ -237,12 +236,13 @@ Checks
 ------
 
 * ``.ci/run``'s own two-core estimate is above its limit of 75 minutes in the clean-clone run of
-  this release (9,358 CPU-seconds, 78 minutes, of which ``make test`` 7,341, ``make formal`` 475
-  and ``make mutants`` 1,441). That run shared the machine with two unit syntheses and a ``make
-  test-long`` at low priority, as the previous release's run (81 minutes) shared it with a ``make
-  test-long``. The run of the release before those, with the machine nearly to itself, gave 49
-  minutes. The figure of this release on a quiet machine has not been measured. The top-level
-  list grew from 138 to 169 lines since then.
+  this release (11,419 CPU-seconds, 96 minutes, of which ``make test`` 9,218, ``make formal`` 518
+  and ``make mutants`` 1,569). That run shared the machine with a ``make test-long`` at low
+  priority, a unit layout and, for its first minutes, a unit synthesis, as the previous release's
+  run (78 minutes) shared it with two unit syntheses and a ``make test-long``. The run of an
+  earlier release, with the machine nearly to itself, gave 49 minutes. The figure of this release
+  on a quiet machine has not been measured. The top-level list grew from 138 to 170 lines since
+  then.
 * ``formal:arb_share/arb_share.sby:cover_two_1_3``: the share harness now holds the window, the
   express rule and the cap, and its reach cover (a difference of 13 with weights 1 and 3, taken
   from the harness before those rules) is not reached within depth 30. The served, window-full and

@@ -120,11 +120,11 @@ Under that load three formal tasks that did not change reached their wall-clock 
 share covers at their clean-clone CPU time. The other 20 tasks took 349 CPU-seconds against 765.
 The M25 equivalence proof took 1,494 seconds of wall time against its limit of 1,500.
 
-The clean-clone `.ci/run` of this release took 9,358 CPU-seconds in all, which it estimates at
-78 minutes on two cores against the limit of 75. Its `make test` took 7,341 CPU-seconds (61
-minutes on two cores, with a top-level list of 169 lines), `make formal` 475 and `make mutants`
-1,441. That run shared the machine with two unit syntheses and a `make test-long` at low
-priority, which inflates the CPU-seconds of every test. The run of an earlier release, with the
+The clean-clone `.ci/run` of this release took 11,419 CPU-seconds in all, which it estimates at
+96 minutes on two cores against the limit of 75. Its `make test` took 9,218 CPU-seconds (76
+minutes on two cores, with a top-level list of 170 lines), `make formal` 518 and `make mutants`
+1,569. That run shared the machine with a `make test-long` at low priority, a unit layout and,
+for its first minutes, a unit synthesis, which inflates the CPU-seconds of every test. The run of an earlier release, with the
 machine nearly to itself and 138 top-level lines, took 5,902 CPU-seconds (49 minutes).
 
 An earlier measurement of the top-level list on one build, three tests at a time on the
@@ -313,7 +313,7 @@ says otherwise. Every test that fails is in the known issues.
 | Doorbell to back-end dispatch at queue depth 1 beside 63 functions running 4 KiB reads, link-bound with the window full (511.0 of 512 in flight), p99 of 437 commands, controller cycles | 400 | 42 (p50 37, worst 43) | `make test` (`latency_loaded`, twin) |
 | Same, raw | none | p99 444, p50 439 | `make test` (`latency_loaded`, twin) |
 | Same over 1,000 commands (511.0 of 512 in flight, 99.5% of the link payload rate), controller cycles | 400 | 43 (p50 37, worst 43), raw p99 445 | `make test-long` (`latency_loaded`) |
-| Same at queue depth 1 with the back end taking one COMMAND every 160 cycles | 400 | missed, p99 1,019 over 5 commands in the twin, and 1,338 over 60 commands at full length on the current design (see the known issues) | `make test` and `make test-long` (`latency_loaded_backend`) |
+| Same at queue depth 1 with the back end taking one COMMAND every 160 cycles | 400 | missed, p99 1,019 over 5 commands in the twin, and 1,339 over 60 commands at full length on the current design (see the known issues) | `make test` and `make test-long` (`latency_loaded_backend`) |
 | Doorbell to back-end dispatch at queue depth 1 beside the same link-bound load and 16 guests that each keep one admin command outstanding, p99 of 434 commands, controller cycles | 400 | 50 (p50 39, worst 53), raw p99 453 | `make test` (`latency_loaded_admin`, twin) |
 | Same over 1,000 commands, controller cycles | 400 | 50 (p50 39, worst 56), raw p99 452 | `make test-long` (`latency_loaded_admin`) |
 | Same with a back end that takes every COMMAND at once and starts one every 160 cycles (511.4 of 512 in flight), controller cycles | 400 | 35 (p50 34, worst 37) over 260 commands, raw p99 437 | `make test` (`latency_loaded_backend_hold`, twin) |
