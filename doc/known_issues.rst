@@ -243,6 +243,11 @@ Checks
   earlier release, with the machine nearly to itself, gave 49 minutes. The figure of this release
   on a quiet machine has not been measured. The top-level list grew from 138 to 170 lines since
   then.
+* ``make pnr-unit UNIT=bnv_regs_db`` does not complete. At the default ``UNIT_UTIL`` of 8 the die
+  perimeter holds 11,440 pin places against the unit's 14,102 pins, and at a ``UNIT_UTIL`` of 5
+  (hold margin 0) global routing stops with congestion after placement and the clock tree
+  (11,690 cells with the 18 macros). The unit's per-function configuration inputs are most of its
+  pins. No other attempt was made.
 * ``formal:arb_share/arb_share.sby:cover_two_1_3``: the share harness now holds the window, the
   express rule and the cap, and its reach cover (a difference of 13 with weights 1 and 3, taken
   from the harness before those rules) is not reached within depth 30. The served, window-full and

@@ -339,6 +339,7 @@ says otherwise. Every test that fails is in the known issues.
 | Throughput of 59 functions beside five guests whose commands the back end holds | within 5% of a run without them | 0.10% | `make test` (`share_slow_guests`) |
 | Shares of four backlogged functions of weight 1 reading 4 KiB, one of them with a back end that works on one command at a time, over 4,096 commands | within 5% | within 3.32%, the one-at-a-time function 0.00%, on the current design | `make test` (`share_serial_backend`, twin) |
 | Same with the host keeping 64 commands outstanding per function, so that each is granted a few cycles after its doorbell, over 2,048 commands | within 5% | within 1.56%, the one-at-a-time function 0.00% | `make test` (`share_serial_admitted`, twin) |
+| Same, over the whole 16,384-command window | within 5% | within 0.37%, the one-at-a-time function 0.00% | `make test-long` (`share_serial_admitted`) |
 | Same with 1 KiB reads and a back end that sends that function's next XFER after the last XFER_DONE, over 16,384 commands | within 5% | within 0.07%, on the current design | `make test` (`express_share`) |
 | Same with 4 KiB writes, over 2,048 commands | within 5% | within 0.78%, on the current design | `make test` (`share_serial_write`, twin) |
 | Same with 4 KiB reads at weights 1, 2, 4 and 2, the serial function at weight 2, over 2,048 commands | within 5% | within 2.39%, on the current design | `make test` (`share_serial_weights`, twin) |
